@@ -1,0 +1,410 @@
+// Core of both builds: access path, scheduler, March engine, bank ports with
+// their collars and arrays, fail capture, redundancy analysis, repair image,
+// serial repair chain and fuse controller. BUILD selects the field-only units.
+module cnm_mbist_core
+  import cnm_pkg::*;
+#(
+  parameter int unsigned BUILD = BUILD_FACTORY
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+
+  // TAP
+  input  logic i_tck,
+  input  logic i_trst_n,
+  input  logic i_tms,
+  input  logic i_tdi,
+  output logic o_tdo,
+  output logic o_tdo_oe,
+
+  input  logic i_bist_on_reset,
+  output logic o_func_ready,
+
+  // Bank ports
+  input  dat_req_t   [NUM_BANKS-1:0] i_dat_req,
+  output logic       [NUM_BANKS-1:0] o_dat_ready,
+  output dat_rdata_t [NUM_BANKS-1:0] o_dat_rdata,
+  input  tag_req_t   [NUM_BANKS-1:0] i_tag_req,
+  output logic       [NUM_BANKS-1:0] o_tag_ready,
+  output tag_rdata_t [NUM_BANKS-1:0] o_tag_rdata,
+  input  sf_req_t    [NUM_BANKS-1:0] i_sf_req,
+  output logic       [NUM_BANKS-1:0] o_sf_ready,
+  output sf_rdata_t  [NUM_BANKS-1:0] o_sf_rdata,
+
+  // eFuse
+  output efuse_req_t o_efuse,
+  input  efuse_rsp_t i_efuse
+);
+
+  // Register bus and configuration
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+
+  logic tap_acc_valid;
+  logic tap_acc_write;
+  logic [REG_ADDR_W-1:0] tap_acc_addr;
+  logic [31:0] tap_acc_wdata;
+  logic [TAP_STATUS_W-1:0] tap_acc_status;
+  logic [31:0] tap_acc_rdata;
+
+  logic [5:0] cfg_budget;
+  march_alg_e cfg_alg;
+  logic cfg_row_fast;
+  logic [NUM_BG-1:0] cfg_bg_mask;
+  logic [ARRAY_ID_W-1:0] cfg_range_first;
+  logic [ARRAY_ID_W-1:0] cfg_range_last;
+  march_elem_t [MAX_ELEMS-1:0] cfg_elems;
+  logic [4:0] cfg_num_elems;
+  logic cmd_run;
+  logic cmd_fuse_prog;
+  logic cmd_reload;
+
+  // Scheduler
+  logic func_en;
+  act_cmd_t act;
+  arr_type_e sess_type;
+  logic march_start;
+  march_alg_e march_alg;
+  logic march_row_fast;
+  logic [NUM_BG-1:0] march_bg_mask;
+  logic march_busy;
+  logic march_done;
+  logic run_start;
+  logic run_second;
+  logic run_end;
+  logic fuse_load;
+  logic fuse_load_done;
+  logic chain_load;
+  logic chain_done;
+  logic chain_err;
+  logic img_clear;
+  logic img_clear_done;
+  logic res_clear;
+  logic res_clear_done;
+  logic sched_busy;
+  logic poweron_done;
+  logic run_done;
+  logic cmd_err;
+  logic [31:0] poweron_cycles;
+
+  // March engine
+  test_op_t test_op;
+  logic elem_start;
+
+  // Fail capture and analysis
+  fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] bank_rpt;
+  logic lanes_hold;
+  logic lanes_idle;
+  logic [NUM_LANES-1:0] lanes_overflow;
+  logic [NUM_LANES-1:0][7:0] lanes_fail_count;
+  cnm_ra_pkg::lane_evt_t lane_evt;
+  cnm_ra_pkg::lane_ctl_t lane_ctl;
+  logic ra_ready;
+  logic ra_done;
+  logic [NUM_LANES-1:0] ra_retest;
+  logic ra_unrep;
+  logic ra_transient;
+
+  // Repair image, result file and fuses
+  img_req_t ra_img_req;
+  img_rsp_t ra_img_rsp;
+  img_req_t fuse_img_req;
+  img_rsp_t fuse_img_rsp;
+  img_req_t reg_img_req;
+  img_rsp_t reg_img_rsp;
+  res_wr_t res_wr;
+  res_rd_t res_rd;
+  logic [RESULT_W-1:0] res_rdata;
+  logic res_rvalid;
+  logic fuse_prog_busy;
+  logic fuse_prog_done;
+  logic fuse_prog_err;
+  logic fuse_full;
+  logic [7:0] fuse_used;
+  logic [7:0] fuse_bad;
+
+  // Repair chain
+  logic chain_shift;
+  logic chain_si;
+  logic chain_so;
+  logic [NUM_BANKS-1:0] chain_dat_in;
+  logic [NUM_BANKS-1:0] chain_dat_out;
+  logic [NUM_BANKS-1:0] chain_tag_in;
+  logic [NUM_BANKS-1:0] chain_tag_out;
+  logic [NUM_BANKS-1:0] chain_sf_in;
+  logic [NUM_BANKS-1:0] chain_sf_out;
+  logic [NUM_BANKS-1:0] port_err;
+
+  // Access path
+  cnm_tap u_tap (
+    .i_tck         (i_tck),
+    .i_trst_n      (i_trst_n),
+    .i_tms         (i_tms),
+    .i_tdi         (i_tdi),
+    .o_tdo         (o_tdo),
+    .o_tdo_oe      (o_tdo_oe),
+    .o_acc_valid   (tap_acc_valid),
+    .o_acc_write   (tap_acc_write),
+    .o_acc_addr    (tap_acc_addr),
+    .o_acc_wdata   (tap_acc_wdata),
+    .i_acc_status  (tap_acc_status),
+    .i_acc_rdata   (tap_acc_rdata)
+  );
+
+  cnm_tck_cdc u_tck_cdc (
+    .i_tck         (i_tck),
+    .i_trst_n      (i_trst_n),
+    .i_acc_valid   (tap_acc_valid),
+    .i_acc_write   (tap_acc_write),
+    .i_acc_addr    (tap_acc_addr),
+    .i_acc_wdata   (tap_acc_wdata),
+    .o_acc_status  (tap_acc_status),
+    .o_acc_rdata   (tap_acc_rdata),
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .o_reg_req     (reg_req),
+    .i_reg_rsp     (reg_rsp)
+  );
+
+  cnm_regs u_regs (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_reg_req        (reg_req),
+    .o_reg_rsp        (reg_rsp),
+    .o_budget         (cfg_budget),
+    .o_alg            (cfg_alg),
+    .o_row_fast       (cfg_row_fast),
+    .o_bg_mask        (cfg_bg_mask),
+    .o_range_first    (cfg_range_first),
+    .o_range_last     (cfg_range_last),
+    .o_elems          (cfg_elems),
+    .o_num_elems      (cfg_num_elems),
+    .o_cmd_run        (cmd_run),
+    .o_cmd_fuse_prog  (cmd_fuse_prog),
+    .o_cmd_reload     (cmd_reload),
+    .i_busy           (sched_busy),
+    .i_func_ready     (func_en),
+    .i_poweron_done   (poweron_done),
+    .i_poweron_cycles (poweron_cycles),
+    .i_run_done       (run_done),
+    .i_unrep          (ra_unrep),
+    .i_transient      (ra_transient),
+    .i_chain_err      (chain_err),
+    .i_fuse_busy      (fuse_prog_busy),
+    .i_fuse_done      (fuse_prog_done),
+    .i_fuse_err       (fuse_prog_err),
+    .i_fuse_full      (fuse_full),
+    .i_fuse_used      (fuse_used),
+    .i_fuse_bad       (fuse_bad),
+    .i_port_err       (|port_err),
+    .i_cmd_err        (cmd_err),
+    .o_res_rd         (res_rd),
+    .i_res_rdata      (res_rdata),
+    .i_res_rvalid     (res_rvalid),
+    .o_img_req        (reg_img_req),
+    .i_img_rsp        (reg_img_rsp)
+  );
+
+  cnm_result_file u_result_file (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (res_clear),
+    .o_clear_done (res_clear_done),
+    .i_wr         (res_wr),
+    .i_rd         (res_rd),
+    .o_rdata      (res_rdata),
+    .o_rvalid     (res_rvalid)
+  );
+
+  // Scheduler and March engine
+  cnm_sched u_sched (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_bist_on_reset  (i_bist_on_reset),
+    .i_budget         (cfg_budget),
+    .i_alg            (cfg_alg),
+    .i_row_fast       (cfg_row_fast),
+    .i_bg_mask        (cfg_bg_mask),
+    .i_range_first    (cfg_range_first),
+    .i_range_last     (cfg_range_last),
+    .i_cmd_run        (cmd_run),
+    .i_cmd_reload     (cmd_reload),
+    .i_fuse_busy      (fuse_prog_busy),
+    .o_func_en        (func_en),
+    .o_act            (act),
+    .o_type           (sess_type),
+    .o_march_start    (march_start),
+    .o_march_alg      (march_alg),
+    .o_march_row_fast (march_row_fast),
+    .o_march_bg_mask  (march_bg_mask),
+    .i_march_busy     (march_busy),
+    .i_march_done     (march_done),
+    .i_lanes_idle     (lanes_idle),
+    .i_lanes_overflow (lanes_overflow),
+    .o_run_start      (run_start),
+    .o_run_second     (run_second),
+    .i_ra_ready       (ra_ready),
+    .o_run_end        (run_end),
+    .i_ra_done        (ra_done),
+    .i_ra_retest      (ra_retest),
+    .o_img_clear      (img_clear),
+    .i_img_clear_done (img_clear_done),
+    .o_res_clear      (res_clear),
+    .i_res_clear_done (res_clear_done),
+    .o_fuse_load      (fuse_load),
+    .i_fuse_load_done (fuse_load_done),
+    .o_chain_load     (chain_load),
+    .i_chain_done     (chain_done),
+    .i_chain_err      (chain_err),
+    .o_busy           (sched_busy),
+    .o_poweron_done   (poweron_done),
+    .o_poweron_cycles (poweron_cycles),
+    .o_run_done       (run_done),
+    .o_cmd_err        (cmd_err)
+  );
+
+  cnm_march u_march (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_start      (march_start),
+    .i_type       (sess_type),
+    .i_alg        (march_alg),
+    .i_row_fast   (march_row_fast),
+    .i_bg_mask    (march_bg_mask),
+    .i_elems      (cfg_elems),
+    .i_num_elems  (cfg_num_elems),
+    .i_hold       (lanes_hold),
+    .o_op         (test_op),
+    .o_elem_start (elem_start),
+    .o_busy       (march_busy),
+    .o_done       (march_done)
+  );
+
+  // Bank ports, collars and arrays
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    cnm_bank_port #(
+      .BANK (b)
+    ) u_bank_port (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_func_en     (func_en),
+      .i_dat_req     (i_dat_req[b]),
+      .o_dat_ready   (o_dat_ready[b]),
+      .o_dat_rdata   (o_dat_rdata[b]),
+      .i_tag_req     (i_tag_req[b]),
+      .o_tag_ready   (o_tag_ready[b]),
+      .o_tag_rdata   (o_tag_rdata[b]),
+      .i_sf_req      (i_sf_req[b]),
+      .o_sf_ready    (o_sf_ready[b]),
+      .o_sf_rdata    (o_sf_rdata[b]),
+      .o_port_err    (port_err[b]),
+      .i_type        (sess_type),
+      .i_act         (act),
+      .i_op          (test_op),
+      .o_rpt         (bank_rpt[b]),
+      .i_chain_shift (chain_shift),
+      .i_chain_dat   (chain_dat_in[b]),
+      .o_chain_dat   (chain_dat_out[b]),
+      .i_chain_tag   (chain_tag_in[b]),
+      .o_chain_tag   (chain_tag_out[b]),
+      .i_chain_sf    (chain_sf_in[b]),
+      .o_chain_sf    (chain_sf_out[b])
+    );
+  end
+
+  // Chain order: data segments of banks 0 to 7, tag segments, snoop-filter
+  // segments, with one shift-enabled flop between consecutive segments
+  logic [NUM_CHAIN_STAGES-1:0] chain_stage_q;
+  logic [3*NUM_BANKS-1:0] chain_seg_out;
+
+  assign chain_seg_out = {chain_sf_out, chain_tag_out, chain_dat_out};
+
+  always_ff @(posedge i_clk) begin
+    if (chain_shift) begin
+      chain_stage_q <= chain_seg_out[NUM_CHAIN_STAGES-1:0];
+    end
+  end
+
+  assign {chain_sf_in, chain_tag_in, chain_dat_in} = {chain_stage_q, chain_si};
+  assign chain_so = chain_seg_out[3*NUM_BANKS-1];
+
+  // Fail capture and redundancy analysis
+  cnm_fail_lanes u_fail_lanes (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_type       (sess_type),
+    .i_op         (test_op),
+    .i_elem_start (elem_start),
+    .i_run_start  (run_start),
+    .i_bank_rpt   (bank_rpt),
+    .o_hold       (lanes_hold),
+    .o_idle       (lanes_idle),
+    .o_overflow   (lanes_overflow),
+    .o_fail_count (lanes_fail_count),
+    .o_evt        (lane_evt),
+    .i_ctl        (lane_ctl)
+  );
+
+  cnm_ra u_ra (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_type        (sess_type),
+    .i_act         (act),
+    .i_run_start   (run_start),
+    .i_run_second  (run_second),
+    .o_ready       (ra_ready),
+    .i_run_end     (run_end),
+    .o_done        (ra_done),
+    .o_retest      (ra_retest),
+    .i_evt         (lane_evt),
+    .o_ctl         (lane_ctl),
+    .i_overflow    (lanes_overflow),
+    .i_fail_count  (lanes_fail_count),
+    .o_img_req     (ra_img_req),
+    .i_img_rsp     (ra_img_rsp),
+    .o_res_wr      (res_wr),
+    .o_unrep       (ra_unrep),
+    .o_transient   (ra_transient)
+  );
+
+  // Repair image, chain and fuses
+  cnm_repair_dist u_repair_dist (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (img_clear),
+    .o_clear_done   (img_clear_done),
+    .i_fuse_img_req (fuse_img_req),
+    .o_fuse_img_rsp (fuse_img_rsp),
+    .i_ra_img_req   (ra_img_req),
+    .o_ra_img_rsp   (ra_img_rsp),
+    .i_reg_img_req  (reg_img_req),
+    .o_reg_img_rsp  (reg_img_rsp),
+    .i_load         (chain_load),
+    .o_load_done    (chain_done),
+    .o_load_err     (chain_err),
+    .o_chain_shift  (chain_shift),
+    .o_chain_si     (chain_si),
+    .i_chain_so     (chain_so)
+  );
+
+  cnm_fuse_ctrl u_fuse_ctrl (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .o_efuse      (o_efuse),
+    .i_efuse      (i_efuse),
+    .i_load       (fuse_load),
+    .o_load_done  (fuse_load_done),
+    .i_prog       (cmd_fuse_prog),
+    .o_prog_busy  (fuse_prog_busy),
+    .o_prog_done  (fuse_prog_done),
+    .o_prog_err   (fuse_prog_err),
+    .o_full       (fuse_full),
+    .o_used       (fuse_used),
+    .o_bad        (fuse_bad),
+    .o_img_req    (fuse_img_req),
+    .i_img_rsp    (fuse_img_rsp)
+  );
+
+  assign o_func_ready = func_en;
+
+endmodule

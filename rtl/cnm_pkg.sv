@@ -1,0 +1,411 @@
+// Shared types, geometry and codes of the Cornettin-MBIST subsystem
+package cnm_pkg;
+
+  // Build selection
+  localparam int unsigned BUILD_FACTORY = 0;
+  localparam int unsigned BUILD_FIELD = 1;
+
+  // Cache organisation
+  localparam int unsigned NUM_BANKS = 8;
+  localparam int unsigned NUM_WAYS = 16;
+  localparam int unsigned TAGS_PER_BANK = 4;
+  localparam int unsigned SFS_PER_BANK = 2;
+  localparam int unsigned NUM_DAT_ARRAYS = NUM_BANKS * NUM_WAYS;  // 128
+  localparam int unsigned NUM_TAG_ARRAYS = NUM_BANKS * TAGS_PER_BANK;  // 32
+  localparam int unsigned NUM_SF_ARRAYS = NUM_BANKS * SFS_PER_BANK;  // 16
+  localparam int unsigned NUM_ARRAYS = NUM_DAT_ARRAYS + NUM_TAG_ARRAYS + NUM_SF_ARRAYS;
+  localparam int unsigned TAG_ID_BASE = NUM_DAT_ARRAYS;  // 128
+  localparam int unsigned SF_ID_BASE = NUM_DAT_ARRAYS + NUM_TAG_ARRAYS;  // 160
+  localparam int unsigned ARRAY_ID_W = 8;
+
+  // Fail lanes, lane = id mod NUM_LANES
+  localparam int unsigned NUM_LANES = 32;
+  localparam int unsigned LANE_W = 5;
+  localparam int unsigned SLOTS_PER_BANK = 16;  // report slots of one bank port
+  localparam int unsigned SLOT_W = 4;
+
+  // Array geometry (logical, then physical with spares)
+  localparam int unsigned NUM_SPARE_ROWS = 4;
+  localparam int unsigned SPARE_W = 2;
+
+  localparam int unsigned DAT_ROWS = 512;
+  localparam int unsigned DAT_BITS = 128;
+  localparam int unsigned TAG_ROWS = 128;
+  localparam int unsigned TAG_BITS = 104;
+  localparam int unsigned TAG_WAY_BITS = 26;
+  localparam int unsigned SF_ROWS = 128;
+  localparam int unsigned SF_BITS = 60;
+
+  localparam int unsigned DAT_PHYS_ROWS = DAT_ROWS + NUM_SPARE_ROWS;  // 516
+  localparam int unsigned DAT_PHYS_BITS = DAT_BITS + 1;  // 129
+  localparam int unsigned TAG_PHYS_ROWS = TAG_ROWS + NUM_SPARE_ROWS;  // 132
+  localparam int unsigned TAG_PHYS_BITS = TAG_BITS + 1;  // 105
+  localparam int unsigned SF_PHYS_ROWS = SF_ROWS + NUM_SPARE_ROWS;  // 132
+  localparam int unsigned SF_PHYS_BITS = SF_BITS + 1;  // 61
+
+  localparam int unsigned MAX_PHYS_BITS = DAT_PHYS_BITS;
+  localparam int unsigned PHYS_ADDR_W = 10;  // physical word address, 0 to 515
+  localparam int unsigned ROW_W = 9;  // logical word address of a data array
+  localparam int unsigned SET_W = 7;  // logical word address of a tag or snoop-filter array
+  localparam int unsigned WAY_W = 4;
+  localparam int unsigned BIT_IDX_W = 7;  // physical bit index 0 to 128
+
+  // Column field of the physical address, used by row-fast ordering
+  localparam int unsigned DAT_COL_W = 2;
+
+  // Array types
+  typedef enum logic [1:0] {
+    ARR_DAT = 2'd0,
+    ARR_TAG = 2'd1,
+    ARR_SF  = 2'd2
+  } arr_type_e;
+
+  function automatic arr_type_e array_type(input logic [ARRAY_ID_W-1:0] id);
+    if (int'(id) < TAG_ID_BASE) return ARR_DAT;
+    if (int'(id) < SF_ID_BASE) return ARR_TAG;
+    return ARR_SF;
+  endfunction
+
+  function automatic int unsigned phys_rows(input arr_type_e t);
+    case (t)
+      ARR_DAT: return DAT_PHYS_ROWS;
+      ARR_TAG: return TAG_PHYS_ROWS;
+      default: return SF_PHYS_ROWS;
+    endcase
+  endfunction
+
+  function automatic int unsigned phys_bits(input arr_type_e t);
+    case (t)
+      ARR_DAT: return DAT_PHYS_BITS;
+      ARR_TAG: return TAG_PHYS_BITS;
+      default: return SF_PHYS_BITS;
+    endcase
+  endfunction
+
+  // Backgrounds: bit j of the word at physical address a, before polarity
+  //   BG_SOLID      0
+  //   BG_CHECKER    j[0] ^ a[0]
+  //   BG_ROW_STRIPE row field bit 0 (a[2] for data, a[0] otherwise)
+  //   BG_COL_STRIPE j[0]
+  //   BG_INTRA + k  bit k of j, k = 0 to ceil(log2 W)
+  localparam int unsigned BG_W = 4;
+  localparam logic [BG_W-1:0] BG_SOLID = 4'd0;
+  localparam logic [BG_W-1:0] BG_CHECKER = 4'd1;
+  localparam logic [BG_W-1:0] BG_ROW_STRIPE = 4'd2;
+  localparam logic [BG_W-1:0] BG_COL_STRIPE = 4'd3;
+  localparam logic [BG_W-1:0] BG_INTRA = 4'd4;
+  localparam int unsigned NUM_BG = 13;  // codes 0 to 12
+
+  // Number of intra-word backgrounds of a type, ceil(log2 W) + 1
+  function automatic int unsigned num_intra_bg(input arr_type_e t);
+    case (t)
+      ARR_DAT: return 9;
+      ARR_TAG: return 8;
+      default: return 7;
+    endcase
+  endfunction
+
+  // March operations: {write, value}
+  typedef enum logic [1:0] {
+    OP_R0 = 2'b00,
+    OP_R1 = 2'b01,
+    OP_W0 = 2'b10,
+    OP_W1 = 2'b11
+  } march_op_e;
+
+  typedef enum logic [1:0] {
+    DIR_UP     = 2'd0,
+    DIR_DOWN   = 2'd1,
+    DIR_EITHER = 2'd2
+  } march_dir_e;
+
+  localparam int unsigned MAX_ELEMS = 16;
+  localparam int unsigned MAX_OPS = 6;
+  localparam int unsigned PAUSE_W = 14;
+
+  // Element table entry, also the layout of the ELEM registers
+  typedef struct packed {
+    logic [PAUSE_W-1:0] pause_len;  // [31:18] cycles of a pause element
+    march_op_e [MAX_OPS-1:0] ops;  // [17:6] op i at [7+2i:6+2i]
+    logic pause;  // [5]
+    march_dir_e dir;  // [4:3]
+    logic [2:0] num_ops;  // [2:0] 1 to 6
+  } march_elem_t;
+
+  // Algorithm selection
+  typedef enum logic [2:0] {
+    ALG_MATS_PLUS = 3'd0,
+    ALG_MARCH_X   = 3'd1,
+    ALG_MARCH_CM  = 3'd2,
+    ALG_MARCH_B   = 3'd3,
+    ALG_INIT      = 3'd4,  // one write element, the initialization sweep
+    ALG_TABLE     = 3'd7
+  } march_alg_e;
+
+  // One test operation, broadcast from the March engine to the bank ports
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic value;  // data polarity: 1 writes or expects the inverted background
+    logic cmp;  // compare enable, clear for reads of words not yet written in the run
+    logic [BG_W-1:0] bg;
+    logic [PHYS_ADDR_W-1:0] addr;
+  } test_op_t;
+
+  // Pipeline from the engine's op register to the lane report at the core
+  // (bank op register, macro, compare stage 1, compare stage 2, bank lane
+  // register, core lane register)
+  localparam int unsigned LANE_LATENCY = 6;
+
+  // Fail report of one collar, one per compared read
+  typedef struct packed {
+    logic fail;  // a main bit failed
+    logic multi;  // two or more main bits failed
+    logic [BIT_IDX_W-1:0] idx;  // lowest failing main bit
+    logic spio;  // the spare I/O bit failed
+  } fail_rpt_t;
+
+  // Session activation bus: clear, then one array id per cycle
+  typedef struct packed {
+    logic clear;
+    logic valid;
+    logic [ARRAY_ID_W-1:0] id;
+  } act_cmd_t;
+
+  // Functional port bundles of one bank
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [WAY_W-1:0] way;
+    logic [ROW_W-1:0] addr;  // {set, word}
+    logic [DAT_BITS-1:0] wdata;
+  } dat_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAGS_PER_BANK-1:0] wstrb;
+    logic [SET_W-1:0] set;
+    logic [TAG_BITS-1:0] wdata;
+  } tag_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SFS_PER_BANK-1:0] wstrb;
+    logic [SET_W-1:0] set;
+    logic [SF_BITS-1:0] wdata;
+  } sf_req_t;
+
+  typedef logic [DAT_BITS-1:0] dat_rdata_t;
+  typedef logic [TAGS_PER_BANK-1:0][TAG_BITS-1:0] tag_rdata_t;
+  typedef logic [SFS_PER_BANK-1:0][SF_BITS-1:0] sf_rdata_t;
+
+  // Repair register of one collar, also one segment of the serial chain.
+  // Tag and snoop-filter collars use the low SET_W bits of the row.
+  typedef struct packed {
+    logic valid;
+    logic retired;
+    logic [ROW_W-1:0] row;
+  } spare_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BIT_IDX_W-1:0] idx;  // failing I/O shifted out
+  } col_entry_t;
+
+  typedef struct packed {
+    spare_entry_t [NUM_SPARE_ROWS-1:0] spare;
+    col_entry_t col;
+  } repair_reg_t;
+
+  localparam int unsigned DAT_CHAIN_BITS = NUM_SPARE_ROWS * (2 + ROW_W) + 1 + BIT_IDX_W;  // 52
+  localparam int unsigned NARROW_CHAIN_BITS = NUM_SPARE_ROWS * (2 + SET_W) + 1 + BIT_IDX_W;  // 44
+
+  // Repair image entry, one per array
+  typedef struct packed {
+    logic valid;
+    logic [ROW_W-1:0] row;
+    logic fused;
+    logic cand;  // fuse candidate
+  } img_spare_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BIT_IDX_W-1:0] idx;
+    logic fused;
+    logic cand;
+  } img_col_t;
+
+  typedef struct packed {
+    logic reserved;  // [63]
+    logic spio_retired;  // [62]
+    logic [NUM_SPARE_ROWS-1:0] retired;  // [61:58]
+    img_col_t col;  // [57:48]
+    img_spare_t [NUM_SPARE_ROWS-1:0] spare;  // spare i at [12i+11:12i]
+  } img_entry_t;
+
+  localparam int unsigned IMG_W = 64;
+
+  // Result file entry, one per array
+  typedef struct packed {
+    logic [7:0] reserved;  // [31:24]
+    logic [7:0] fail_count;  // [23:16] saturating
+    logic hard;  // [15] a fuse candidate was added
+    logic spio_bad;  // [14]
+    logic [NUM_SPARE_ROWS-1:0] spare_bad;  // [13:10]
+    logic spio_used;  // [9]
+    logic [2:0] rows_used;  // [8:6]
+    logic repaired;  // [5]
+    logic overflow;  // [4] a run of the array overflowed its lane
+    logic transient;  // [3]
+    logic unrepairable;  // [2]
+    logic failed;  // [1]
+    logic tested;  // [0]
+  } result_t;
+
+  localparam int unsigned RESULT_W = 32;
+
+  // Fuse records
+  localparam int unsigned NUM_FUSE_RECORDS = 128;
+  localparam int unsigned FUSE_ADDR_W = 7;
+  localparam int unsigned FUSE_BIT_W = 5;
+
+  typedef enum logic [1:0] {
+    FREC_NONE   = 2'd0,
+    FREC_ROW    = 2'd1,
+    FREC_COL    = 2'd2,
+    FREC_RETIRE = 2'd3
+  } fuse_kind_e;
+
+  typedef struct packed {
+    logic seal;  // [31] programmed last
+    fuse_kind_e kind;  // [30:29]
+    logic [ARRAY_ID_W-1:0] id;  // [28:21]
+    logic [SPARE_W-1:0] spare;  // [20:19], 3 retires the spare I/O
+    logic [ROW_W-1:0] addr;  // [18:10] row or column
+    logic [1:0] reserved;  // [9:8]
+    logic [7:0] crc;  // [7:0] over bits 30 down to 8
+  } fuse_rec_t;
+
+  localparam logic [7:0] FUSE_CRC_POLY = 8'h07;  // x^8 + x^2 + x + 1
+  localparam logic [7:0] FUSE_CRC_INIT = 8'hFF;
+
+  // eFuse digital interface
+  typedef struct packed {
+    logic req;  // one-cycle request, only while busy is low
+    logic prog;  // 1 programs one bit, 0 reads a word
+    logic [FUSE_ADDR_W-1:0] addr;
+    logic [FUSE_BIT_W-1:0] bit_sel;
+  } efuse_req_t;
+
+  typedef struct packed {
+    logic busy;
+    logic [31:0] rdata;
+  } efuse_rsp_t;
+
+
+  // Repair image port, one per user of the image
+  typedef struct packed {
+    logic valid;  // held until gnt
+    logic write;
+    logic [ARRAY_ID_W-1:0] id;
+    logic [IMG_W-1:0] wdata;
+  } img_req_t;
+
+  typedef struct packed {
+    logic gnt;  // the request is taken in this cycle
+    logic rvalid;  // read data, IMG_RD_LATENCY cycles after the grant of a read
+    logic [IMG_W-1:0] rdata;
+  } img_rsp_t;
+
+  localparam int unsigned IMG_RD_LATENCY = 2;
+
+  // Result file ports
+  typedef struct packed {
+    logic valid;
+    logic [ARRAY_ID_W-1:0] id;
+    logic [RESULT_W-1:0] data;
+  } res_wr_t;
+
+  typedef struct packed {
+    logic valid;  // held until rvalid
+    logic [ARRAY_ID_W-1:0] id;
+  } res_rd_t;
+
+  // Serial repair chain: data segments of banks 0 to 7, then tag segments,
+  // then snoop-filter segments, one pipeline flop between segments
+  localparam int unsigned BANK_DAT_CHAIN_BITS = NUM_WAYS * DAT_CHAIN_BITS;
+  localparam int unsigned BANK_TAG_CHAIN_BITS = TAGS_PER_BANK * NARROW_CHAIN_BITS;
+  localparam int unsigned BANK_SF_CHAIN_BITS = SFS_PER_BANK * NARROW_CHAIN_BITS;
+  localparam int unsigned NUM_CHAIN_STAGES = 3 * NUM_BANKS - 1;
+  localparam int unsigned CHAIN_LEN = NUM_BANKS *
+      (BANK_DAT_CHAIN_BITS + BANK_TAG_CHAIN_BITS + BANK_SF_CHAIN_BITS) + NUM_CHAIN_STAGES;
+
+  // Register bus on clk, one access at a time
+  localparam int unsigned REG_ADDR_W = 12;
+
+  typedef struct packed {
+    logic valid;  // held until ack
+    logic write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [31:0] wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic ack;  // one cycle
+    logic err;
+    logic [31:0] rdata;
+  } reg_rsp_t;
+
+  // Register addresses (word addresses)
+  localparam logic [REG_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [REG_ADDR_W-1:0] REG_CTRL = 12'h001;
+  localparam logic [REG_ADDR_W-1:0] REG_STATUS = 12'h002;
+  localparam logic [REG_ADDR_W-1:0] REG_BUDGET = 12'h003;
+  localparam logic [REG_ADDR_W-1:0] REG_ALGO = 12'h004;
+  localparam logic [REG_ADDR_W-1:0] REG_BGSEL = 12'h005;
+  localparam logic [REG_ADDR_W-1:0] REG_RANGE = 12'h006;
+  localparam logic [REG_ADDR_W-1:0] REG_POWERON = 12'h007;
+  localparam logic [REG_ADDR_W-1:0] REG_FUSE = 12'h008;
+  localparam logic [REG_ADDR_W-1:0] REG_SEL = 12'h009;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT = 12'h00A;
+  localparam logic [REG_ADDR_W-1:0] REG_IMAGE_LO = 12'h00B;
+  localparam logic [REG_ADDR_W-1:0] REG_IMAGE_HI = 12'h00C;
+  localparam logic [REG_ADDR_W-1:0] REG_ELEM0 = 12'h010;  // to 0x01F
+
+  localparam logic [31:0] REG_ID_VALUE = 32'hC0A7_0100;
+
+  // CTRL bits (commands self-clear)
+  localparam int unsigned CTRL_RUN = 0;
+  localparam int unsigned CTRL_FUSE_PROG = 1;
+  localparam int unsigned CTRL_RELOAD = 2;
+
+  // STATUS bits (sticky bits are cleared by writing 1)
+  localparam int unsigned ST_BUSY = 0;
+  localparam int unsigned ST_FUNC_READY = 1;
+  localparam int unsigned ST_POWERON_DONE = 2;
+  localparam int unsigned ST_RUN_DONE = 3;  // sticky
+  localparam int unsigned ST_UNREPAIRABLE = 4;  // sticky
+  localparam int unsigned ST_TRANSIENT = 5;  // sticky
+  localparam int unsigned ST_CHAIN_ERR = 6;  // sticky
+  localparam int unsigned ST_FUSE_BUSY = 7;
+  localparam int unsigned ST_FUSE_DONE = 8;  // sticky
+  localparam int unsigned ST_FUSE_ERR = 9;  // sticky
+  localparam int unsigned ST_FUSE_FULL = 10;  // sticky
+  localparam int unsigned ST_PORT_ERR = 11;  // sticky
+  localparam int unsigned ST_CMD_ERR = 12;  // sticky
+
+  // TAP
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
+  localparam logic [IR_W-1:0] IR_REGACC = 4'h8;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
+  localparam logic [31:0] TAP_IDCODE = 32'h10CB_0001;
+
+  // Register-access data register: {status, write, addr, data}
+  localparam int unsigned TAP_STATUS_W = 3;
+  localparam int unsigned REGACC_DR_W = TAP_STATUS_W + 1 + REG_ADDR_W + 32;  // 48
+  localparam int unsigned TAP_ST_DONE = 0;  // the previous access completed
+  localparam int unsigned TAP_ST_BUSY = 1;  // the previous access is still in flight
+  localparam int unsigned TAP_ST_ERR = 2;  // the previous access was refused
+
+endpackage
