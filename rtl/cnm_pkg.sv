@@ -280,13 +280,14 @@ package cnm_pkg;
     logic seal;  // [31] programmed last
     fuse_kind_e kind;  // [30:29]
     logic [ARRAY_ID_W-1:0] id;  // [28:21]
-    logic [SPARE_W-1:0] spare;  // [20:19], 3 retires the spare I/O
-    logic [ROW_W-1:0] addr;  // [18:10] row or column
+    logic [SPARE_W-1:0] spare;  // [20:19]
+    logic [ROW_W-1:0] addr;  // [18:10] row or column, retire: [8] selects the spare I/O
     logic [1:0] reserved;  // [9:8]
     logic [7:0] crc;  // [7:0] over bits 30 down to 8
   } fuse_rec_t;
 
-  localparam logic [7:0] FUSE_CRC_POLY = 8'h07;  // x^8 + x^2 + x + 1
+  // x^8 + x^2 + x + 1 in the signature unit's tap form (bit k-1 for x^k)
+  localparam logic [7:0] FUSE_CRC_POLY = 8'h83;
   localparam logic [7:0] FUSE_CRC_INIT = 8'hFF;
 
   // eFuse digital interface

@@ -1,0 +1,164 @@
+// Reference functions for the repair testbenches, written from the record and chain formats
+package cnm_repair_tb_pkg;
+  import cnm_pkg::*;
+
+  localparam int unsigned CRC_BITS = 8;
+
+  // Record CRC as the register sequence s(t+1) = s(t) ^ s(t-1) ^ s(t-7) ^ d(t),
+  // which is what x^8 + x^2 + x + 1 with feedback into stage 1 produces.
+  // Stage k holds s(t-k+1), and the seed puts 1 in every stage.
+  function automatic logic [7:0] sw_crc(input logic [31:0] word);
+    bit history[$];
+    logic [7:0] crc;
+    for (int k = 0; k < CRC_BITS; k++) begin
+      history.push_back(FUSE_CRC_INIT[CRC_BITS-1-k]);
+    end
+    // history[0] is the oldest value, history[$] the newest (stage 1)
+    for (int b = 30; b >= 8; b--) begin
+      int unsigned n;
+      bit next;
+      n = history.size();
+      next = history[n-1] ^ history[n-2] ^ history[n-8] ^ word[b];
+      history.push_back(next);
+    end
+    for (int k = 0; k < CRC_BITS; k++) begin
+      crc[k] = history[history.size()-1-k];
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] make_record(input fuse_kind_e kind, input int unsigned id,
+                                              input int unsigned spare, input int unsigned addr,
+                                              input bit sealed);
+    fuse_rec_t rec;
+    rec = '0;
+    rec.kind = kind;
+    rec.id = ARRAY_ID_W'(id);
+    rec.spare = SPARE_W'(spare);
+    rec.addr = ROW_W'(addr);
+    rec.crc = sw_crc(32'(rec));
+    rec.seal = sealed;
+    return 32'(rec);
+  endfunction
+
+  // Power-on apply rules on a whole image
+  typedef img_entry_t image_t[NUM_ARRAYS];
+
+  function automatic bit record_good(input logic [31:0] word);
+    fuse_rec_t rec;
+    rec = fuse_rec_t'(word);
+    return rec.seal && (rec.crc == sw_crc(word)) && (rec.kind != FREC_NONE) &&
+           (int'(rec.id) < NUM_ARRAYS);
+  endfunction
+
+  task automatic model_load(input logic [31:0] fuses[NUM_FUSE_RECORDS], output image_t image,
+                            output int unsigned used, output int unsigned bad);
+    foreach (image[id]) image[id] = '0;
+    used = 0;
+    bad = 0;
+    for (int slot = 0; slot < NUM_FUSE_RECORDS; slot++) begin
+      fuse_rec_t rec;
+      int unsigned id;
+      int unsigned sp;
+      int unsigned row;
+      if (fuses[slot] == '0) continue;
+      used = slot + 1;
+      if (!record_good(fuses[slot])) begin
+        bad++;
+        continue;
+      end
+      rec = fuse_rec_t'(fuses[slot]);
+      id = int'(rec.id);
+      sp = int'(rec.spare);
+      row = int'(rec.addr);
+      if (id >= TAG_ID_BASE) row = row % (1 << SET_W);
+      case (rec.kind)
+        FREC_ROW: begin
+          for (int other = 0; other < NUM_SPARE_ROWS; other++) begin
+            if (other != sp && image[id].spare[other].valid && image[id].spare[other].row == row) begin
+              image[id].spare[other] = '0;
+            end
+          end
+          image[id].spare[sp].valid = 1;
+          image[id].spare[sp].row = ROW_W'(row);
+          image[id].spare[sp].fused = 1;
+          image[id].spare[sp].cand = 0;
+        end
+        FREC_COL: begin
+          image[id].col.valid = 1;
+          image[id].col.idx = rec.addr[BIT_IDX_W-1:0];
+          image[id].col.fused = 1;
+          image[id].col.cand = 0;
+        end
+        default: begin
+          if (rec.addr >= 256) begin
+            image[id].spio_retired = 1;
+            image[id].col = '0;
+          end else begin
+            image[id].retired[sp] = 1;
+            image[id].spare[sp] = '0;
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // Records that programming must append for an image, in order. Elements
+  // 0 to 3 are the spares (row map or retire), 4 the spare I/O retire and 5
+  // the column map.
+  localparam int unsigned ELEM_SPIO = NUM_SPARE_ROWS;
+  localparam int unsigned ELEM_COL = NUM_SPARE_ROWS + 1;
+
+  task automatic model_candidates(input image_t image, ref logic [31:0] records[$],
+                                  ref int unsigned ids[$], ref int unsigned elems[$]);
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
+        if (!image[id].spare[sp].cand) continue;
+        if (image[id].retired[sp]) begin
+          records.push_back(make_record(FREC_RETIRE, id, sp, 0, 1));
+        end else if (image[id].spare[sp].valid && !image[id].spare[sp].fused) begin
+          records.push_back(make_record(FREC_ROW, id, sp, int'(image[id].spare[sp].row), 1));
+        end else begin
+          continue;
+        end
+        ids.push_back(id);
+        elems.push_back(sp);
+      end
+      if (image[id].spio_retired && image[id].col.cand) begin
+        records.push_back(make_record(FREC_RETIRE, id, 0, 256, 1));
+        ids.push_back(id);
+        elems.push_back(ELEM_SPIO);
+      end else if (image[id].col.valid && image[id].col.cand && !image[id].col.fused &&
+                   !image[id].spio_retired) begin
+        records.push_back(make_record(FREC_COL, id, 0, int'(image[id].col.idx), 1));
+        ids.push_back(id);
+        elems.push_back(ELEM_COL);
+      end
+    end
+  endtask
+
+  // Collar repair register contents for an image entry, as bits R[0] upward
+  function automatic int unsigned chain_bits(input int unsigned id);
+    return (id < TAG_ID_BASE) ? DAT_CHAIN_BITS : NARROW_CHAIN_BITS;
+  endfunction
+
+  function automatic logic [DAT_CHAIN_BITS-1:0] collar_value(input int unsigned id,
+                                                             input img_entry_t entry);
+    logic [DAT_CHAIN_BITS-1:0] value;
+    int unsigned row_bits;
+    int unsigned pos;
+    row_bits = (id < TAG_ID_BASE) ? ROW_W : SET_W;
+    value = '0;
+    for (int b = 0; b < BIT_IDX_W; b++) value[b] = entry.col.idx[b];
+    value[BIT_IDX_W] = entry.col.valid && !entry.spio_retired;
+    pos = BIT_IDX_W + 1;
+    for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
+      for (int b = 0; b < row_bits; b++) value[pos+b] = entry.spare[sp].row[b];
+      value[pos+row_bits] = entry.retired[sp];
+      value[pos+row_bits+1] = entry.spare[sp].valid && !entry.retired[sp];
+      pos += row_bits + 2;
+    end
+    return value;
+  endfunction
+
+endpackage

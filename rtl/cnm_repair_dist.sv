@@ -1,0 +1,504 @@
+// Repair image and serial repair chain. The image RAM holds one entry per
+// array and is shared by the fuse controller, the analysis and the registers
+// through a round-robin arbiter, behind the clear sweep and the chain's own
+// reads. A chain load streams every collar's repair register, derived from
+// its image entry, into the chain one bit per cycle and then streams it once
+// more while comparing what comes out of the far end.
+module cnm_repair_dist
+  import cnm_pkg::*;
+(
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  logic     i_clear,
+    output logic     o_clear_done,
+    input  img_req_t i_fuse_img_req,
+    output img_rsp_t o_fuse_img_rsp,
+    input  img_req_t i_ra_img_req,
+    output img_rsp_t o_ra_img_rsp,
+    input  img_req_t i_reg_img_req,
+    output img_rsp_t o_reg_img_rsp,
+    input  logic     i_load,
+    output logic     o_load_done,
+    output logic     o_load_err,
+    output logic     o_chain_shift,
+    output logic     o_chain_si,
+    input  logic     i_chain_so
+);
+
+  localparam int unsigned ADDR_W = $clog2(NUM_ARRAYS);
+  localparam logic [ADDR_W-1:0] LAST_ID = ADDR_W'(NUM_ARRAYS - 1);
+  localparam int unsigned NUM_PORTS = 3;
+  localparam int unsigned PORT_FUSE = 0;
+  localparam int unsigned PORT_RA = 1;
+  localparam int unsigned PORT_REG = 2;
+
+  // One collar segment plus the pipeline flop that may follow it
+  localparam int unsigned SEG_W = DAT_CHAIN_BITS + 1;
+  localparam int unsigned SEG_LEN_W = $clog2(SEG_W + 1);
+
+  img_req_t [NUM_PORTS-1:0] port_req;
+  logic [NUM_PORTS-1:0] port_pick;
+  logic [NUM_PORTS-1:0] port_gnt;
+  logic [1:0] rr_r;
+
+  logic clearing_r;
+  logic [ADDR_W-1:0] clear_id_r;
+  logic clear_done_r;
+
+  logic running_r;
+  logic fetch_pending_r;
+  logic fetch_pass_r;
+  logic [ADDR_W-1:0] fetch_id_r;
+  logic fetch_done_r;
+  logic fetch_req;
+  logic fetch_last;
+
+  logic nxt_valid_r;
+  logic [SEG_W-1:0] nxt_bits_r;
+  logic [SEG_LEN_W-1:0] nxt_len_r;
+  logic nxt_pass_r;
+  logic nxt_last_r;
+
+  logic streaming_r;
+  logic [SEG_W-1:0] cur_bits_r;
+  logic [SEG_LEN_W-1:0] cur_len_r;
+  logic cur_pass_r;
+  logic cur_last_r;
+  logic cur_final_bit;
+
+  logic shift_r;
+  logic si_r;
+  logic check_r;
+  logic end_r;
+  logic so_q;
+  logic si_q;
+  logic check_q;
+  logic end_q;
+  logic load_done_r;
+  logic load_err_r;
+
+  logic s1_valid_r;
+  logic s1_write_r;
+  logic [ADDR_W-1:0] s1_id_r;
+  logic [IMG_W-1:0] s1_wdata_r;
+  logic [NUM_PORTS-1:0] s1_port_r;
+  logic s1_chain_r;
+  logic [NUM_PORTS-1:0] s2_port_r;
+  logic s2_chain_r;
+  logic [ADDR_W-1:0] s2_id_r;
+  logic [ADDR_W-1:0] s1_fetch_id_r;
+  logic s1_fetch_pass_r;
+  logic s1_fetch_last_r;
+  logic s2_fetch_pass_r;
+  logic s2_fetch_last_r;
+
+  logic [IMG_W-1:0] ram_rdata;
+
+  // Arbitration
+  assign port_req  = {i_reg_img_req, i_ra_img_req, i_fuse_img_req};
+  assign fetch_req = running_r && !fetch_done_r && !fetch_pending_r && !nxt_valid_r && !clearing_r;
+
+  always_comb begin
+    logic [NUM_PORTS-1:0] valid;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      valid[port] = port_req[port].valid;
+    end
+    port_pick = '0;
+    case (rr_r)
+      2'd1: begin
+        if (valid[PORT_RA]) port_pick[PORT_RA] = 1'b1;
+        else if (valid[PORT_REG]) port_pick[PORT_REG] = 1'b1;
+        else if (valid[PORT_FUSE]) port_pick[PORT_FUSE] = 1'b1;
+      end
+      2'd2: begin
+        if (valid[PORT_REG]) port_pick[PORT_REG] = 1'b1;
+        else if (valid[PORT_FUSE]) port_pick[PORT_FUSE] = 1'b1;
+        else if (valid[PORT_RA]) port_pick[PORT_RA] = 1'b1;
+      end
+      default: begin
+        if (valid[PORT_FUSE]) port_pick[PORT_FUSE] = 1'b1;
+        else if (valid[PORT_RA]) port_pick[PORT_RA] = 1'b1;
+        else if (valid[PORT_REG]) port_pick[PORT_REG] = 1'b1;
+      end
+    endcase
+  end
+
+  assign port_gnt = (!i_rst_n || clearing_r || fetch_req) ? '0 : port_pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_r <= '0;
+    end else if (port_gnt[PORT_FUSE]) begin
+      rr_r <= 2'd1;
+    end else if (port_gnt[PORT_RA]) begin
+      rr_r <= 2'd2;
+    end else if (port_gnt[PORT_REG]) begin
+      rr_r <= 2'd0;
+    end
+  end
+
+  // Access register ahead of the macro
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_write_r <= 1'b0;
+      s1_port_r  <= '0;
+      s1_chain_r <= 1'b0;
+    end else begin
+      s1_valid_r <= clearing_r || fetch_req || (|port_gnt);
+      s1_write_r <= clearing_r || (|(port_gnt & {port_req[PORT_REG].write,
+                                                  port_req[PORT_RA].write,
+                                                  port_req[PORT_FUSE].write}));
+      s1_chain_r <= fetch_req;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        s1_port_r[port] <= port_gnt[port] && !port_req[port].write;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clearing_r) begin
+      s1_id_r <= clear_id_r;
+      s1_wdata_r <= '0;
+    end else if (fetch_req) begin
+      s1_id_r <= fetch_id_r;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_gnt[port]) begin
+          s1_id_r <= ADDR_W'(port_req[port].id);
+          s1_wdata_r <= port_req[port].wdata;
+        end
+      end
+    end
+    s1_fetch_id_r   <= fetch_id_r;
+    s1_fetch_pass_r <= fetch_pass_r;
+    s1_fetch_last_r <= fetch_last;
+  end
+
+  cnm_ram_sp #(
+      .DEPTH(NUM_ARRAYS),
+      .WIDTH(IMG_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_ce   (s1_valid_r),
+      .i_we   (s1_write_r),
+      .i_addr (s1_id_r),
+      .i_wdata(s1_wdata_r),
+      .o_rdata(ram_rdata)
+  );
+
+  // Read return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_port_r  <= '0;
+      s2_chain_r <= 1'b0;
+    end else begin
+      s2_port_r  <= s1_port_r;
+      s2_chain_r <= s1_chain_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_id_r <= s1_fetch_id_r;
+    s2_fetch_pass_r <= s1_fetch_pass_r;
+    s2_fetch_last_r <= s1_fetch_last_r;
+  end
+
+  always_comb begin
+    o_fuse_img_rsp.gnt = port_gnt[PORT_FUSE];
+    o_fuse_img_rsp.rvalid = s2_port_r[PORT_FUSE];
+    o_fuse_img_rsp.rdata = ram_rdata;
+    o_ra_img_rsp.gnt = port_gnt[PORT_RA];
+    o_ra_img_rsp.rvalid = s2_port_r[PORT_RA];
+    o_ra_img_rsp.rdata = ram_rdata;
+    o_reg_img_rsp.gnt = port_gnt[PORT_REG];
+    o_reg_img_rsp.rvalid = s2_port_r[PORT_REG];
+    o_reg_img_rsp.rdata = ram_rdata;
+  end
+
+  // Clear sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r   <= 1'b0;
+      clear_id_r   <= '0;
+      clear_done_r <= 1'b0;
+    end else begin
+      clear_done_r <= 1'b0;
+      if (clearing_r) begin
+        clear_id_r <= clear_id_r + 1'b1;
+        if (clear_id_r == LAST_ID) begin
+          clearing_r   <= 1'b0;
+          clear_done_r <= 1'b1;
+        end
+      end else if (i_clear) begin
+        clearing_r <= 1'b1;
+        clear_id_r <= '0;
+      end
+    end
+  end
+
+  assign o_clear_done = clear_done_r;
+
+  // Chain segments from image entries. The fused and candidate bits stay in
+  // the image and never reach a collar.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SEG_W-1:0] segment_bits(input img_entry_t entry,
+                                                    input logic [ADDR_W-1:0] id);
+    repair_reg_t register;
+    logic [SEG_W-1:0] bits;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      register.spare[i].valid = entry.spare[i].valid && !entry.retired[i];
+      register.spare[i].retired = entry.retired[i];
+      register.spare[i].row = entry.spare[i].row;
+    end
+    register.col.valid = entry.col.valid && !entry.spio_retired;
+    register.col.idx = entry.col.idx;
+    bits = '0;
+    if (array_type(ARRAY_ID_W'(id)) == ARR_DAT) begin
+      bits[DAT_CHAIN_BITS-1:0] = register;
+    end else begin
+      bits[BIT_IDX_W:0] = register.col;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        bits[BIT_IDX_W+1+i*(SET_W+2)+:SET_W+2] = {
+          register.spare[i].valid, register.spare[i].retired, register.spare[i].row[SET_W-1:0]
+        };
+      end
+    end
+    return bits;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The flop after a segment sits between the segment's lowest id and the
+  // next lower id, so the stream carries one filler bit there
+  function automatic logic [SEG_LEN_W-1:0] segment_len(input logic [ADDR_W-1:0] id);
+    int unsigned bits;
+    logic seg_first;
+    case (array_type(
+        ARRAY_ID_W'(id)
+    ))
+      ARR_DAT: begin
+        bits = DAT_CHAIN_BITS;
+        seg_first = (id[$clog2(NUM_WAYS)-1:0] == '0) && (id != '0);
+      end
+      ARR_TAG: begin
+        bits = NARROW_CHAIN_BITS;
+        seg_first = (id[$clog2(TAGS_PER_BANK)-1:0] == '0);
+      end
+      default: begin
+        bits = NARROW_CHAIN_BITS;
+        seg_first = (id[$clog2(SFS_PER_BANK)-1:0] == '0);
+      end
+    endcase
+    return SEG_LEN_W'(bits + (seg_first ? 1 : 0));
+  endfunction
+
+  // Fetch order: ids 175 down to 0, twice. A segment is fetched only once the
+  // previous one has left the prefetch register, and its read returns within
+  // three cycles, far inside the 44 shifts of the shortest segment.
+  assign fetch_last = fetch_pass_r && (fetch_id_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      fetch_pending_r <= 1'b0;
+      fetch_pass_r <= 1'b0;
+      fetch_id_r <= '0;
+      fetch_done_r <= 1'b0;
+    end else begin
+      if (i_load && !running_r) begin
+        running_r <= 1'b1;
+        fetch_pass_r <= 1'b0;
+        fetch_id_r <= LAST_ID;
+        fetch_done_r <= 1'b0;
+      end else if (streaming_r && cur_final_bit && cur_last_r) begin
+        running_r <= 1'b0;
+      end
+
+      if (fetch_req) begin
+        fetch_pending_r <= 1'b1;
+        if (fetch_id_r == '0) begin
+          fetch_id_r   <= LAST_ID;
+          fetch_pass_r <= 1'b1;
+          fetch_done_r <= fetch_pass_r;
+        end else begin
+          fetch_id_r <= fetch_id_r - 1'b1;
+        end
+      end else if (s2_chain_r) begin
+        fetch_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // Prefetched segment and the segment being shifted
+  assign cur_final_bit = (cur_len_r == SEG_LEN_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nxt_valid_r <= 1'b0;
+      streaming_r <= 1'b0;
+      cur_len_r   <= '0;
+      cur_pass_r  <= 1'b0;
+      cur_last_r  <= 1'b0;
+    end else begin
+      if (s2_chain_r) begin
+        nxt_valid_r <= 1'b1;
+      end else if ((streaming_r && cur_final_bit) || (running_r && !streaming_r)) begin
+        nxt_valid_r <= 1'b0;
+      end
+
+      if (streaming_r) begin
+        if (!cur_final_bit) begin
+          cur_len_r <= cur_len_r - 1'b1;
+        end else if (cur_last_r) begin
+          streaming_r <= 1'b0;
+        end else begin
+          cur_len_r  <= nxt_len_r;
+          cur_pass_r <= nxt_pass_r;
+          cur_last_r <= nxt_last_r;
+        end
+      end else if (running_r && nxt_valid_r) begin
+        streaming_r <= 1'b1;
+        cur_len_r   <= nxt_len_r;
+        cur_pass_r  <= nxt_pass_r;
+        cur_last_r  <= nxt_last_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_chain_r) begin
+      nxt_bits_r <= segment_bits(img_entry_t'(ram_rdata), s2_id_r);
+      nxt_len_r  <= segment_len(s2_id_r);
+      nxt_pass_r <= s2_fetch_pass_r;
+      nxt_last_r <= s2_fetch_last_r;
+    end
+    if (streaming_r && !cur_final_bit) begin
+      cur_bits_r <= cur_bits_r >> 1;
+    end else if (streaming_r || (running_r && nxt_valid_r)) begin
+      cur_bits_r <= nxt_bits_r;
+    end
+  end
+
+  // Chain outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= 1'b0;
+      si_r <= 1'b0;
+      check_r <= 1'b0;
+      end_r <= 1'b0;
+    end else begin
+      shift_r <= streaming_r;
+      si_r <= streaming_r && cur_bits_r[0];
+      check_r <= streaming_r && cur_pass_r;
+      end_r <= streaming_r && cur_final_bit && cur_last_r;
+    end
+  end
+
+  assign o_chain_shift = shift_r;
+  assign o_chain_si = si_r;
+
+  // Check pass: the far end must return the stream it was loaded with. The
+  // returning bit is registered first because it comes from the last collar.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      so_q <= 1'b0;
+      si_q <= 1'b0;
+      check_q <= 1'b0;
+      end_q <= 1'b0;
+      load_done_r <= 1'b0;
+      load_err_r <= 1'b0;
+    end else begin
+      so_q <= i_chain_so;
+      si_q <= si_r;
+      check_q <= shift_r && check_r;
+      end_q <= end_r;
+      load_done_r <= end_q;
+      if (i_load && !running_r) begin
+        load_err_r <= 1'b0;
+      end else if (check_q && (so_q != si_q)) begin
+        load_err_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_load_done = load_done_r;
+  assign o_load_err  = load_err_r;
+
+`ifndef SYNTHESIS
+  // Arbiter
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_gnt));
+
+  a_no_grant_during_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> (port_gnt == '0));
+
+  logic [NUM_PORTS-1:0] rsp_gnt;
+  logic [NUM_PORTS-1:0] rsp_rvalid;
+
+  assign rsp_gnt = {o_reg_img_rsp.gnt, o_ra_img_rsp.gnt, o_fuse_img_rsp.gnt};
+  assign rsp_rvalid = {o_reg_img_rsp.rvalid, o_ra_img_rsp.rvalid, o_fuse_img_rsp.rvalid};
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
+    a_gnt_with_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_gnt[port] |-> port_req[port].valid);
+
+    a_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_req[port].valid && !rsp_gnt[port] |=> port_req[port].valid && $stable(
+        port_req[port]
+    ));
+
+    a_id_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_req[port].valid |-> (int'(port_req[port].id) < NUM_ARRAYS));
+
+    a_read_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_gnt[port] && !port_req[port].write |-> ##IMG_RD_LATENCY rsp_rvalid[port]);
+
+    a_rvalid_after_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_rvalid[port] |-> $past(
+        rsp_gnt[port] && !port_req[port].write, IMG_RD_LATENCY
+    ));
+  end
+
+  // Commands
+  a_no_clear_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !clearing_r && !running_r);
+
+  a_no_load_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !clearing_r && !running_r);
+
+  a_clear_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear_done |=> !o_clear_done);
+
+  a_load_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_done |=> !o_load_done);
+
+  // The next segment is always ready before the current one runs out
+  a_no_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    streaming_r && cur_final_bit && !cur_last_r |-> nxt_valid_r);
+
+  a_one_fetch_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_chain_r |-> !nxt_valid_r || (streaming_r && cur_final_bit));
+
+  // Exactly two chain lengths of shifts per load
+  int unsigned shift_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_load && !running_r)) begin
+      shift_count <= 0;
+    end else if (shift_r) begin
+      shift_count <= shift_count + 1;
+    end
+  end
+
+  a_shift_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_done |-> (shift_count == 2 * CHAIN_LEN));
+`endif
+
+endmodule
