@@ -337,7 +337,9 @@ that is sealed, has a good check and a known kind is applied to the image:
 * retire: the spare row (or the spare I/O) is marked retired and its entry is
   cleared.
 
-A later record for the same spare wins. Any other non-blank slot is bad. Bad
+A later record for the same spare wins. A row map of a tag or snoop-filter
+array uses the low 7 bits of ``addr``. Any other non-blank slot is bad,
+including one whose ``id`` is 176 or above. Bad
 slots are counted (FUSE register), skipped and never reused. New records are
 appended after the last non-blank slot.
 
@@ -346,8 +348,9 @@ array id order and, within an array, spare rows 0 to 3 and then the column.
 For each record the one-bits of bits 30 to 0 are programmed one at a time and
 read back, then the seal bit is programmed and read back, then the image entry
 is marked fused and no longer a candidate. If a read-back differs the record is
-left unsealed, FUSE_ERR is set and the record is tried once more in the next
-slot. If no slot is left, FUSE_FULL is set and programming stops. A reset
+left unsealed and counted as bad, FUSE_ERR is set and the record is tried
+once more in the next slot. A record that fails in both slots keeps its
+candidate flag, so the next FUSE_PROG tries it again. If no slot is left, FUSE_FULL is set and programming stops. A reset
 during programming leaves at most one unsealed record, which the next power-on
 counts as bad.
 
