@@ -1,0 +1,456 @@
+// Bank port: the data, tag and snoop-filter ports of one cache bank, the
+// collars of its 22 arrays and their share of the test path. Functional
+// requests go combinationally to the macros and read data returns in the next
+// cycle, with the row remap in each collar and one I/O shifter per port side.
+// Test operations are registered once, regenerate the background here for
+// every collar, and return as fail reports five cycles after the engine.
+module cnm_bank_port
+  import cnm_pkg::*;
+#(
+    parameter int unsigned BANK = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_func_en,
+
+    // Functional ports
+    input  dat_req_t   i_dat_req,
+    output logic       o_dat_ready,
+    output dat_rdata_t o_dat_rdata,
+    input  tag_req_t   i_tag_req,
+    output logic       o_tag_ready,
+    output tag_rdata_t o_tag_rdata,
+    input  sf_req_t    i_sf_req,
+    output logic       o_sf_ready,
+    output sf_rdata_t  o_sf_rdata,
+    output logic       o_port_err,
+
+    // Test path
+    input  arr_type_e                      i_type,
+    input  act_cmd_t                       i_act,
+    input  test_op_t                       i_op,
+    output fail_rpt_t [SLOTS_PER_BANK-1:0] o_rpt,
+
+    // Repair chain segments
+    input  logic i_chain_shift,
+    input  logic i_chain_dat,
+    output logic o_chain_dat,
+    input  logic i_chain_tag,
+    output logic o_chain_tag,
+    input  logic i_chain_sf,
+    output logic o_chain_sf
+);
+
+  localparam int unsigned DAT_ID = BANK * NUM_WAYS;
+  localparam int unsigned TAG_ID = TAG_ID_BASE + BANK * TAGS_PER_BANK;
+  localparam int unsigned SF_ID = SF_ID_BASE + BANK * SFS_PER_BANK;
+  localparam int unsigned TAG_ROW_W = $clog2(TAG_PHYS_ROWS);
+  localparam int unsigned SF_ROW_W = $clog2(SF_PHYS_ROWS);
+
+  // Background word with polarity, bit j at physical address a. The code
+  // is decoded once, so every bit is a small OR of decoded terms.
+  localparam int unsigned NUM_INTRA = NUM_BG - int'(BG_INTRA);
+
+  function automatic logic [MAX_PHYS_BITS-1:0] background(
+      input logic [BG_W-1:0] bg, input logic col_bit, input logic row_bit, input logic value);
+    logic [MAX_PHYS_BITS-1:0] word;
+    logic checkerboard;
+    logic row_stripe;
+    logic col_stripe;
+    logic [NUM_INTRA-1:0] intra;
+
+    checkerboard = bg == BG_CHECKER;
+    row_stripe   = bg == BG_ROW_STRIPE;
+    col_stripe   = bg == BG_COL_STRIPE;
+    for (int k = 0; k < NUM_INTRA; k++) begin
+      intra[k] = bg == BG_W'(BG_INTRA + k);
+    end
+
+    for (int j = 0; j < MAX_PHYS_BITS; j++) begin
+      logic b;
+      b = (checkerboard & (j[0] ^ col_bit)) | (row_stripe & row_bit) | (col_stripe & j[0]);
+      for (int k = 0; k < NUM_INTRA; k++) begin
+        b |= intra[k] & j[k];
+      end
+      word[j] = b ^ value;
+    end
+    return word;
+  endfunction
+
+  // Port ready, dropped combinationally in reset and with func_en. The test
+  // side of the muxes is selected from the register alone, to keep the input
+  // ports off the select of every collar.
+  logic ready_q;
+  logic ready;
+  logic test_mode;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= i_func_en;
+    end
+  end
+
+  assign ready = ready_q & i_func_en & i_rst_n;
+  assign test_mode = ~ready_q;
+  assign o_dat_ready = ready;
+  assign o_tag_ready = ready;
+  assign o_sf_ready = ready;
+
+  // Test operation register
+  test_op_t op_q;
+  arr_type_e op_type_q;
+  logic op_row_bit;
+  logic test_dat_ce;
+  logic test_tag_ce;
+  logic test_sf_ce;
+  logic [MAX_PHYS_BITS-1:0] pattern;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_q.valid <= 1'b0;
+    end else begin
+      op_q.valid <= i_op.valid;
+    end
+    op_q.write <= i_op.write;
+    op_q.value <= i_op.value;
+    op_q.cmp <= i_op.cmp;
+    op_q.bg <= i_op.bg;
+    op_q.addr <= i_op.addr;
+    op_type_q <= i_type;
+  end
+
+  assign op_row_bit = (op_type_q == ARR_DAT) ? op_q.addr[DAT_COL_W] : op_q.addr[0];
+  assign test_dat_ce = op_q.valid & test_mode & (op_type_q == ARR_DAT);
+  assign test_tag_ce = op_q.valid & test_mode & (op_type_q == ARR_TAG);
+  assign test_sf_ce = op_q.valid & test_mode & (op_type_q == ARR_SF);
+  assign pattern = background(op_q.bg, op_q.addr[0], op_row_bit, op_q.value);
+
+  // Compare pipeline. The expected word is regenerated one cycle later from
+  // the few bits it depends on, which is cheaper than registering the word.
+  logic cmp_q;
+  arr_type_e cmp_type_q;
+  logic [BG_W-1:0] exp_bg_q;
+  logic exp_col_bit_q;
+  logic exp_row_bit_q;
+  logic exp_value_q;
+  logic cmp_stage1_q;
+  logic cmp_stage2_q;
+  logic [MAX_PHYS_BITS-1:0] expected;
+  logic cmp_dat;
+  logic cmp_tag;
+  logic cmp_sf;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_q <= 1'b0;
+      cmp_stage1_q <= 1'b0;
+      cmp_stage2_q <= 1'b0;
+    end else begin
+      cmp_q <= op_q.valid & test_mode & ~op_q.write & op_q.cmp;
+      cmp_stage1_q <= cmp_q;
+      cmp_stage2_q <= cmp_stage1_q;
+    end
+    cmp_type_q <= op_type_q;
+    exp_bg_q <= op_q.bg;
+    exp_col_bit_q <= op_q.addr[0];
+    exp_row_bit_q <= op_row_bit;
+    exp_value_q <= op_q.value;
+  end
+
+  assign expected = background(exp_bg_q, exp_col_bit_q, exp_row_bit_q, exp_value_q);
+  assign cmp_dat  = cmp_q & (cmp_type_q == ARR_DAT);
+  assign cmp_tag  = cmp_q & (cmp_type_q == ARR_TAG);
+  assign cmp_sf   = cmp_q & (cmp_type_q == ARR_SF);
+
+  // Active bits
+  logic [NUM_WAYS-1:0] act_dat;
+  logic [TAGS_PER_BANK-1:0] act_tag;
+  logic [SFS_PER_BANK-1:0] act_sf;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_act_dat
+    assign act_dat[w] = i_act.valid & (i_act.id == ARRAY_ID_W'(DAT_ID + w));
+  end
+  for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_act_tag
+    assign act_tag[t] = i_act.valid & (i_act.id == ARRAY_ID_W'(TAG_ID + t));
+  end
+  for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_act_sf
+    assign act_sf[s] = i_act.valid & (i_act.id == ARRAY_ID_W'(SF_ID + s));
+  end
+
+  // Data port, request side
+  logic dat_fire;
+  logic [NUM_WAYS-1:0] dat_func_ce;
+  logic [NUM_WAYS-1:0] dat_func_we;
+  col_entry_t [NUM_WAYS-1:0] dat_col;
+  logic [DAT_PHYS_BITS-1:0] dat_wr_phys;
+  logic [DAT_PHYS_BITS-1:0] dat_wdata;
+
+  assign dat_fire = i_dat_req.valid & ready;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat_ctl
+    assign dat_func_ce[w] = dat_fire & (i_dat_req.way == WAY_W'(w));
+    assign dat_func_we[w] = dat_func_ce[w] & i_dat_req.write;
+  end
+
+  cnm_io_shift #(
+      .BITS (DAT_BITS),
+      .WRITE(1'b1)
+  ) u_dat_wr_shift (
+      .i_col (dat_col[i_dat_req.way]),
+      .i_data(i_dat_req.wdata),
+      .o_data(dat_wr_phys)
+  );
+
+  assign dat_wdata = test_mode ? pattern[DAT_PHYS_BITS-1:0] : dat_wr_phys;
+
+  // Data port, read side. Only the array read in the previous cycle drives a
+  // nonzero word, so the way mux is an OR.
+  logic [WAY_W-1:0] dat_rd_way_q;
+  logic [NUM_WAYS-1:0][DAT_PHYS_BITS-1:0] dat_rdata;
+  logic [DAT_PHYS_BITS-1:0] dat_rd_phys;
+
+  always_ff @(posedge i_clk) begin
+    dat_rd_way_q <= i_dat_req.way;
+  end
+
+  always_comb begin
+    dat_rd_phys = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      dat_rd_phys |= dat_rdata[w];
+    end
+  end
+
+  cnm_io_shift #(
+      .BITS (DAT_BITS),
+      .WRITE(1'b0)
+  ) u_dat_rd_shift (
+      .i_col (dat_col[dat_rd_way_q]),
+      .i_data(dat_rd_phys),
+      .o_data(o_dat_rdata)
+  );
+
+  // Tag and snoop-filter ports
+  logic [TAGS_PER_BANK-1:0] tag_func_ce;
+  logic [TAGS_PER_BANK-1:0] tag_func_we;
+  col_entry_t [TAGS_PER_BANK-1:0] tag_col;
+  logic [TAG_PHYS_BITS-1:0] tag_wdata;
+  logic [TAGS_PER_BANK-1:0][TAG_PHYS_BITS-1:0] tag_rdata;
+  logic tag_err;
+
+  cnm_strobe_port #(
+      .NUM_STROBES(TAGS_PER_BANK),
+      .BITS       (TAG_BITS)
+  ) u_tag_port (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (ready),
+      .i_test_mode(test_mode),
+      .i_valid    (i_tag_req.valid),
+      .i_wstrb    (i_tag_req.wstrb),
+      .i_wdata    (i_tag_req.wdata),
+      .o_err      (tag_err),
+      .i_pattern  (pattern[TAG_PHYS_BITS-1:0]),
+      .o_func_ce  (tag_func_ce),
+      .o_func_we  (tag_func_we),
+      .o_wdata    (tag_wdata),
+      .i_col      (tag_col),
+      .i_rdata    (tag_rdata),
+      .o_rdata    (o_tag_rdata)
+  );
+
+  logic [SFS_PER_BANK-1:0] sf_func_ce;
+  logic [SFS_PER_BANK-1:0] sf_func_we;
+  col_entry_t [SFS_PER_BANK-1:0] sf_col;
+  logic [SF_PHYS_BITS-1:0] sf_wdata;
+  logic [SFS_PER_BANK-1:0][SF_PHYS_BITS-1:0] sf_rdata;
+  logic sf_err;
+
+  cnm_strobe_port #(
+      .NUM_STROBES(SFS_PER_BANK),
+      .BITS       (SF_BITS)
+  ) u_sf_port (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ready    (ready),
+      .i_test_mode(test_mode),
+      .i_valid    (i_sf_req.valid),
+      .i_wstrb    (i_sf_req.wstrb),
+      .i_wdata    (i_sf_req.wdata),
+      .o_err      (sf_err),
+      .i_pattern  (pattern[SF_PHYS_BITS-1:0]),
+      .o_func_ce  (sf_func_ce),
+      .o_func_we  (sf_func_we),
+      .o_wdata    (sf_wdata),
+      .i_col      (sf_col),
+      .i_rdata    (sf_rdata),
+      .o_rdata    (o_sf_rdata)
+  );
+
+  assign o_port_err = tag_err | sf_err;
+
+  // Collars, chained in id order within each segment
+  fail_rpt_t [NUM_WAYS-1:0] dat_rpt;
+  fail_rpt_t [TAGS_PER_BANK-1:0] tag_rpt;
+  fail_rpt_t [SFS_PER_BANK-1:0] sf_rpt;
+  logic [NUM_WAYS:0] dat_chain;
+  logic [TAGS_PER_BANK:0] tag_chain;
+  logic [SFS_PER_BANK:0] sf_chain;
+
+  assign dat_chain[0] = i_chain_dat;
+  assign tag_chain[0] = i_chain_tag;
+  assign sf_chain[0]  = i_chain_sf;
+  assign o_chain_dat  = dat_chain[NUM_WAYS];
+  assign o_chain_tag  = tag_chain[TAGS_PER_BANK];
+  assign o_chain_sf   = sf_chain[SFS_PER_BANK];
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat
+    cnm_collar #(
+        .TYPE(ARR_DAT),
+        .ID  (DAT_ID + w)
+    ) u_collar (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_func_ce    (dat_func_ce[w]),
+        .i_func_we    (dat_func_we[w]),
+        .i_func_row   (i_dat_req.addr),
+        .i_test_mode  (test_mode),
+        .i_test_ce    (test_dat_ce),
+        .i_test_we    (op_q.write),
+        .i_test_row   (op_q.addr),
+        .i_wdata      (dat_wdata),
+        .o_rdata      (dat_rdata[w]),
+        .i_exp        (expected[DAT_PHYS_BITS-1:0]),
+        .i_cmp        (cmp_dat),
+        .o_rpt        (dat_rpt[w]),
+        .i_act_clear  (i_act.clear),
+        .i_act_set    (act_dat[w]),
+        .o_col        (dat_col[w]),
+        .i_chain_shift(i_chain_shift),
+        .i_chain_si   (dat_chain[w]),
+        .o_chain_so   (dat_chain[w+1])
+    );
+  end
+
+  for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag
+    cnm_collar #(
+        .TYPE(ARR_TAG),
+        .ID  (TAG_ID + t)
+    ) u_collar (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_func_ce    (tag_func_ce[t]),
+        .i_func_we    (tag_func_we[t]),
+        .i_func_row   (i_tag_req.set),
+        .i_test_mode  (test_mode),
+        .i_test_ce    (test_tag_ce),
+        .i_test_we    (op_q.write),
+        .i_test_row   (op_q.addr[TAG_ROW_W-1:0]),
+        .i_wdata      (tag_wdata),
+        .o_rdata      (tag_rdata[t]),
+        .i_exp        (expected[TAG_PHYS_BITS-1:0]),
+        .i_cmp        (cmp_tag),
+        .o_rpt        (tag_rpt[t]),
+        .i_act_clear  (i_act.clear),
+        .i_act_set    (act_tag[t]),
+        .o_col        (tag_col[t]),
+        .i_chain_shift(i_chain_shift),
+        .i_chain_si   (tag_chain[t]),
+        .o_chain_so   (tag_chain[t+1])
+    );
+  end
+
+  for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_sf
+    cnm_collar #(
+        .TYPE(ARR_SF),
+        .ID  (SF_ID + s)
+    ) u_collar (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_func_ce    (sf_func_ce[s]),
+        .i_func_we    (sf_func_we[s]),
+        .i_func_row   (i_sf_req.set),
+        .i_test_mode  (test_mode),
+        .i_test_ce    (test_sf_ce),
+        .i_test_we    (op_q.write),
+        .i_test_row   (op_q.addr[SF_ROW_W-1:0]),
+        .i_wdata      (sf_wdata),
+        .o_rdata      (sf_rdata[s]),
+        .i_exp        (expected[SF_PHYS_BITS-1:0]),
+        .i_cmp        (cmp_sf),
+        .o_rpt        (sf_rpt[s]),
+        .i_act_clear  (i_act.clear),
+        .i_act_set    (act_sf[s]),
+        .o_col        (sf_col[s]),
+        .i_chain_shift(i_chain_shift),
+        .i_chain_si   (sf_chain[s]),
+        .o_chain_so   (sf_chain[s+1])
+    );
+  end
+
+  // Slot reports, registered at the bank. Only collars of the session's type
+  // can report, so the three types are ORed per slot.
+  fail_rpt_t [SLOTS_PER_BANK-1:0] slot_rpt;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS_PER_BANK; s++) begin
+      slot_rpt[s] = dat_rpt[s];
+      if (s < TAGS_PER_BANK) begin
+        slot_rpt[s] |= tag_rpt[s];
+      end
+      if (s < SFS_PER_BANK) begin
+        slot_rpt[s] |= sf_rpt[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rpt <= '0;
+    end else begin
+      o_rpt <= cmp_stage2_q ? slot_rpt : '0;
+    end
+  end
+
+  // Assertions
+  a_dat_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dat_func_we))
+  else $error("bank %0d: more than one data array written", BANK);
+
+  a_ready_func_en :
+  assert property (@(posedge i_clk) !i_func_en || !i_rst_n |-> !ready)
+  else $error("bank %0d: ready without func_en or in reset", BANK);
+
+  a_func_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|dat_func_ce) || (|tag_func_ce) || (|sf_func_ce) |-> ready)
+  else $error("bank %0d: functional access while not ready", BANK);
+
+  a_op_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_q.valid |-> !ready)
+  else $error("bank %0d: test operation while a port is ready", BANK);
+
+  a_shift_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chain_shift |-> !(i_dat_req.valid && ready) && !(i_tag_req.valid && ready)
+                      && !(i_sf_req.valid && ready))
+  else $error("bank %0d: repair chain shifts under functional traffic", BANK);
+
+  a_act_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_act.clear && i_act.valid))
+  else $error("bank %0d: act clear together with an id", BANK);
+
+  a_rpt_after_cmp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt != '0 |-> $past(cmp_stage2_q))
+  else $error("bank %0d: report without a compared read", BANK);
+
+  a_rpt_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rpt))
+  else $error("bank %0d: unknown report", BANK);
+
+  a_ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(ready))
+  else $error("bank %0d: unknown ready", BANK);
+
+endmodule
