@@ -1,0 +1,388 @@
+// Control and status registers on the register bus. Direct registers answer
+// one cycle after the request; RESULT and IMAGE_LO/HI read the result file or
+// the repair image entry of SEL first and answer when its data returns. One
+// access is served at a time, and the requester holds valid until the ack.
+module cnm_regs
+  import cnm_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  input  reg_req_t i_reg_req,
+  output reg_rsp_t o_reg_rsp,
+
+  // Configuration and commands
+  output logic        [           5:0] o_budget,
+  output march_alg_e                   o_alg,
+  output logic                         o_row_fast,
+  output logic        [    NUM_BG-1:0] o_bg_mask,
+  output logic        [ARRAY_ID_W-1:0] o_range_first,
+  output logic        [ARRAY_ID_W-1:0] o_range_last,
+  output march_elem_t [ MAX_ELEMS-1:0] o_elems,
+  output logic        [           4:0] o_num_elems,
+  output logic                         o_cmd_run,
+  output logic                         o_cmd_fuse_prog,
+  output logic                         o_cmd_reload,
+
+  // Status sources
+  input logic        i_busy,
+  input logic        i_func_ready,
+  input logic        i_poweron_done,
+  input logic [31:0] i_poweron_cycles,
+  input logic        i_run_done,
+  input logic        i_unrep,
+  input logic        i_transient,
+  input logic        i_chain_err,
+  input logic        i_fuse_busy,
+  input logic        i_fuse_done,
+  input logic        i_fuse_err,
+  input logic        i_fuse_full,
+  input logic [ 7:0] i_fuse_used,
+  input logic [ 7:0] i_fuse_bad,
+  input logic        i_port_err,
+  input logic        i_cmd_err,
+
+  // Result file and repair image reads
+  output res_rd_t                 o_res_rd,
+  input  logic     [RESULT_W-1:0] i_res_rdata,
+  input  logic                    i_res_rvalid,
+  output img_req_t                o_img_req,
+  input  img_rsp_t                i_img_rsp
+);
+
+  typedef enum logic [2:0] {
+    BUS_IDLE     = 3'd0,
+    BUS_RESP     = 3'd1,
+    BUS_RES_WAIT = 3'd2,
+    BUS_IMG_REQ  = 3'd3,
+    BUS_IMG_WAIT = 3'd4
+  } bus_state_e;
+
+  localparam logic [5:0] BUDGET_RESET = 6'd16;
+  localparam logic [5:0] BUDGET_MAX = 6'd32;
+  localparam logic [4:0] ELEMS_MAX = 5'd16;
+  localparam logic [ARRAY_ID_W-1:0] RANGE_LAST_RESET = ARRAY_ID_W'(NUM_ARRAYS - 1);
+  localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS);
+
+  // ALGO fields
+  localparam int unsigned ALGO_ALG_LSB = 0;
+  localparam int unsigned ALGO_ROW_FAST_BIT = 3;
+  localparam int unsigned ALGO_NUM_ELEMS_LSB = 4;
+
+  // Sticky STATUS bits and their sources
+  localparam logic [31:0] STICKY_MASK = (32'd1 << ST_RUN_DONE) | (32'd1 << ST_UNREPAIRABLE) |
+                                        (32'd1 << ST_TRANSIENT) | (32'd1 << ST_CHAIN_ERR) |
+                                        (32'd1 << ST_FUSE_DONE) | (32'd1 << ST_FUSE_ERR) |
+                                        (32'd1 << ST_FUSE_FULL) | (32'd1 << ST_PORT_ERR) |
+                                        (32'd1 << ST_CMD_ERR);
+
+  bus_state_e state_r;
+  logic rsp_err_r;
+  logic [31:0] rsp_rdata_r;
+  logic img_hi_r;
+  logic [IMG_RD_LATENCY-1:0] img_pending_r;
+
+  logic [5:0] budget_r;
+  logic [2:0] alg_r;
+  logic row_fast_r;
+  logic [4:0] num_elems_r;
+  logic [NUM_BG-1:0] bg_mask_r;
+  logic [ARRAY_ID_W-1:0] range_first_r;
+  logic [ARRAY_ID_W-1:0] range_last_r;
+  logic [ARRAY_ID_W-1:0] sel_r;
+  march_elem_t [MAX_ELEMS-1:0] elems_r;
+  logic [31:0] sticky_r;
+  logic cmd_run_r;
+  logic cmd_fuse_prog_r;
+  logic cmd_reload_r;
+  logic fuse_prog_refused_r;
+
+  logic take;
+  logic take_write;
+  logic is_elem;
+  logic [ELEM_IDX_W-1:0] elem_idx;
+  logic is_known;
+  logic [31:0] status_word;
+  logic [31:0] sticky_set;
+  logic [31:0] direct_rdata;
+  logic [5:0] budget_wr;
+  logic [4:0] num_elems_wr;
+  logic fuse_prog_wr;
+  logic fuse_prog_ok;
+
+  // Decode
+  assign take       = i_reg_req.valid && (state_r == BUS_IDLE);
+  assign take_write = take && i_reg_req.write;
+  assign is_elem    = (i_reg_req.addr[REG_ADDR_W-1:ELEM_IDX_W] == REG_ELEM0[REG_ADDR_W-1:ELEM_IDX_W]);
+  assign elem_idx   = i_reg_req.addr[ELEM_IDX_W-1:0];
+
+  // Fuse programming only while no offline operation runs, so the fuse
+  // controller's read-modify-write of the image never meets the analysis
+  assign fuse_prog_wr = take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_FUSE_PROG];
+  assign fuse_prog_ok = fuse_prog_wr && !i_busy && !i_fuse_busy &&
+                        !i_reg_req.wdata[CTRL_RUN] && !i_reg_req.wdata[CTRL_RELOAD];
+
+  always_comb begin
+    unique case (i_reg_req.addr)
+      REG_ID, REG_CTRL, REG_STATUS, REG_BUDGET, REG_ALGO, REG_BGSEL, REG_RANGE, REG_POWERON,
+      REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI:
+      is_known = 1'b1;
+      default: is_known = is_elem;
+    endcase
+  end
+
+  // Status word
+  always_comb begin
+    status_word                  = sticky_r;
+    status_word[ST_BUSY]         = i_busy;
+    status_word[ST_FUNC_READY]   = i_func_ready;
+    status_word[ST_POWERON_DONE] = i_poweron_done;
+    status_word[ST_FUSE_BUSY]    = i_fuse_busy;
+  end
+
+  always_comb begin
+    sticky_set                  = '0;
+    sticky_set[ST_RUN_DONE]     = i_run_done;
+    sticky_set[ST_UNREPAIRABLE] = i_unrep;
+    sticky_set[ST_TRANSIENT]    = i_transient;
+    sticky_set[ST_CHAIN_ERR]    = i_chain_err;
+    sticky_set[ST_FUSE_DONE]    = i_fuse_done;
+    sticky_set[ST_FUSE_ERR]     = i_fuse_err;
+    sticky_set[ST_FUSE_FULL]    = i_fuse_full;
+    sticky_set[ST_PORT_ERR]     = i_port_err;
+    sticky_set[ST_CMD_ERR]      = i_cmd_err || fuse_prog_refused_r;
+  end
+
+  // Read mux of direct registers
+  always_comb begin
+    direct_rdata = '0;
+    unique case (i_reg_req.addr)
+      REG_ID:      direct_rdata = REG_ID_VALUE;
+      REG_STATUS:  direct_rdata = status_word;
+      REG_BUDGET:  direct_rdata[5:0] = budget_r;
+      REG_ALGO:    direct_rdata[8:0] = {num_elems_r, row_fast_r, alg_r};
+      REG_BGSEL:   direct_rdata[NUM_BG-1:0] = bg_mask_r;
+      REG_RANGE:   direct_rdata[15:0] = {range_last_r, range_first_r};
+      REG_POWERON: direct_rdata = i_poweron_cycles;
+      REG_FUSE:    direct_rdata[15:0] = {i_fuse_bad, i_fuse_used};
+      REG_SEL:     direct_rdata[ARRAY_ID_W-1:0] = sel_r;
+      default: begin
+        if (is_elem) begin
+          direct_rdata = elems_r[elem_idx];
+        end
+      end
+    endcase
+  end
+
+  // Write clamps
+  always_comb begin
+    if (i_reg_req.wdata[5:0] == '0) begin
+      budget_wr = 6'd1;
+    end else if (i_reg_req.wdata[5:0] > BUDGET_MAX) begin
+      budget_wr = BUDGET_MAX;
+    end else begin
+      budget_wr = i_reg_req.wdata[5:0];
+    end
+  end
+
+  always_comb begin
+    if (i_reg_req.wdata[ALGO_NUM_ELEMS_LSB+:5] > ELEMS_MAX) begin
+      num_elems_wr = ELEMS_MAX;
+    end else begin
+      num_elems_wr = i_reg_req.wdata[ALGO_NUM_ELEMS_LSB+:5];
+    end
+  end
+
+  // Bus sequence
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= BUS_IDLE;
+      o_res_rd.valid  <= 1'b0;
+      o_img_req.valid <= 1'b0;
+      img_pending_r   <= '0;
+    end else begin
+      img_pending_r <= {img_pending_r[IMG_RD_LATENCY-2:0], 1'b0};
+      unique case (state_r)
+        BUS_IDLE: begin
+          if (take) begin
+            if (is_known && !i_reg_req.write && i_reg_req.addr == REG_RESULT) begin
+              o_res_rd.valid <= 1'b1;
+              state_r        <= BUS_RES_WAIT;
+            end else if (is_known && !i_reg_req.write &&
+                         (i_reg_req.addr == REG_IMAGE_LO || i_reg_req.addr == REG_IMAGE_HI)) begin
+              o_img_req.valid <= 1'b1;
+              state_r         <= BUS_IMG_REQ;
+            end else begin
+              state_r <= BUS_RESP;
+            end
+          end
+        end
+        BUS_RESP: state_r <= BUS_IDLE;
+        BUS_RES_WAIT: begin
+          if (i_res_rvalid) begin
+            o_res_rd.valid <= 1'b0;
+            state_r        <= BUS_RESP;
+          end
+        end
+        BUS_IMG_REQ: begin
+          if (i_img_rsp.gnt) begin
+            o_img_req.valid  <= 1'b0;
+            img_pending_r[0] <= 1'b1;
+            state_r          <= BUS_IMG_WAIT;
+          end
+        end
+        BUS_IMG_WAIT: begin
+          if (i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1]) begin
+            state_r <= BUS_RESP;
+          end
+        end
+        default:  state_r <= BUS_IDLE;
+      endcase
+    end
+  end
+
+  // Indirect read requests
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      o_res_rd.id  <= sel_r;
+      o_img_req.id <= sel_r;
+      img_hi_r     <= (i_reg_req.addr == REG_IMAGE_HI);
+    end
+  end
+
+  assign o_img_req.write = 1'b0;
+  assign o_img_req.wdata = '0;
+
+  // Response
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      rsp_err_r   <= !is_known;
+      rsp_rdata_r <= direct_rdata;
+    end else if (state_r == BUS_RES_WAIT && i_res_rvalid) begin
+      rsp_rdata_r <= i_res_rdata;
+    end else if (state_r == BUS_IMG_WAIT && i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1]) begin
+      rsp_rdata_r <= img_hi_r ? i_img_rsp.rdata[IMG_W-1:32] : i_img_rsp.rdata[31:0];
+    end
+  end
+
+  assign o_reg_rsp.ack   = (state_r == BUS_RESP);
+  assign o_reg_rsp.err   = rsp_err_r;
+  assign o_reg_rsp.rdata = rsp_rdata_r;
+
+  // Configuration registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      budget_r      <= BUDGET_RESET;
+      alg_r         <= ALG_MARCH_CM;
+      row_fast_r    <= 1'b0;
+      num_elems_r   <= '0;
+      bg_mask_r     <= NUM_BG'(1);
+      range_first_r <= '0;
+      range_last_r  <= RANGE_LAST_RESET;
+      sel_r         <= '0;
+      elems_r       <= '0;
+    end else if (take_write) begin
+      unique case (i_reg_req.addr)
+        REG_BUDGET: budget_r <= budget_wr;
+        REG_ALGO: begin
+          alg_r       <= i_reg_req.wdata[ALGO_ALG_LSB+:3];
+          row_fast_r  <= i_reg_req.wdata[ALGO_ROW_FAST_BIT];
+          num_elems_r <= num_elems_wr;
+        end
+        REG_BGSEL:  bg_mask_r <= i_reg_req.wdata[NUM_BG-1:0];
+        REG_RANGE: begin
+          range_first_r <= i_reg_req.wdata[0+:ARRAY_ID_W];
+          range_last_r  <= i_reg_req.wdata[8+:ARRAY_ID_W];
+        end
+        REG_SEL:    sel_r <= i_reg_req.wdata[ARRAY_ID_W-1:0];
+        default: begin
+          if (is_elem) begin
+            elems_r[elem_idx] <= i_reg_req.wdata;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Sticky status, a set in the same cycle as a clear wins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sticky_r <= '0;
+    end else if (take_write && i_reg_req.addr == REG_STATUS) begin
+      sticky_r <= ((sticky_r & ~i_reg_req.wdata) | sticky_set) & STICKY_MASK;
+    end else begin
+      sticky_r <= (sticky_r | sticky_set) & STICKY_MASK;
+    end
+  end
+
+  // Command pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_run_r       <= 1'b0;
+      cmd_fuse_prog_r <= 1'b0;
+      cmd_reload_r    <= 1'b0;
+      fuse_prog_refused_r <= 1'b0;
+    end else begin
+      cmd_run_r       <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RUN];
+      cmd_fuse_prog_r <= fuse_prog_ok;
+      fuse_prog_refused_r <= fuse_prog_wr && !fuse_prog_ok;
+      cmd_reload_r    <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RELOAD];
+    end
+  end
+
+  assign o_budget        = budget_r;
+  assign o_alg           = march_alg_e'(alg_r);
+  assign o_row_fast      = row_fast_r;
+  assign o_bg_mask       = bg_mask_r;
+  assign o_range_first   = range_first_r;
+  assign o_range_last    = range_last_r;
+  assign o_elems         = elems_r;
+  assign o_num_elems     = num_elems_r;
+  assign o_cmd_run       = cmd_run_r;
+  assign o_cmd_fuse_prog = cmd_fuse_prog_r;
+  assign o_cmd_reload    = cmd_reload_r;
+
+  // Assertions
+  property p_ack_in_access;
+    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.ack |-> i_reg_req.valid;
+  endproperty
+  a_ack_in_access :
+  assert property (p_ack_in_access);
+
+  property p_ack_one_cycle;
+    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.ack |=> !o_reg_rsp.ack;
+  endproperty
+  a_ack_one_cycle :
+  assert property (p_ack_one_cycle);
+
+  property p_res_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_res_rd.valid && !i_res_rvalid |=> o_res_rd.valid && $stable(
+      o_res_rd.id
+    );
+  endproperty
+  a_res_held :
+  assert property (p_res_held);
+
+  property p_img_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_img_req.valid && !i_img_rsp.gnt |=> o_img_req.valid && $stable(
+      o_img_req.id
+    );
+  endproperty
+  a_img_held :
+  assert property (p_img_held);
+
+  property p_one_indirect;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_res_rd.valid && o_img_req.valid);
+  endproperty
+  a_one_indirect :
+  assert property (p_one_indirect);
+
+  property p_req_held;
+    @(posedge i_clk) disable iff (!i_rst_n) i_reg_req.valid && !o_reg_rsp.ack |=> i_reg_req.valid && $stable(
+      i_reg_req
+    );
+  endproperty
+  a_req_held :
+  assert property (p_req_held);
+
+endmodule
