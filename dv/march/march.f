@@ -1,0 +1,4 @@
+rtl/cnm_pkg.sv
+rtl/cnm_march_rom.sv
+rtl/cnm_march.sv
+dv/march/tb_cnm_march.sv

@@ -1,0 +1,846 @@
+// Scheduler unit test with behavioural March, lane, analysis, fuse and chain responders
+module tb_cnm_sched;
+  import cnm_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int N_ARRAYS = 176;
+
+  // Observed session or chain load
+  typedef struct {
+    bit chain;
+    bit [N_ARRAYS-1:0] ids;
+    int count;
+    bit with_ra;
+    bit second;
+    arr_type_e kind;
+    march_alg_e alg;
+    bit row_fast;
+    bit [NUM_BG-1:0] bg;
+    bit [NUM_LANES-1:0] retest;
+    bit [NUM_LANES-1:0] ovf;
+  } sess_t;
+
+  logic clk;
+  logic rst_n;
+  logic bist_on_reset;
+  logic [5:0] budget;
+  march_alg_e cfg_alg;
+  logic cfg_row_fast;
+  logic [NUM_BG-1:0] cfg_bg_mask;
+  logic [ARRAY_ID_W-1:0] range_first;
+  logic [ARRAY_ID_W-1:0] range_last;
+  logic cmd_run;
+  logic cmd_reload;
+  logic fuse_busy;
+  logic func_en;
+  act_cmd_t act;
+  arr_type_e sess_type;
+  logic march_start;
+  march_alg_e march_alg;
+  logic march_row_fast;
+  logic [NUM_BG-1:0] march_bg_mask;
+  logic march_busy;
+  logic march_done;
+  logic lanes_idle;
+  logic [NUM_LANES-1:0] lanes_overflow;
+  logic run_start;
+  logic run_second;
+  logic ra_ready;
+  logic run_end;
+  logic ra_done;
+  logic [NUM_LANES-1:0] ra_retest;
+  logic img_clear;
+  logic img_clear_done;
+  logic res_clear;
+  logic res_clear_done;
+  logic fuse_load;
+  logic fuse_load_done;
+  logic chain_load;
+  logic chain_done;
+  logic chain_err;
+  logic busy;
+  logic poweron_done;
+  logic [31:0] poweron_cycles;
+  logic run_done;
+  logic cmd_err;
+
+  cnm_sched dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_bist_on_reset  (bist_on_reset),
+    .i_budget         (budget),
+    .i_alg            (cfg_alg),
+    .i_row_fast       (cfg_row_fast),
+    .i_bg_mask        (cfg_bg_mask),
+    .i_range_first    (range_first),
+    .i_range_last     (range_last),
+    .i_cmd_run        (cmd_run),
+    .i_cmd_reload     (cmd_reload),
+    .i_fuse_busy      (fuse_busy),
+    .o_func_en        (func_en),
+    .o_act            (act),
+    .o_type           (sess_type),
+    .o_march_start    (march_start),
+    .o_march_alg      (march_alg),
+    .o_march_row_fast (march_row_fast),
+    .o_march_bg_mask  (march_bg_mask),
+    .i_march_busy     (march_busy),
+    .i_march_done     (march_done),
+    .i_lanes_idle     (lanes_idle),
+    .i_lanes_overflow (lanes_overflow),
+    .o_run_start      (run_start),
+    .o_run_second     (run_second),
+    .i_ra_ready       (ra_ready),
+    .o_run_end        (run_end),
+    .i_ra_done        (ra_done),
+    .i_ra_retest      (ra_retest),
+    .o_img_clear      (img_clear),
+    .i_img_clear_done (img_clear_done),
+    .o_res_clear      (res_clear),
+    .i_res_clear_done (res_clear_done),
+    .o_fuse_load      (fuse_load),
+    .i_fuse_load_done (fuse_load_done),
+    .o_chain_load     (chain_load),
+    .i_chain_done     (chain_done),
+    .i_chain_err      (chain_err),
+    .o_busy           (busy),
+    .o_poweron_done   (poweron_done),
+    .o_poweron_cycles (poweron_cycles),
+    .o_run_done       (run_done),
+    .o_cmd_err        (cmd_err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  string test_name = "tb_cnm_sched";
+  longint cycles = 0;
+  int sessions_seen = 0;
+
+  // Responder knobs
+  bit realistic = 0;  // March and chain durations of the real units
+  int p_retest = 30;  // percent per active lane and first run
+  int p_ovf = 8;  // percent per active lane and run
+  bit chain_fail = 0;
+  bit [N_ARRAYS-1:0] forced_ovf = '0;  // these overflow in sessions of three or more
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 12) $display("ERROR: cycle %0d: %s", cycles, msg);
+  endtask
+
+  function automatic arr_type_e type_of(input int id);
+    return (id < 128) ? ARR_DAT : (id < 160) ? ARR_TAG : ARR_SF;
+  endfunction
+
+  function automatic int type_end(input int id);
+    return (id < 128) ? 127 : (id < 160) ? 159 : 175;
+  endfunction
+
+  function automatic int alg_len(input march_alg_e a);
+    case (a)
+      ALG_MATS_PLUS: return 5;
+      ALG_MARCH_X: return 6;
+      ALG_MARCH_CM: return 10;
+      ALG_MARCH_B: return 17;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic sess_t empty_sess();
+    sess_t s;
+    s.chain = 0;
+    s.ids = '0;
+    s.count = 0;
+    s.with_ra = 0;
+    s.second = 0;
+    s.kind = ARR_DAT;
+    s.alg = ALG_MATS_PLUS;
+    s.row_fast = 0;
+    s.bg = '0;
+    s.retest = '0;
+    s.ovf = '0;
+    return s;
+  endfunction
+
+  // Active lanes as the collars and the analysis would see them
+  bit [NUM_LANES-1:0] act_lanes;
+  int act_ids[NUM_LANES];
+  always @(posedge clk) begin
+    if (!rst_n || act.clear) act_lanes <= '0;
+    else if (act.valid) begin
+      act_lanes[act.id[LANE_W-1:0]] <= 1'b1;
+      act_ids[act.id[LANE_W-1:0]] <= int'(act.id);
+    end
+  end
+
+  // March engine and fail lanes
+  int march_cnt;
+  int idle_cnt;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      march_busy <= 1'b0;
+      march_done <= 1'b0;
+      lanes_idle <= 1'b1;
+      march_cnt <= 0;
+      idle_cnt <= 0;
+    end else begin
+      march_done <= 1'b0;
+      if (march_start) begin
+        int n;
+        n = (sess_type == ARR_DAT) ? 516 : 132;
+        march_busy <= 1'b1;
+        lanes_idle <= 1'b0;
+        march_cnt <= realistic ? alg_len(march_alg) * n + 1 : $urandom_range(1, 40);
+      end else if (march_busy) begin
+        march_cnt <= march_cnt - 1;
+        if (march_cnt == 1) begin
+          march_busy <= 1'b0;
+          march_done <= 1'b1;
+          idle_cnt <= realistic ? LANE_LATENCY + 2 : $urandom_range(0, 20);
+        end
+      end else if (!lanes_idle) begin
+        if (idle_cnt == 0) lanes_idle <= 1'b1;
+        else idle_cnt <= idle_cnt - 1;
+      end
+    end
+  end
+
+  // Redundancy analysis
+  int ready_cnt;
+  int ra_cnt;
+  bit ra_pending;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ra_ready <= 1'b0;
+      ra_done <= 1'b0;
+      ra_retest <= '0;
+      lanes_overflow <= '0;
+      ready_cnt <= 0;
+      ra_cnt <= 0;
+      ra_pending <= 0;
+    end else begin
+      ra_done <= 1'b0;
+      ra_retest <= NUM_LANES'($urandom());
+      if (run_start) begin
+        bit [NUM_LANES-1:0] o;
+        ra_ready <= 1'b0;
+        ready_cnt <= realistic ? 2 * $countones(act_lanes) + 4 : $urandom_range(1, 30);
+        for (int l = 0; l < NUM_LANES; l++) begin
+          o[l] = act_lanes[l] && ($urandom_range(99) < p_ovf);
+          if (act_lanes[l] && forced_ovf[act_ids[l]] && $countones(act_lanes) > 2) o[l] = 1'b1;
+        end
+        // Noise on inactive lanes, which the scheduler must ignore
+        if ($urandom_range(3) == 0) o = o | (NUM_LANES'($urandom()) & ~act_lanes);
+        lanes_overflow <= o;
+      end else if (!ra_ready && ready_cnt > 0) begin
+        ready_cnt <= ready_cnt - 1;
+        if (ready_cnt == 1) ra_ready <= 1'b1;
+      end
+      if (run_end) begin
+        ra_pending <= 1;
+        ra_cnt <= realistic ? 3 * $countones(act_lanes) + 10 : $urandom_range(1, 30);
+      end else if (ra_pending) begin
+        ra_cnt <= ra_cnt - 1;
+        if (ra_cnt == 1) begin
+          bit [NUM_LANES-1:0] r;
+          for (int l = 0; l < NUM_LANES; l++) r[l] = act_lanes[l] && ($urandom_range(99) < p_retest);
+          if ($urandom_range(3) == 0) r = r | (NUM_LANES'($urandom()) & ~act_lanes);
+          ra_pending <= 0;
+          ra_done <= 1'b1;
+          ra_retest <= r;
+        end
+      end
+    end
+  end
+
+  // Result file, repair image, fuses and chain
+  int img_cnt;
+  int res_cnt;
+  int fuse_cnt;
+  int chain_cnt;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      img_clear_done <= 1'b0;
+      res_clear_done <= 1'b0;
+      fuse_load_done <= 1'b0;
+      chain_done <= 1'b0;
+      chain_err <= 1'b0;
+      img_cnt <= 0;
+      res_cnt <= 0;
+      fuse_cnt <= 0;
+      chain_cnt <= 0;
+    end else begin
+      img_clear_done <= 1'b0;
+      res_clear_done <= 1'b0;
+      fuse_load_done <= 1'b0;
+      chain_done <= 1'b0;
+      chain_err <= 1'b0;
+      if (img_clear) img_cnt <= realistic ? 176 : $urandom_range(1, 60);
+      else if (img_cnt > 0) begin
+        img_cnt <= img_cnt - 1;
+        if (img_cnt == 1) img_clear_done <= 1'b1;
+      end
+      if (res_clear) res_cnt <= realistic ? 176 : $urandom_range(1, 60);
+      else if (res_cnt > 0) begin
+        res_cnt <= res_cnt - 1;
+        if (res_cnt == 1) res_clear_done <= 1'b1;
+      end
+      if (fuse_load) fuse_cnt <= realistic ? 128 * 4 + 176 : $urandom_range(1, 200);
+      else if (fuse_cnt > 0) begin
+        fuse_cnt <= fuse_cnt - 1;
+        if (fuse_cnt == 1) fuse_load_done <= 1'b1;
+      end
+      if (chain_load) chain_cnt <= realistic ? 2 * CHAIN_LEN + 8 : $urandom_range(1, 80);
+      else if (chain_cnt > 0) begin
+        chain_cnt <= chain_cnt - 1;
+        if (chain_cnt == 1) begin
+          chain_done <= 1'b1;
+          chain_err <= chain_fail;
+        end
+      end
+    end
+  end
+
+  // Monitor: protocol order and session records
+  sess_t events[$];
+  sess_t cur;
+  bit open;
+  bit ids_started;
+  bit run_started;
+  bit ready_seen;
+  bit march_started;
+  bit march_finished;
+  bit run_ended;
+  bit clears_done_img;
+  bit clears_done_res;
+  bit fuse_loaded;
+  bit fuse_requested;
+  bit clear_requested;
+  bit poweron_flow;
+  longint func_en_rise_count;
+  bit func_en_risen;
+  int cmd_err_count;
+  int run_done_count;
+
+  task automatic monitor_reset();
+    events.delete();
+    open = 0;
+    ids_started = 0;
+    run_started = 0;
+    ready_seen = 0;
+    march_started = 0;
+    march_finished = 0;
+    run_ended = 0;
+    clears_done_img = 0;
+    clears_done_res = 0;
+    fuse_loaded = 0;
+    fuse_requested = 0;
+    clear_requested = 0;
+    func_en_risen = 0;
+    func_en_rise_count = 0;
+    cmd_err_count = 0;
+    run_done_count = 0;
+  endtask
+
+  // Power-on count: cycles with rst_n high up to the one in which func_en rises
+  always @(posedge clk) begin
+    if (rst_n && !func_en_risen) begin
+      if (func_en) func_en_risen <= 1;
+      else func_en_rise_count <= func_en_rise_count + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $error("watchdog");
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycles);
+      $finish;
+    end
+    if (rst_n) begin
+      if (cmd_err) cmd_err_count++;
+      if (run_done) run_done_count++;
+
+      // Power-on order
+      if (img_clear || res_clear) begin
+        if (!(img_clear && res_clear)) fail("result file and image clears not issued together");
+        clear_requested = 1;
+      end
+      if (img_clear_done) clears_done_img = 1;
+      if (res_clear_done) clears_done_res = 1;
+      if (fuse_load) begin
+        if (!(clears_done_img && clears_done_res)) fail("fuse load before the clears completed");
+        fuse_requested = 1;
+      end
+      if (fuse_load_done) fuse_loaded = 1;
+
+      if ((act.valid || act.clear || march_start || chain_load) && func_en) begin
+        fail("offline activity with func_en high");
+      end
+
+      // Session steps
+      if (act.clear) begin
+        if (open) fail("activation clear inside an open session");
+        if (poweron_flow && bist_on_reset && !fuse_loaded) fail("session before the fuse load with BIST");
+        if (!clear_requested) fail("session before the clears were requested");
+        open = 1;
+        ids_started = 0;
+        run_started = 0;
+        ready_seen = 0;
+        march_started = 0;
+        march_finished = 0;
+        run_ended = 0;
+        cur = empty_sess();
+        cur.kind = sess_type;
+      end
+      if (act.valid) begin
+        if (!open || run_started || march_started) fail("activation id outside the activation step");
+        if (act.id >= N_ARRAYS) fail($sformatf("activation of id %0d", act.id));
+        else begin
+          if (cur.ids[act.id]) fail($sformatf("id %0d activated twice", act.id));
+          cur.ids[act.id] = 1;
+          cur.count++;
+          if (type_of(act.id) != sess_type) fail($sformatf("id %0d in a session of type %0d", act.id, sess_type));
+        end
+        ids_started = 1;
+      end
+      if (run_start) begin
+        if (!open || !ids_started || run_started || march_started) fail("run start out of order");
+        run_started = 1;
+        cur.with_ra = 1;
+        cur.second = run_second;
+      end
+      if (ra_ready && run_started && !march_started) ready_seen = 1;
+      if (march_start) begin
+        if (!open || !ids_started || march_started) fail("march start out of order");
+        if (run_started && !ready_seen) fail("march start before the analysis was ready");
+        march_started = 1;
+        cur.alg = march_alg;
+        cur.row_fast = march_row_fast;
+        cur.bg = march_bg_mask;
+        if (sess_type != cur.kind) fail("session type changed");
+      end
+      if (march_done) begin
+        march_finished = 1;
+        if (!cur.with_ra) begin
+          sessions_seen++;
+          events.push_back(cur);
+          open = 0;
+        end
+      end
+      if (run_end) begin
+        if (!march_finished || !lanes_idle || run_ended) fail("run end out of order");
+        run_ended = 1;
+        if (run_second != cur.second) fail("run_second changed during the run");
+      end
+      if (ra_done && open && run_ended) begin
+        cur.retest = ra_retest;
+        cur.ovf = lanes_overflow;
+        sessions_seen++;
+        events.push_back(cur);
+        open = 0;
+      end
+      if (chain_load) begin
+        sess_t c;
+        if (open) fail("chain load inside a session");
+        if (!fuse_loaded) fail("chain load before the fuse load");
+        c = empty_sess();
+        c.chain = 1;
+        events.push_back(c);
+      end
+    end
+  end
+
+  // Reference of one flow, consuming the observed sessions in order
+  task automatic next_event(output sess_t s);
+    int waited;
+    waited = 0;
+    while (events.size() == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 1_000_000) begin
+        fail("no session or chain load arrived");
+        s = empty_sess();
+        s.chain = 1;
+        return;
+      end
+    end
+    s = events.pop_front();
+  endtask
+
+  function automatic bit [N_ARRAYS-1:0] lanes_to_ids(input sess_t s, input bit [NUM_LANES-1:0] lanes);
+    bit [N_ARRAYS-1:0] r;
+    r = '0;
+    for (int id = 0; id < N_ARRAYS; id++) if (s.ids[id] && lanes[id%NUM_LANES]) r[id] = 1;
+    return r;
+  endfunction
+
+  function automatic string idlist(input bit [N_ARRAYS-1:0] ids);
+    string s;
+    s = "";
+    for (int i = 0; i < N_ARRAYS; i++) if (ids[i]) s = {s, $sformatf("%0d ", i)};
+    return s;
+  endfunction
+
+  int stat_retests;
+  int stat_reruns;
+  int cross_window_pairs = 0;
+
+  task automatic check_cfg(input sess_t s, input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
+                           input bit with_ra, input string ctx);
+    if (s.chain) begin
+      fail({ctx, ": chain load instead of a session"});
+      return;
+    end
+    if (s.alg != a || s.row_fast != rf || s.bg != bg) begin
+      fail($sformatf("%s: config alg %0d rf %0d bg %h, expected %0d %0d %h", ctx, s.alg, s.row_fast,
+                     s.bg, a, rf, bg));
+    end
+    if (s.with_ra != with_ra) fail($sformatf("%s: with_ra %0d", ctx, s.with_ra));
+  endtask
+
+  task automatic ref_flow(input int first, input int last, input int bud, input bit with_ra,
+                          input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
+    bit [N_ARRAYS-1:0] pending;
+    bit [N_ARRAYS-1:0] solo;
+    int cur_id;
+    sess_t s;
+    sess_t r;
+    pending = '0;
+    solo = '0;
+    cur_id = first;
+
+    // First runs at the budget, each followed by its retest
+    while (cur_id <= last) begin
+      int last_id;
+      bit [N_ARRAYS-1:0] want;
+      bit [N_ARRAYS-1:0] ovf;
+      bit [N_ARRAYS-1:0] rt;
+      last_id = cur_id + bud - 1;
+      if (last_id > last) last_id = last;
+      if (last_id > type_end(cur_id)) last_id = type_end(cur_id);
+      want = '0;
+      for (int i = cur_id; i <= last_id; i++) want[i] = 1;
+      next_event(s);
+      check_cfg(s, a, rf, bg, with_ra, $sformatf("session at %0d", cur_id));
+      if (s.ids != want) fail($sformatf("session ids %s expected %s", idlist(s.ids), idlist(want)));
+      if (s.second) fail("first run marked second");
+      if (with_ra) begin
+        ovf = lanes_to_ids(s, s.ovf);
+        rt = lanes_to_ids(s, s.retest) & ~ovf;
+        pending |= ovf;
+        if (rt != '0) begin
+          stat_retests++;
+          next_event(r);
+          check_cfg(r, a, rf, bg, 1, "retest");
+          if (r.ids != rt) fail($sformatf("retest ids %s expected %s", idlist(r.ids), idlist(rt)));
+          if (!r.second) fail("retest not marked second");
+          pending |= lanes_to_ids(r, r.ovf);
+        end
+      end
+      cur_id = last_id + 1;
+    end
+
+    // Overflow reruns in sessions of at most two, then alone
+    while (with_ra && (pending != '0 || solo != '0)) begin
+      bit [N_ARRAYS-1:0] ovf;
+      bit [N_ARRAYS-1:0] rt;
+      bit pair;
+      next_event(s);
+      stat_reruns++;
+      check_cfg(s, a, rf, bg, 1, "rerun");
+      if (s.chain) return;
+      if (s.second) fail("rerun marked second");
+      if (s.count > 2) fail($sformatf("rerun of %0d arrays", s.count));
+      if ((s.ids & ~(pending | solo)) != '0) fail($sformatf("rerun of %s, pending %s solo %s",
+                                                            idlist(s.ids), idlist(pending), idlist(solo)));
+      pair = (s.count == 2);
+      if (pair) begin
+        int lo;
+        int hi;
+        lo = -1;
+        for (int i = 0; i < N_ARRAYS; i++) if (s.ids[i]) begin
+          if (lo < 0) lo = i;
+          hi = i;
+        end
+        if (lo / NUM_LANES != hi / NUM_LANES) cross_window_pairs++;
+      end
+      if (pair && (s.ids & solo) != '0) fail("array that overflowed in a pair was paired again");
+      pending &= ~s.ids;
+      solo &= ~s.ids;
+      ovf = lanes_to_ids(s, s.ovf);
+      rt = lanes_to_ids(s, s.retest) & ~ovf;
+      if (pair) solo |= ovf;
+      if (rt != '0) begin
+        next_event(r);
+        check_cfg(r, a, rf, bg, 1, "rerun retest");
+        if (r.ids != rt) fail($sformatf("rerun retest ids %s expected %s", idlist(r.ids), idlist(rt)));
+        if (!r.second) fail("rerun retest not marked second");
+        if (pair) solo |= lanes_to_ids(r, r.ovf);
+      end
+    end
+
+    next_event(s);
+    if (!s.chain) fail($sformatf("expected the chain load, got a session of %s", idlist(s.ids)));
+  endtask
+
+  // Flow end: func_en, busy and status
+  task automatic wait_idle(input string ctx);
+    int waited;
+    waited = 0;
+    while (busy) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2_000_000) begin
+        fail({ctx, ": flow did not end"});
+        return;
+      end
+    end
+    @(negedge clk);
+    if (events.size() != 0) fail($sformatf("%s: %0d unexpected sessions after the flow", ctx, events.size()));
+  endtask
+
+  task automatic do_reset(input bit bist, input int bud);
+    @(negedge clk);
+    rst_n = 1'b0;
+    bist_on_reset = bist;
+    budget = 6'(bud);
+    cmd_run = 0;
+    cmd_reload = 0;
+    fuse_busy = 0;
+    repeat (3) @(negedge clk);
+    monitor_reset();
+    poweron_flow = 1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic poweron(input bit bist, input int bud, input string ctx);
+    int t0;
+    int sessions_before;
+    sessions_before = sessions_seen;
+    stat_retests = 0;
+    stat_reruns = 0;
+    do_reset(bist, bud);
+    if (!busy || func_en || poweron_done) fail({ctx, ": state in the first cycle after reset"});
+    ref_flow(0, 175, bud, bist, bist ? ALG_MARCH_CM : ALG_INIT, 1'b0, NUM_BG'(1));
+    wait_idle(ctx);
+    poweron_flow = 0;
+    if (!poweron_done) fail({ctx, ": poweron_done low"});
+    if (run_done_count != 0) fail({ctx, ": run_done during power-on"});
+    if (func_en != !chain_fail) fail($sformatf("%s: func_en %0d with chain error %0d", ctx, func_en, chain_fail));
+    if (!chain_fail && poweron_cycles != 32'(func_en_rise_count)) begin
+      fail($sformatf("%s: poweron cycles %0d, counted %0d", ctx, poweron_cycles, func_en_rise_count));
+    end
+    t0 = poweron_cycles;
+    repeat (5) @(negedge clk);
+    if (poweron_cycles != 32'(t0)) fail({ctx, ": power-on count moved"});
+    $display("%s: power-on %0d cycles, %0d sessions, %0d retests, %0d reruns", ctx, poweron_cycles,
+             sessions_seen - sessions_before, stat_retests, stat_reruns);
+  endtask
+
+  // Command pulse, with its error expectation
+  task automatic command(input bit run, input bit reload, input bit expect_err, input string ctx,
+                         input bit only_if_busy = 0);
+    int err_before;
+    err_before = cmd_err_count;
+    @(negedge clk);
+    if (only_if_busy && !busy) return;
+    cmd_run = run;
+    cmd_reload = reload;
+    @(negedge clk);
+    cmd_run = 0;
+    cmd_reload = 0;
+    @(negedge clk);
+    if (expect_err && cmd_err_count != err_before + 1) fail({ctx, ": no command error"});
+    if (!expect_err && cmd_err_count != err_before) fail({ctx, ": unexpected command error"});
+  endtask
+
+  task automatic on_demand(input int first, input int last, input int bud, input march_alg_e a,
+                           input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
+                           input bit with_reload = 0);
+    int done_before;
+    @(negedge clk);
+    range_first = 8'(first);
+    range_last = 8'(last);
+    budget = 6'(bud);
+    cfg_alg = a;
+    cfg_row_fast = rf;
+    cfg_bg_mask = bg;
+    done_before = run_done_count;
+    command(1, with_reload, 0, ctx);
+    if (func_en || !busy) fail({ctx, ": run did not start"});
+    // Registers change during the run, the scheduler must keep its copy
+    range_first = 8'($urandom());
+    range_last = 8'($urandom());
+    budget = 6'($urandom());
+    cfg_alg = march_alg_e'(3'($urandom_range(4)));
+    cfg_bg_mask = NUM_BG'($urandom());
+    cfg_row_fast = 1'($urandom());
+    fork
+      ref_flow(first, last, (bud == 0) ? 1 : (bud > 32) ? 32 : bud, 1'b1, a, rf, bg);
+      begin
+        repeat ($urandom_range(5, 200)) @(negedge clk);
+        command(1, 0, 1, {ctx, " run while busy"}, 1);
+        command(0, 1, 1, {ctx, " reload while busy"}, 1);
+      end
+    join
+    wait_idle(ctx);
+    if (func_en != !chain_fail) fail({ctx, ": func_en after the run"});
+    if (run_done_count != done_before + 1) fail({ctx, ": run_done count"});
+  endtask
+
+  task automatic reload(input string ctx);
+    sess_t s;
+    int done_before;
+    done_before = run_done_count;
+    command(0, 1, 0, ctx);
+    if (func_en || !busy) fail({ctx, ": reload did not start"});
+    next_event(s);
+    if (!s.chain) fail({ctx, ": session during a reload"});
+    wait_idle(ctx);
+    if (func_en != !chain_fail) fail({ctx, ": func_en after the reload"});
+    if (run_done_count != done_before) fail({ctx, ": run_done after a reload"});
+  endtask
+
+  initial begin
+    int seed;
+    int budgets[3];
+    budgets = '{1, 16, 32};
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("TEST=%s", test_name));
+    rst_n = 1'b0;
+    bist_on_reset = 1'b1;
+    budget = 6'd16;
+    cfg_alg = ALG_MARCH_CM;
+    cfg_row_fast = 1'b0;
+    cfg_bg_mask = NUM_BG'(1);
+    range_first = '0;
+    range_last = 8'd175;
+    cmd_run = 0;
+    cmd_reload = 0;
+    fuse_busy = 0;
+    poweron_flow = 0;
+    monitor_reset();
+
+    if ($test$plusargs("measure")) begin
+      // Power-on at budget 16 with the real unit durations and a few faulty arrays
+      realistic = 1;
+      if (!$value$plusargs("p_retest=%d", p_retest)) p_retest = 4;
+      if (!$value$plusargs("p_ovf=%d", p_ovf)) p_ovf = 1;
+      poweron(1'b1, 16, "measured power-on");
+      if (poweron_cycles > 150_000) fail($sformatf("power-on took %0d cycles", poweron_cycles));
+    end else begin
+      // Power-on with and without BIST at budgets 1, 16 and 32
+      foreach (budgets[i]) begin
+        poweron(1'b1, budgets[i], $sformatf("bist power-on budget %0d", budgets[i]));
+        poweron(1'b0, budgets[i], $sformatf("init power-on budget %0d", budgets[i]));
+      end
+      poweron(1'b1, $urandom_range(2, 31), "bist power-on random budget");
+
+      // Heavy overflow, and a command while the power-on flow is busy
+      p_ovf = 40;
+      p_retest = 60;
+      fork
+        poweron(1'b1, 16, "overflow-heavy power-on");
+        begin
+          repeat (300) @(negedge clk);
+          command(1, 0, 1, "run during power-on");
+        end
+      join
+      p_ovf = 8;
+      p_retest = 30;
+
+      // Rerun pairing across windows: 5 and 40 must not pair (lane 8 of the
+      // next window is above lane 5), 84 and 99 do (lane 3 is below lane 20),
+      // 150 and 151 share a window and 170 runs alone
+      begin
+        int pairs_before;
+        p_ovf = 0;
+        p_retest = 20;
+        forced_ovf = '0;
+        forced_ovf[5] = 1;
+        forced_ovf[40] = 1;
+        forced_ovf[84] = 1;
+        forced_ovf[99] = 1;
+        forced_ovf[150] = 1;
+        forced_ovf[151] = 1;
+        forced_ovf[170] = 1;
+        pairs_before = cross_window_pairs;
+        poweron(1'b1, 16, "forced overflow power-on");
+        if (stat_reruns != 5 || cross_window_pairs != pairs_before + 1) begin
+          fail($sformatf("forced overflow: %0d rerun sessions, %0d across windows, expected 5 and 1",
+                         stat_reruns, cross_window_pairs - pairs_before));
+        end
+        forced_ovf = '0;
+        p_ovf = 8;
+        p_retest = 30;
+      end
+
+      // Command errors
+      range_first = 8'd20;
+      range_last = 8'd10;
+      command(1, 0, 1, "first above last");
+      range_first = 8'd0;
+      range_last = 8'd176;
+      command(1, 0, 1, "last above 175");
+      range_last = 8'd175;
+      fuse_busy = 1;
+      command(1, 0, 1, "run while fuse programming");
+      command(0, 1, 1, "reload while fuse programming");
+      fuse_busy = 0;
+      if (!func_en) fail("func_en dropped by a refused command");
+
+      // On-demand runs
+      on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
+      on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
+      on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
+      on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
+      for (int i = 0; i < 6; i++) begin
+        int f;
+        int l;
+        f = $urandom_range(175);
+        l = $urandom_range(f, 175);
+        on_demand(f, l, $urandom_range(0, 40), march_alg_e'(3'($urandom_range(4))), 1'($urandom()),
+                  NUM_BG'($urandom()), $sformatf("random run %0d", i));
+      end
+      reload("reload");
+
+      // Chain check failure keeps the ports off until a good reload
+      chain_fail = 1;
+      on_demand(128, 140, 4, ALG_MARCH_X, 1'b0, 13'h1, "run with chain error");
+      chain_fail = 0;
+      reload("reload after chain error");
+      chain_fail = 1;
+      poweron(1'b0, 16, "power-on with chain error");
+      chain_fail = 0;
+      reload("reload after power-on chain error");
+
+      // Reset in mid-flow, then a clean power-on
+      for (int i = 0; i < 4; i++) begin
+        do_reset(1'($urandom()), 16);
+        repeat ($urandom_range(1, 3000)) @(negedge clk);
+        poweron(1'($urandom()), budgets[i%3], $sformatf("power-on after mid-flow reset %0d", i));
+      end
+      p_ovf = 20;
+      on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
+      range_first = 8'd0;
+      range_last = 8'd175;
+      command(1, 0, 0, "run cut by reset", 0);
+      repeat ($urandom_range(100, 2000)) @(negedge clk);
+      poweron(1'b1, 16, "power-on after a mid-run reset");
+    end
+
+    if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");
+    if (errors == 0) begin
+      $display("PASS %s (%0d sessions, %0d rerun pairs across windows, %0d cycles)", test_name, sessions_seen,
+               cross_window_pairs, cycles);
+    end else begin
+      $error("%0d errors", errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+// March engine. A start pulse latches the session type, the element table
+// (from the ROM or the programmed registers) and the background selection, and
+// the engine then issues one test operation per cycle on a registered
+// broadcast, once per selected background in increasing code order. The table
+// rotates by one entry at every element end, so the current element is always
+// entry 0 and the next one entry 1. Reads of words not yet written in the
+// current background pass go out with compare disabled.
+module cnm_march
+  import cnm_pkg::*;
+(
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_start,
+  input  arr_type_e                     i_type,
+  input  march_alg_e                    i_alg,
+  input  logic                          i_row_fast,
+  input  logic        [NUM_BG-1:0]      i_bg_mask,
+  input  march_elem_t [MAX_ELEMS-1:0]   i_elems,
+  input  logic        [4:0]             i_num_elems,
+  input  logic                          i_hold,
+  output test_op_t                      o_op,
+  output logic                          o_elem_start,
+  output logic                          o_busy,
+  output logic                          o_done
+);
+
+  localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS);
+  localparam int unsigned OP_IDX_W = 3;
+  localparam int unsigned ROW_FIELD_W = PHYS_ADDR_W - DAT_COL_W;
+  localparam logic [ROW_FIELD_W-1:0] ROW_FIELD_LAST = ROW_FIELD_W'((DAT_PHYS_ROWS >> DAT_COL_W) - 1);
+
+  // Backgrounds that exist for a type
+  function automatic logic [NUM_BG-1:0] bg_valid_mask(input arr_type_e t);
+    logic [NUM_BG-1:0] m;
+    for (int unsigned c = 0; c < NUM_BG; c++) begin
+      m[c] = (c < int'(BG_INTRA) + num_intra_bg(t));
+    end
+    return m;
+  endfunction
+
+  function automatic logic [BG_W-1:0] lowest_code(input logic [NUM_BG-1:0] m);
+    logic [BG_W-1:0] code;
+    code = '0;
+    for (int c = NUM_BG - 1; c >= 0; c--) begin
+      if (m[c]) code = BG_W'(c);
+    end
+    return code;
+  endfunction
+
+  // Element fields outside their range are pulled in at load time
+  function automatic march_elem_t normalize(input march_elem_t e);
+    march_elem_t n;
+    n = e;
+    if (e.num_ops == 3'd0) n.num_ops = 3'd1;
+    if (e.num_ops > 3'(MAX_OPS)) n.num_ops = 3'(MAX_OPS);
+    if (e.pause_len == '0) n.pause_len = PAUSE_W'(1);
+    return n;
+  endfunction
+
+  // Table at start
+  march_elem_t [MAX_ELEMS-1:0] rom_elems;
+  logic [4:0] rom_num_elems;
+  march_elem_t [MAX_ELEMS-1:0] load_elems;
+  logic [4:0] load_num;
+  logic [PHYS_ADDR_W-1:0] load_last_addr;
+  logic [NUM_BG-1:0] load_bg_sel;
+
+  cnm_march_rom u_rom (
+    .i_alg       (i_alg),
+    .o_elems     (rom_elems),
+    .o_num_elems (rom_num_elems)
+  );
+
+  always_comb begin
+    logic [4:0] num;
+    num = (i_alg == ALG_TABLE) ? i_num_elems : rom_num_elems;
+    load_num = (num > 5'(MAX_ELEMS)) ? 5'(MAX_ELEMS) : num;
+    for (int unsigned e = 0; e < MAX_ELEMS; e++) begin
+      load_elems[e] = normalize((i_alg == ALG_TABLE) ? i_elems[e] : rom_elems[e]);
+    end
+    load_last_addr = PHYS_ADDR_W'(phys_rows(i_type) - 1);
+    load_bg_sel = i_bg_mask & bg_valid_mask(i_type);
+    if (load_bg_sel == '0) load_bg_sel = NUM_BG'(1);
+  end
+
+  // Run state
+  logic run_q;
+  logic fin_q;
+  logic row_fast_q;
+  logic [PHYS_ADDR_W-1:0] last_addr_q;
+  march_elem_t [MAX_ELEMS-1:0] elem_q;
+  logic [ELEM_IDX_W-1:0] elem_idx_q;
+  logic [ELEM_IDX_W-1:0] elem_last_q;
+  logic [PHYS_ADDR_W-1:0] addr_q;
+  logic [OP_IDX_W-1:0] op_idx_q;
+  logic [PAUSE_W-1:0] pause_q;
+  logic [BG_W-1:0] bg_q;
+  logic [NUM_BG-1:0] bg_left_q;
+  logic written_q;
+  logic first_q;
+  test_op_t op_q;
+  logic elem_start_q;
+  logic done_q;
+
+  // Current and next element
+  march_op_e [MAX_OPS-1:0] cur_ops;
+  logic [2:0] cur_num_ops;
+  logic cur_pause;
+  march_dir_e nxt_dir;
+  logic [PAUSE_W-1:0] nxt_pause_len;
+  march_op_e cur_op;
+  logic cur_down;
+  logic cur_has_write;
+  logic wrote_before;
+  logic op_last;
+  logic addr_end;
+  logic [PHYS_ADDR_W-1:0] addr_step;
+  logic [PHYS_ADDR_W-1:0] nxt_start_addr;
+
+  assign cur_ops = elem_q[0].ops;
+  assign cur_num_ops = elem_q[0].num_ops;
+  assign cur_pause = elem_q[0].pause;
+  assign cur_down = (elem_q[0].dir == DIR_DOWN);
+  assign nxt_dir = (elem_last_q == '0) ? elem_q[0].dir : elem_q[1].dir;
+  assign nxt_pause_len = (elem_last_q == '0) ? elem_q[0].pause_len : elem_q[1].pause_len;
+  assign cur_op = (op_idx_q < OP_IDX_W'(MAX_OPS)) ? cur_ops[op_idx_q] : OP_R0;
+  assign op_last = (op_idx_q == cur_num_ops - 3'd1);
+  assign addr_end = cur_down ? (addr_q == '0) : (addr_q == last_addr_q);
+  assign nxt_start_addr = (nxt_dir == DIR_DOWN) ? last_addr_q : '0;
+
+  always_comb begin
+    cur_has_write = 1'b0;
+    wrote_before = 1'b0;
+    for (int unsigned k = 0; k < MAX_OPS; k++) begin
+      if (k < cur_num_ops && cur_ops[k][1]) cur_has_write = !cur_pause;
+      if (k < op_idx_q && cur_ops[k][1]) wrote_before = 1'b1;
+    end
+  end
+
+  // Address order: row-fast on data walks the row field inside each column
+  always_comb begin
+    if (row_fast_q) begin
+      if (cur_down) begin
+        addr_step = (addr_q[PHYS_ADDR_W-1:DAT_COL_W] == '0) ?
+            {ROW_FIELD_LAST, addr_q[DAT_COL_W-1:0] - DAT_COL_W'(1)} :
+            addr_q - PHYS_ADDR_W'(1 << DAT_COL_W);
+      end else begin
+        addr_step = (addr_q[PHYS_ADDR_W-1:DAT_COL_W] == ROW_FIELD_LAST) ?
+            {ROW_FIELD_W'(0), addr_q[DAT_COL_W-1:0] + DAT_COL_W'(1)} :
+            addr_q + PHYS_ADDR_W'(1 << DAT_COL_W);
+      end
+    end else begin
+      addr_step = cur_down ? addr_q - PHYS_ADDR_W'(1) : addr_q + PHYS_ADDR_W'(1);
+    end
+  end
+
+  // Step control
+  logic issue;
+  logic pause_end;
+  logic elem_end;
+  logic pass_end;
+  logic run_end;
+
+  assign issue = run_q && !cur_pause && !i_hold;
+  assign pause_end = run_q && cur_pause && (pause_q == PAUSE_W'(1));
+  assign elem_end = pause_end || (issue && op_last && addr_end);
+  assign pass_end = elem_end && (elem_idx_q == elem_last_q);
+  assign run_end = pass_end && (bg_left_q == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_q <= 1'b0;
+      fin_q <= 1'b0;
+      row_fast_q <= 1'b0;
+      last_addr_q <= '0;
+      elem_q <= '0;
+      elem_idx_q <= '0;
+      elem_last_q <= '0;
+      addr_q <= '0;
+      op_idx_q <= '0;
+      pause_q <= '0;
+      bg_q <= '0;
+      bg_left_q <= '0;
+      written_q <= 1'b0;
+      first_q <= 1'b0;
+      op_q <= '0;
+      elem_start_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= fin_q;
+      fin_q <= 1'b0;
+      op_q.valid <= issue;
+      elem_start_q <= issue && first_q;
+
+      // Start of a run
+      if (i_start && !run_q && !fin_q) begin
+        run_q <= (load_num != '0);
+        fin_q <= (load_num == '0);
+        row_fast_q <= i_row_fast && (i_type == ARR_DAT);
+        last_addr_q <= load_last_addr;
+        elem_q <= load_elems;
+        elem_idx_q <= '0;
+        elem_last_q <= ELEM_IDX_W'(load_num - 5'd1);
+        addr_q <= (load_elems[0].dir == DIR_DOWN) ? load_last_addr : '0;
+        op_idx_q <= '0;
+        pause_q <= load_elems[0].pause_len;
+        bg_q <= lowest_code(load_bg_sel);
+        bg_left_q <= load_bg_sel & (load_bg_sel - NUM_BG'(1));
+        written_q <= 1'b0;
+        first_q <= 1'b1;
+      end
+
+      // One operation
+      if (issue) begin
+        op_q.write <= cur_op[1];
+        op_q.value <= cur_op[0];
+        op_q.cmp <= !cur_op[1] && (written_q || wrote_before);
+        op_q.bg <= bg_q;
+        op_q.addr <= addr_q;
+        first_q <= 1'b0;
+        if (op_last) begin
+          op_idx_q <= '0;
+          addr_q <= addr_step;
+        end else begin
+          op_idx_q <= op_idx_q + OP_IDX_W'(1);
+        end
+      end
+
+      if (run_q && cur_pause) begin
+        pause_q <= pause_q - PAUSE_W'(1);
+      end
+
+      // Element, pass and run ends
+      if (elem_end) begin
+        for (int unsigned e = 0; e < MAX_ELEMS; e++) begin
+          if (e == 32'(elem_last_q) || e == MAX_ELEMS - 1) begin
+            elem_q[e] <= elem_q[0];
+          end else begin
+            elem_q[e] <= elem_q[e+1];
+          end
+        end
+        elem_idx_q <= pass_end ? '0 : elem_idx_q + ELEM_IDX_W'(1);
+        addr_q <= nxt_start_addr;
+        op_idx_q <= '0;
+        pause_q <= nxt_pause_len;
+        written_q <= !pass_end && (written_q || cur_has_write);
+        first_q <= 1'b1;
+      end
+
+      if (pass_end) begin
+        bg_q <= lowest_code(bg_left_q);
+        bg_left_q <= bg_left_q & (bg_left_q - NUM_BG'(1));
+      end
+
+      if (run_end) begin
+        run_q <= 1'b0;
+        fin_q <= 1'b1;
+      end
+    end
+  end
+
+  assign o_op = op_q;
+  assign o_elem_start = elem_start_q;
+  assign o_busy = run_q || fin_q;
+  assign o_done = done_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> !o_busy)
+    else $error("march start while busy");
+
+  a_hold_gap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hold |=> !o_op.valid)
+    else $error("op issued in the cycle after hold");
+
+  a_op_in_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op.valid |-> o_busy && o_op.addr <= last_addr_q)
+    else $error("op outside a run or the array");
+
+  a_cmp_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op.valid && o_op.write |-> !o_op.cmp)
+    else $error("compare on a write");
+
+  a_elem_start_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_elem_start |-> o_op.valid)
+    else $error("element start without an op");
+
+  a_done_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> !o_busy && $past(o_busy) && !$past(o_done))
+    else $error("done is not a single pulse at the end of a run");
+
+  a_bg_code : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op.valid |-> o_op.bg < BG_W'(NUM_BG))
+    else $error("background code out of range");
+`endif
+
+endmodule
