@@ -248,8 +248,9 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
 
 If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
 CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
-from the first cycle after ``i_rst_n`` rises to the cycle in which
-``o_func_ready`` rises. With a budget of 16 this is at most 150,000 cycles for
+from the first cycle after ``i_rst_n`` rises until the flow ends, which is
+one cycle before ``o_func_ready`` rises. ``o_func_ready`` and the ports'
+``ready`` rise in the same cycle and fall in the same cycle. With a budget of 16 this is at most 150,000 cycles for
 the fault populations of the power-on test.
 
 Result file
@@ -399,12 +400,14 @@ Bits      Field     Meaning
 ========= ========= ===========================================================
 
 Update-DR starts an access with the shifted ``addr``, ``write`` and ``data``,
-unless the previous access is still in flight, in which case it is ignored.
-Capture-DR loads the status and, for a completed read, its data. A TAP test
+unless the Capture-DR of the same scan showed ``busy``, in which case it is
+ignored. A scan that saw ``busy`` can therefore be repeated without issuing
+the access twice. Capture-DR loads the status and, for a completed read, its
+data. After ``trst_n`` and before the first access the status is 000. A TAP test
 therefore shifts the request in, goes through Run-Test/Idle for at least 16
 TCK cycles, and shifts again to collect the result. An access is refused with
 ``err`` when the ``clk`` domain is in reset, or when the register address is
-unknown.
+unknown. Writes to read-only registers are ignored and are not errors.
 
 Registers
 ---------
@@ -418,15 +421,16 @@ Address Name        Reset Fields
 0x001   CTRL        0     [0] RUN, [1] FUSE_PROG, [2] RELOAD. Writing 1 starts
                           the command. Reads 0.
 0x002   STATUS      0     see below
-0x003   BUDGET      16    [5:0] arrays per session. 0 reads back 1, above 32
-                          reads back 32.
+0x003   BUDGET      16    [5:0] arrays per session. A field value of 0 reads
+                          back 1, above 32 reads back 32.
 0x004   ALGO        2     [2:0] algorithm code, [3] row-fast, [8:4] table
                           elements (1 to 16)
 0x005   BGSEL       1     [12:0] backgrounds, bit = code
 0x006   RANGE       0xAF00 [7:0] first array id, [15:8] last array id
 0x007   POWERON     0     cycles of the last power-on flow (read-only)
 0x008   FUSE        0     [7:0] slots used, [15:8] bad records (read-only)
-0x009   SEL         0     [7:0] array id for RESULT and IMAGE
+0x009   SEL         0     [7:0] array id for RESULT and IMAGE (above 175
+                          they read undefined values)
 0x00A   RESULT      -     result entry of SEL (read-only)
 0x00B   IMAGE_LO    -     image entry of SEL, bits 31:0 (read-only)
 0x00C   IMAGE_HI    -     image entry of SEL, bits 63:32 (read-only)

@@ -405,6 +405,18 @@ module cnm_mbist_core
     .i_img_rsp    (fuse_img_rsp)
   );
 
-  assign o_func_ready = func_en;
+  // Func ready follows the bank ports' ready exactly: one cycle after
+  // func_en rises, and low at once when func_en falls or reset arrives
+  logic func_ready_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      func_ready_q <= 1'b0;
+    end else begin
+      func_ready_q <= func_en;
+    end
+  end
+
+  assign o_func_ready = func_ready_q & func_en & i_rst_n;
 
 endmodule
