@@ -48,7 +48,7 @@ package cnm_pkg;
   localparam int unsigned ROW_W = 9;  // logical word address of a data array
   localparam int unsigned SET_W = 7;  // logical word address of a tag or snoop-filter array
   localparam int unsigned WAY_W = 4;
-  localparam int unsigned BIT_IDX_W = 7;  // physical bit index 0 to 128
+  localparam int unsigned BIT_IDX_W = 7;  // main bit index 0 to 127, the spare I/O has its own flag
 
   // Column field of the physical address, used by row-fast ordering
   localparam int unsigned DAT_COL_W = 2;

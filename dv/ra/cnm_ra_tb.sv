@@ -1,0 +1,1294 @@
+// Unit testbench of fail capture and redundancy analysis
+module cnm_ra_tb;
+  timeunit 1ns; timeprecision 1ps;
+
+  import cnm_pkg::*;
+  import cnm_ra_pkg::*;
+  import cnm_ra_check_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000_000;
+  localparam int unsigned WAIT_LIMIT = 20_000;
+  localparam int unsigned BANK_DELAY = LANE_LATENCY - 1;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  string  test_name;
+  string  test_kind;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT
+  arr_type_e type_drv;
+  test_op_t op_drv;
+  logic elem_start_drv;
+  logic run_start;
+  logic run_second;
+  logic run_end;
+  act_cmd_t act_drv;
+  fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] bank_rpt;
+  logic hold;
+  logic idle;
+  logic [NUM_LANES-1:0] overflow;
+  logic [NUM_LANES-1:0][7:0] fail_count;
+  lane_evt_t evt;
+  lane_ctl_t ctl;
+  logic ra_ready;
+  logic ra_done;
+  logic [NUM_LANES-1:0] retest;
+  logic unrep_pulse;
+  logic transient_pulse;
+  img_req_t img_req;
+  img_rsp_t img_rsp;
+  res_wr_t res_wr;
+
+  cnm_fail_lanes u_lanes (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_type      (type_drv),
+      .i_op        (op_drv),
+      .i_elem_start(elem_start_drv),
+      .i_run_start (run_start),
+      .i_bank_rpt  (bank_rpt),
+      .o_hold      (hold),
+      .o_idle      (idle),
+      .o_overflow  (overflow),
+      .o_fail_count(fail_count),
+      .o_evt       (evt),
+      .i_ctl       (ctl)
+  );
+
+  cnm_ra u_ra (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_type      (type_drv),
+      .i_act       (act_drv),
+      .i_run_start (run_start),
+      .i_run_second(run_second),
+      .o_ready     (ra_ready),
+      .i_run_end   (run_end),
+      .o_done      (ra_done),
+      .o_retest    (retest),
+      .i_evt       (evt),
+      .o_ctl       (ctl),
+      .i_overflow  (overflow),
+      .i_fail_count(fail_count),
+      .o_img_req   (img_req),
+      .i_img_rsp   (img_rsp),
+      .o_res_wr    (res_wr),
+      .o_unrep     (unrep_pulse),
+      .o_transient (transient_pulse)
+  );
+
+  // Failures of each lane's array: hard ones fail in every run, the
+  // transient ones only in the run given by trans_run (1 or 2)
+  fault_map_t hard_map[NUM_LANES];
+  fault_map_t trans_map[NUM_LANES];
+  int trans_run[NUM_LANES];
+  bit stuck_one[NUM_LANES][DAT_PHYS_ROWS];  // polarity per row, see make_tables
+  fused_t fused[NUM_ARRAYS];
+  fail_rpt_t rpt_table[NUM_LANES][2][DAT_PHYS_ROWS];
+
+  // Session mapping of lanes to bank report slots
+  bit lane_active[NUM_LANES];
+  int lane_bank[NUM_LANES];
+  int lane_slot[NUM_LANES];
+  int lane_id[NUM_LANES];
+
+  // Image and result file models
+  img_entry_t image[NUM_ARRAYS];
+  result_t results[NUM_ARRAYS];
+  int result_writes[NUM_ARRAYS];
+  int image_writes;
+  int unrep_pulses;
+  int transient_pulses;
+  logic [IMG_RD_LATENCY-1:0] img_rd_valid;
+  logic [IMG_RD_LATENCY-1:0][IMG_W-1:0] img_rd_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      img_rsp <= '0;
+      img_rd_valid <= '0;
+    end else begin
+      img_rsp.gnt  <= img_req.valid & ~img_rsp.gnt & ($urandom_range(0, 2) != 0);
+      img_rd_valid <= {img_rd_valid[IMG_RD_LATENCY-2:0], 1'b0};
+      img_rd_data  <= {img_rd_data[IMG_RD_LATENCY-2:0], IMG_W'(0)};
+      if (img_req.valid && img_rsp.gnt) begin
+        if (img_req.write) begin
+          image[img_req.id] = img_entry_t'(img_req.wdata);
+          image_writes++;
+        end else begin
+          img_rd_valid[0] <= 1'b1;
+          img_rd_data[0]  <= image[img_req.id];
+        end
+      end
+      img_rsp.rvalid <= img_rd_valid[IMG_RD_LATENCY-2];
+      img_rsp.rdata  <= img_rd_data[IMG_RD_LATENCY-2];
+      if (res_wr.valid) begin
+        results[res_wr.id] = result_t'(res_wr.data);
+        result_writes[res_wr.id]++;
+      end
+      if (unrep_pulse) unrep_pulses++;
+      if (transient_pulse) transient_pulses++;
+    end
+  end
+
+  // Bank ports: the read on op in cycle t is reported in cycle t+5
+  test_op_t op_hist[BANK_DELAY];
+
+  always @(posedge clk) begin
+    fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] next_rpt;
+    test_op_t op;
+    for (int k = BANK_DELAY - 1; k > 0; k--) op_hist[k] = op_hist[k-1];
+    op_hist[0] = op_drv;
+    op = op_hist[BANK_DELAY-1];
+    next_rpt = '0;
+    if (op.valid && !op.write && op.cmp) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_active[l]) begin
+          next_rpt[lane_bank[l]][lane_slot[l]] = rpt_table[l][op.value][op.addr];
+        end
+      end
+    end
+    bank_rpt <= next_rpt;
+  end
+
+  // Event stream statistics
+  int evt_count;
+  int evt_back_to_back;
+  int evt_same_lane;
+  lane_evt_t evt_prev;
+
+  int trace_lane = -1;
+
+  always @(posedge clk) begin
+    if (evt.valid && int'(evt.lane) == trace_lane) begin
+      $display("%0d evt lane %0d col_mr %0d row %0d rpt %b", cycle, evt.lane, evt.col_mr, evt.row,
+               evt.rpt);
+    end
+    if (ctl.valid && int'(ctl.lane) == trace_lane) begin
+      $display("%0d ctl lane %0d excl %0d/%0d unrep %0d", cycle, ctl.lane, ctl.excl_valid,
+               ctl.excl_col, ctl.unrep);
+    end
+    if (img_req.valid && img_rsp.gnt && img_req.write && int'(img_req.id) % NUM_LANES == trace_lane) begin
+      $display("%0d image write id %0d %p", cycle, img_req.id, img_entry_t'(img_req.wdata));
+    end
+    if (res_wr.valid && int'(res_wr.id) % NUM_LANES == trace_lane) begin
+      $display("%0d result id %0d %p", cycle, res_wr.id, result_t'(res_wr.data));
+    end
+    if (run_start && trace_lane >= 0) $display("%0d run start second %0d", cycle, run_second);
+    if (evt.valid) begin
+      evt_count++;
+      if (evt_prev.valid) begin
+        evt_back_to_back++;
+        if (evt_prev.lane == evt.lane) evt_same_lane++;
+      end
+    end
+    evt_prev <= evt;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog");
+      $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+      $finish;
+    end
+  end
+
+  // Bookkeeping
+  int errors;
+
+  task automatic fail(input string why);
+    errors++;
+    $error("%s", why);
+  endtask
+
+  function automatic logic probe(input string what);
+    case (what)
+      "o_ready": return ra_ready;
+      "o_idle":  return idle;
+      default:   return ra_done;
+    endcase
+  endfunction
+
+  task automatic wait_for(input string what);
+    int n;
+    n = 0;
+    while (probe(
+        what
+    ) !== 1'b1) begin
+      @(posedge clk);
+      n++;
+      if (n > WAIT_LIMIT) begin
+        $display("FAIL %s: timeout waiting for %s", test_name, what);
+        $error("timeout");
+        $finish;
+      end
+    end
+  endtask
+
+  // Fault map helpers
+  function automatic void map_clear(int lane, arr_type_e t);
+    hard_map[lane].kind = t;
+    trans_map[lane].kind = t;
+    trans_run[lane] = 1;
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+      hard_map[lane].fails[r] = '0;
+      trans_map[lane].fails[r] = '0;
+      stuck_one[lane][r] = 1'($urandom_range(0, 1));
+    end
+  endfunction
+
+  function automatic void add_cell(int lane, int row, int col, bit transient = 0);
+    if (transient) trans_map[lane].fails[row][col] = 1'b1;
+    else hard_map[lane].fails[row][col] = 1'b1;
+  endfunction
+
+  // Reports of the run: a failing cell is stuck at stuck_one for its row or
+  // at the opposite value every other column, so reads of both polarities
+  // see part of a multi-cell row
+  function automatic void make_tables(int lane, bit second);
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+      word_t fails;
+      word_t ones;
+      fails = hard_map[lane].fails[r];
+      if ((trans_run[lane] == 2) == second) fails |= trans_map[lane].fails[r];
+      for (int b = 0; b < MAX_PHYS_BITS; b++) ones[b] = stuck_one[lane][r] ^ b[1];
+      for (int v = 0; v < 2; v++) begin
+        word_t bad;
+        fail_rpt_t rpt;
+        int spio;
+        bad  = fails & ((v == 0) ? ones : ~ones);
+        spio = spio_index(hard_map[lane].kind);
+        rpt  = '0;
+        for (int b = spio - 1; b >= 0; b--) begin
+          if (bad[b]) begin
+            rpt.multi = rpt.fail;
+            rpt.fail  = 1'b1;
+            rpt.idx   = BIT_IDX_W'(b);
+          end
+        end
+        rpt.spio = bad[spio];
+        rpt_table[lane][v][r] = rpt;
+      end
+    end
+  endfunction
+
+  // Map as seen by the kept run
+  function automatic fault_map_t kept_map(int lane, bit second);
+    fault_map_t m;
+    m = hard_map[lane];
+    if ((trans_run[lane] == 2) == second) begin
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) m.fails[r] |= trans_map[lane].fails[r];
+    end
+    return m;
+  endfunction
+
+  function automatic img_entry_t fused_image(fused_t f);
+    /*verilator no_inline_task*/
+    img_entry_t e;
+    e = '0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      e.spare[i].valid = f.row_valid[i];
+      e.spare[i].row = ROW_W'(f.row[i]);
+      e.spare[i].fused = f.row_valid[i];
+      e.retired[i] = f.retired[i];
+    end
+    e.col.valid = f.col_valid;
+    e.col.idx = BIT_IDX_W'(f.col);
+    e.col.fused = f.col_valid;
+    e.spio_retired = f.spio_retired;
+    return e;
+  endfunction
+
+  function automatic int lane_of(int id);
+    /*verilator no_inline_task*/
+    return id % NUM_LANES;
+  endfunction
+
+  // March C- over the physical array, one op per cycle, honouring the hold
+  task automatic run_march(arr_type_e t);
+    int n;
+    n = int'(phys_rows(t));
+    for (int el = 0; el < 6; el++) begin
+      int num_ops;
+      bit up;
+      bit ops_write[2];
+      bit ops_value[2];
+      case (el)
+        0: begin
+          num_ops = 1;
+          up = 1;
+          ops_write = '{1, 0};
+          ops_value = '{0, 0};
+        end
+        1: begin
+          num_ops = 2;
+          up = 1;
+          ops_write = '{0, 1};
+          ops_value = '{0, 1};
+        end
+        2: begin
+          num_ops = 2;
+          up = 1;
+          ops_write = '{0, 1};
+          ops_value = '{1, 0};
+        end
+        3: begin
+          num_ops = 2;
+          up = 0;
+          ops_write = '{0, 1};
+          ops_value = '{0, 1};
+        end
+        4: begin
+          num_ops = 2;
+          up = 0;
+          ops_write = '{0, 1};
+          ops_value = '{1, 0};
+        end
+        default: begin
+          num_ops = 1;
+          up = 1;
+          ops_write = '{0, 0};
+          ops_value = '{0, 0};
+        end
+      endcase
+      for (int a = 0; a < n; a++) begin
+        for (int k = 0; k < num_ops; k++) begin
+          test_op_t op;
+          op = '0;
+          op.valid = 1'b1;
+          op.write = ops_write[k];
+          op.value = ops_value[k];
+          op.cmp = ~ops_write[k];
+          op.bg = BG_SOLID;
+          op.addr = PHYS_ADDR_W'(up ? a : n - 1 - a);
+          @(posedge clk);
+          while (hold) begin
+            op_drv <= '0;
+            elem_start_drv <= 1'b0;
+            @(posedge clk);
+          end
+          op_drv <= op;
+          elem_start_drv <= (a == 0) && (k == 0);
+        end
+      end
+    end
+    @(posedge clk);
+    op_drv <= '0;
+    elem_start_drv <= 1'b0;
+  endtask
+
+  // One run of a session; returns the retest and overflow masks
+  task automatic run_once(arr_type_e t, int ids[$], bit second,
+                          output logic [NUM_LANES-1:0] retest_mask,
+                          output logic [NUM_LANES-1:0] overflow_mask);
+    for (int l = 0; l < NUM_LANES; l++) lane_active[l] = 0;
+    foreach (ids[i]) begin
+      int l;
+      int local_id;
+      l = lane_of(ids[i]);
+      lane_active[l] = 1;
+      lane_id[l] = ids[i];
+      case (t)
+        ARR_DAT: begin
+          lane_bank[l] = ids[i] / NUM_WAYS;
+          lane_slot[l] = ids[i] % NUM_WAYS;
+        end
+        ARR_TAG: begin
+          local_id = ids[i] - TAG_ID_BASE;
+          lane_bank[l] = local_id / TAGS_PER_BANK;
+          lane_slot[l] = local_id % TAGS_PER_BANK;
+        end
+        default: begin
+          local_id = ids[i] - SF_ID_BASE;
+          lane_bank[l] = local_id / SFS_PER_BANK;
+          lane_slot[l] = local_id % SFS_PER_BANK;
+        end
+      endcase
+      make_tables(l, second);
+    end
+
+    @(posedge clk);
+    type_drv <= t;
+    act_drv  <= '{clear: 1'b1, valid: 1'b0, id: '0};
+    foreach (ids[i]) begin
+      @(posedge clk);
+      act_drv <= '{clear: 1'b0, valid: 1'b1, id: ARRAY_ID_W'(ids[i])};
+    end
+    @(posedge clk);
+    act_drv <= '0;
+    run_start <= 1'b1;
+    run_second <= second;
+    @(posedge clk);
+    run_start <= 1'b0;
+    @(posedge clk);
+    wait_for("o_ready");
+    run_march(t);
+    @(posedge clk);
+    wait_for("o_idle");
+    overflow_mask = overflow;
+    run_end <= 1'b1;
+    @(posedge clk);
+    run_end <= 1'b0;
+    wait_for("o_done");
+    retest_mask = retest;
+    if (overflow !== overflow_mask) fail("o_overflow changed after idle");
+    @(posedge clk);
+  endtask
+
+  // A first run, then the retest of the lanes that need one, then lone reruns
+  // of overflowed arrays. One process runs every session, so callers hand it
+  // the session through sess_type and sess_ids.
+  int overflow_reruns;
+  bit had_retest[NUM_ARRAYS];
+  img_entry_t image_before_run[NUM_ARRAYS];
+  arr_type_e sess_type;
+  int sess_ids[$];
+  event sess_go;
+  event sess_done;
+  logic [NUM_LANES-1:0] seen_retest;
+  logic [NUM_LANES-1:0] seen_overflow;
+
+  initial begin : session_driver
+    forever begin
+      int current[$];
+      int lone[$];
+      bit second;
+      bit alone;
+      logic [NUM_LANES-1:0] retest_mask;
+      logic [NUM_LANES-1:0] overflow_mask;
+      @(sess_go);
+      seen_retest = '0;
+      seen_overflow = '0;
+      current = sess_ids;
+      lone.delete();
+      second = 0;
+      alone  = 0;
+      forever begin
+        int again[$];
+        again.delete();
+        foreach (current[i]) begin
+          had_retest[current[i]] = second;
+          image_before_run[current[i]] = image[current[i]];
+        end
+        run_once(sess_type, current, second, retest_mask, overflow_mask);
+        foreach (current[i]) begin
+          int l;
+          l = lane_of(current[i]);
+          if (overflow_mask[l]) begin
+            // An overflowed run leaves the image alone and asks for no retest
+            if (!results[current[i]].overflow || !results[current[i]].unrepairable ||
+                !results[current[i]].tested || retest_mask[l] ||
+                image[current[i]] != image_before_run[current[i]]) begin
+              fail($sformatf("array %0d: overflowed run reported wrongly", current[i]));
+            end
+            seen_overflow[l] = 1'b1;
+            if (!alone) lone.push_back(current[i]);
+          end else if (!second && retest_mask[l]) begin
+            seen_retest[l] = 1'b1;
+            again.push_back(current[i]);
+          end
+        end
+        if (!second && again.size() != 0) begin
+          current = again;
+          second  = 1;
+        end else if (lone.size() != 0) begin
+          current.delete();
+          current.push_back(lone.pop_front());
+          overflow_reruns++;
+          second = 0;
+          alone  = 1;
+        end else begin
+          break;
+        end
+      end
+      ->sess_done;
+    end
+  end
+
+  task automatic run_session(arr_type_e t, int ids[$]);
+    sess_type = t;
+    sess_ids  = ids;
+    ->sess_go;
+    @(sess_done);
+  endtask
+
+  // Checks against the independent model
+  function automatic bit check_array(int id, bit second, string tag, bit expect_repairable = 1);
+    int l;
+    int best;
+    int best_col;
+    string why;
+    fault_map_t m;
+    img_entry_t img;
+    result_t res;
+    bit ok;
+    l = lane_of(id);
+    m = kept_map(l, second);
+    best = min_spares(m, fused[id], best_col);
+    img = image[id];
+    res = results[id];
+    ok = 1;
+    if (result_writes[id] == 0 || !res.tested) begin
+      $display("%s id %0d: no result", tag, id);
+      return 0;
+    end
+    if (best < 0) begin
+      if (expect_repairable) $display("%s id %0d: the reference finds no repair", tag, id);
+      if (!res.unrepairable) begin
+        $display("%s id %0d: unrepairable map reported repairable", tag, id);
+        ok = 0;
+      end
+      return ok && !expect_repairable ? 1 : 0;
+    end
+    if (res.unrepairable) begin
+      $display("%s id %0d: reported unrepairable, reference needs %0d spares (column %0d)%s", tag,
+               id, best, best_col, res.overflow ? ", lane overflowed" : "");
+      return 0;
+    end
+    if (!repair_valid(m, fused[id], img, why)) begin
+      $display("%s id %0d: invalid repair: %s", tag, id, why);
+      return 0;
+    end
+    if (res.rows_used != 3'(spares_used(
+            img
+        ) - (img.col.valid ? 1 : 0)) || res.spio_used != img.col.valid) begin
+      $display("%s id %0d: result spares disagree with the image", tag, id);
+      return 0;
+    end
+    if (res.repaired != (spares_used(img) != 0)) begin
+      $display("%s id %0d: repaired flag wrong", tag, id);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Random repairable maps
+  int optimal_count;
+
+  function automatic void random_map(int lane, arr_type_e t);
+    int rows;
+    int spio;
+    int excl;
+    int usable;
+    int row_faults;
+    int col_mode;
+    bit used_row[int];
+    used_row.delete();
+    map_clear(lane, t);
+    rows = main_rows(t);
+    spio = spio_index(t);
+    if ($urandom_range(0, 19) == 0) return;
+    excl   = ($urandom_range(0, 1) == 0) ? spio : $urandom_range(0, spio - 1);
+
+    // Spare rows: clean, a cell in the excluded column, or unusable
+    usable = 0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      int kind;
+      int other;
+      kind  = $urandom_range(0, 99);
+      other = $urandom_range(0, spio);
+      if (other == excl) other = (other + 1) % (spio + 1);
+      if (kind < 65) begin
+        usable++;
+      end else if (kind < 80) begin
+        add_cell(lane, rows + i, excl);
+        usable++;
+      end else if (kind < 90) begin
+        add_cell(lane, rows + i, other);
+      end else begin
+        add_cell(lane, rows + i, other);
+        add_cell(lane, rows + i, (other + 7) % (spio + 1));
+      end
+    end
+
+    // Main rows that need a spare
+    row_faults = $urandom_range(0, 4);
+    if (row_faults > usable) row_faults = usable;
+    for (int k = 0; k < row_faults; k++) begin
+      int r;
+      int c;
+      int kind;
+      do r = $urandom_range(0, rows - 1); while (used_row.exists(r));
+      used_row[r] = 1;
+      c = $urandom_range(0, spio);
+      if (c == excl) c = (c + 1) % (spio + 1);
+      add_cell(lane, r, c);
+      kind = $urandom_range(0, 9);
+      if (kind < 3) begin
+        add_cell(lane, r, $urandom_range(0, spio));
+      end else if (kind < 5) begin
+        for (int b = 0; b < 8; b++) add_cell(lane, r, $urandom_range(0, spio));
+      end else if (kind < 6) begin
+        if (r + 1 < rows && !used_row.exists(r + 1) && k + 1 < row_faults) begin
+          used_row[r+1] = 1;
+          add_cell(lane, r + 1, c);
+          add_cell(lane, r + 1, (c + 3) % (spio + 1));
+          k++;
+        end
+      end
+    end
+
+    // The excluded column: nothing, a few cells, a segment or all of it
+    col_mode = $urandom_range(0, 9);
+    if (col_mode < 3) begin
+    end else if (col_mode < 6) begin
+      int cells;
+      cells = $urandom_range(1, 7);
+      for (int k = 0; k < cells; k++)
+      add_cell(lane, $urandom_range(0, rows + NUM_SPARE_ROWS - 1), excl);
+    end else if (col_mode < 8) begin
+      int first;
+      int last;
+      first = (t == ARR_DAT && $urandom_range(0, 1) == 1) ? 256 : 0;
+      last  = (t == ARR_DAT && first == 0 && $urandom_range(0, 1) == 1) ? 255 : rows - 1;
+      for (int r = first; r <= last; r++) add_cell(lane, r, excl);
+    end else begin
+      for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) add_cell(lane, r, excl);
+    end
+  endfunction
+
+  // Fused repair for some maps: the column and a few rows of a valid repair,
+  // put on random spares (a bad one must then be retired), and sometimes a
+  // retired spare. Kept only if the map stays repairable with it.
+  function automatic void random_fuses(int lane, int id);
+    int best_col;
+    int rows;
+    int spio;
+    int fused_rows;
+    fused_clear(fused[id]);
+    if ($urandom_range(0, 99) >= 15) return;
+    if (min_spares(hard_map[lane], fused[id], best_col) < 0) return;
+    rows = main_rows(hard_map[lane].kind);
+    spio = spio_index(hard_map[lane].kind);
+    if (best_col != spio && $urandom_range(0, 1) == 1) begin
+      fused[id].col_valid = 1;
+      fused[id].col = best_col;
+    end else if (best_col == spio && $urandom_range(0, 9) == 0) begin
+      fused[id].spio_retired = 1;
+    end
+    fused_rows = 0;
+    for (int r = 0; r < rows && fused_rows < 2; r++) begin
+      word_t keep;
+      keep = '0;
+      for (int b = 0; b < spio; b++) keep[b] = (b != best_col);
+      keep[spio] = (best_col != spio);
+      if ((hard_map[lane].fails[r] & keep) != '0 && $urandom_range(0, 1) == 1) begin
+        int spare;
+        do spare = $urandom_range(0, NUM_SPARE_ROWS - 1); while (fused[id].row_valid[spare]);
+        fused[id].row_valid[spare] = 1;
+        fused[id].row[spare] = r;
+        fused_rows++;
+      end
+    end
+    if ($urandom_range(0, 9) == 0) begin
+      int spare;
+      spare = $urandom_range(0, NUM_SPARE_ROWS - 1);
+      if (!fused[id].row_valid[spare]) fused[id].retired[spare] = 1;
+    end
+    if (min_spares(hard_map[lane], fused[id], best_col) < 0) fused_clear(fused[id]);
+  endfunction
+
+  int fused_maps;
+
+  task automatic random_maps(int count);
+    int done;
+    int repaired;
+    int misses;
+    int session;
+    done = 0;
+    repaired = 0;
+    misses = 0;
+    session = 0;
+    optimal_count = 0;
+    while (done < count) begin
+      arr_type_e t;
+      int ids[$];
+      int base;
+      int size;
+      ids.delete();
+      case (session % 10)
+        3: begin
+          t = ARR_TAG;
+          base = TAG_ID_BASE;
+          size = NUM_TAG_ARRAYS;
+        end
+        7: begin
+          t = ARR_SF;
+          base = SF_ID_BASE;
+          size = NUM_SF_ARRAYS;
+        end
+        default: begin
+          t = ARR_DAT;
+          base = (session % 4) * NUM_LANES;
+          size = NUM_LANES;
+        end
+      endcase
+      if (size > count - done) size = count - done;
+      for (int k = 0; k < size; k++) begin
+        int id;
+        id = base + k;
+        ids.push_back(id);
+        random_map(lane_of(id), t);
+        random_fuses(lane_of(id), id);
+        if (fused[id].col_valid || fused[id].spio_retired ||
+            fused[id].row_valid.or() || fused[id].retired.or()) begin
+          fused_maps++;
+        end
+        image[id] = fused_image(fused[id]);
+        result_writes[id] = 0;
+      end
+      run_session(t, ids);
+      foreach (ids[i]) begin
+        int id;
+        int best;
+        int best_col;
+        id = ids[i];
+        if (check_array(
+                id, result_writes[id] > 1 || results[id].hard, $sformatf("map %0d", done + i)
+            )) begin
+          repaired++;
+          best = min_spares(kept_map(lane_of(id), 1), fused[id], best_col);
+          if (spares_used(image[id]) == best) optimal_count++;
+        end else begin
+          misses++;
+          print_map(hard_map[lane_of(id)], $sformatf("  map %0d", done + i));
+        end
+      end
+      done += size;
+      session++;
+    end
+    $display(
+        "repaired %0d of %0d (%0d with the fewest spares, %0d from a fused repair, %0d overflow reruns)",
+        repaired, count, optimal_count, fused_maps, overflow_reruns);
+    if (repaired * 100 < count * 99)
+      fail($sformatf("repaired %0d of %0d, below 99%%", repaired, count));
+  endtask
+
+  // Repeat-run rule against both runs' maps. A cell failing in both runs is
+  // hard. Every hard cell in use must end covered by a fused allocation or a
+  // fuse candidate (its spare row, or the column), every candidate must cover
+  // a hard cell, and the array is flagged transient exactly when a new
+  // allocation is not a candidate.
+  function automatic bit check_repeat(int id, string tag);
+    int l;
+    int rows;
+    int spio;
+    int excl;
+    int best_col;
+    fault_map_t first;
+    fault_map_t kept;
+    img_entry_t img;
+    bit transient;
+    l = lane_of(id);
+    first = kept_map(l, 0);
+    kept = kept_map(l, 1);
+    img = image[id];
+    rows = main_rows(kept.kind);
+    spio = spio_index(kept.kind);
+    excl = img.col.valid ? int'(img.col.idx) : spio;
+    transient = 0;
+
+    for (int r = 0; r < rows; r++) begin
+      word_t hard;
+      hard = first.fails[r] & kept.fails[r];
+      if (hard == '0) continue;
+      for (int c = 0; c <= spio; c++) begin
+        bit covered;
+        if (!hard[c] || (c == excl && excl == spio)) continue;
+        covered = (c == excl) && (img.col.fused || img.col.cand);
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          if (img.spare[i].valid && int'(img.spare[i].row) == r) begin
+            covered |= img.spare[i].fused || img.spare[i].cand;
+          end
+        end
+        if (!covered) begin
+          $display("%s id %0d: hard cell (%0d,%0d) has no fuse candidate", tag, id, r, c);
+          return 0;
+        end
+      end
+    end
+
+    // An unrepairable first run makes every new allocation hard
+    if (min_spares(first, fused[id], best_col) < 0) return 1;
+
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      bit hard_row;
+      if (!img.spare[i].valid || img.spare[i].fused) continue;
+      hard_row = (first.fails[img.spare[i].row] & kept.fails[img.spare[i].row]) != '0;
+      if (!img.spare[i].cand) transient = 1;
+      if (img.spare[i].cand && !hard_row) begin
+        $display("%s id %0d: row %0d is a candidate without a hard cell", tag, id,
+                 img.spare[i].row);
+        return 0;
+      end
+    end
+    if (img.col.valid && !img.col.fused) begin
+      bit hard_col;
+      hard_col = 0;
+      for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) begin
+        if (first.fails[r][excl] && kept.fails[r][excl]) hard_col = 1;
+      end
+      if (!img.col.cand) transient = 1;
+      if (img.col.cand && !hard_col) begin
+        $display("%s id %0d: column %0d is a candidate without a hard cell", tag, id, excl);
+        return 0;
+      end
+    end
+    if (results[id].transient != transient) begin
+      $display("%s id %0d: transient flag %0d, expected %0d", tag, id, results[id].transient,
+               transient);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Random maps with transient single cells in one of the two runs
+  task automatic repeat_maps(int count);
+    int done;
+    int checked;
+    int passed;
+    int session;
+    done = 0;
+    checked = 0;
+    passed = 0;
+    session = 0;
+    while (done < count) begin
+      int ids  [$];
+      int size;
+      ids.delete();
+      size = (count - done < NUM_LANES) ? count - done : NUM_LANES;
+      for (int k = 0; k < size; k++) begin
+        int id;
+        int l;
+        id = (session % 4) * NUM_LANES + k;
+        l  = lane_of(id);
+        ids.push_back(id);
+        random_map(l, ARR_DAT);
+        random_fuses(l, id);
+        trans_run[l] = $urandom_range(1, 2);
+        for (int t = $urandom_range(1, 3); t > 0; t--) begin
+          add_cell(l, $urandom_range(0, DAT_ROWS - 1), $urandom_range(0, DAT_BITS), 1);
+        end
+        image[id] = fused_image(fused[id]);
+        result_writes[id] = 0;
+      end
+      run_session(ARR_DAT, ids);
+      foreach (ids[i]) begin
+        int id;
+        int best_col;
+        id = ids[i];
+        if (results[id].overflow || !had_retest[id]) continue;
+        if (min_spares(kept_map(lane_of(id), 1), fused[id], best_col) < 0) continue;
+        checked++;
+        if (check_array(
+                id, 1, $sformatf("repeat map %0d", done + i)
+            ) && check_repeat(
+                id, $sformatf("repeat map %0d", done + i)
+            )) begin
+          passed++;
+        end else begin
+          print_map(hard_map[lane_of(id)], $sformatf("  hard %0d", done + i));
+          print_map(trans_map[lane_of(id)], $sformatf(
+                    "  transient (run %0d) %0d", trans_run[lane_of(id)], done + i));
+        end
+      end
+      done += size;
+      session++;
+    end
+    $display("repeat-run rule held for %0d of %0d retested maps", passed, checked);
+    if (passed != checked || checked == 0)
+      fail($sformatf("repeat-run rule held for %0d of %0d", passed, checked));
+  endtask
+
+  // Directed cases
+  task automatic one_array(int id, bit expect_repairable, string tag);
+    int ids[$];
+    ids.delete();
+    ids.push_back(id);
+    result_writes[id] = 0;
+    image[id] = fused_image(fused[id]);
+    run_session(array_type(ARRAY_ID_W'(id)), ids);
+    if (!check_array(id, had_retest[id], tag, expect_repairable) && expect_repairable) begin
+      print_map(hard_map[lane_of(id)], tag);
+      fail($sformatf("%s failed", tag));
+    end
+    if (!expect_repairable && !results[id].unrepairable)
+      fail($sformatf("%s: not flagged unrepairable", tag));
+  endtask
+
+  task automatic directed_unrepairable();
+    int id;
+    int pulses;
+    id = 5;
+    map_clear(lane_of(id), ARR_DAT);
+    fused_clear(fused[id]);
+    for (int k = 0; k < 5; k++) begin
+      add_cell(lane_of(id), 100 + 20 * k, 3);
+      add_cell(lane_of(id), 100 + 20 * k, 9);
+    end
+    pulses = unrep_pulses;
+    one_array(id, 0, "beyond capacity");
+    if (unrep_pulses == pulses) fail("no unrepairable pulse");
+  endtask
+
+  task automatic directed_spare_after_alloc();
+    int id;
+    int l;
+    id = 6;
+    l  = lane_of(id);
+    // Row 5 takes a spare early; spare 0 fails later in two columns
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    add_cell(l, 5, 10);
+    add_cell(l, 5, 11);
+    add_cell(l, DAT_ROWS + 0, 20);
+    add_cell(l, DAT_ROWS + 0, 40);
+    one_array(id, 1, "spare bad after allocation");
+    if (!results[id].spare_bad[0]) fail("spare 0 not flagged bad");
+
+    // Same with spare 0 fused to row 5: it is retired and row 5 moves
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    fused[id].row_valid[0] = 1;
+    fused[id].row[0] = 5;
+    add_cell(l, 5, 10);
+    add_cell(l, 5, 11);
+    add_cell(l, DAT_ROWS + 0, 20);
+    add_cell(l, DAT_ROWS + 0, 40);
+    one_array(id, 1, "fused spare bad");
+    if (!image[id].retired[0] || !image[id].spare[0].cand || image[id].spare[0].valid) begin
+      fail("fused bad spare not retired as a candidate");
+    end
+  endtask
+
+  task automatic directed_spio_cell_with_col();
+    int id;
+    int l;
+    id = 7;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    for (int k = 0; k < 5; k++) add_cell(l, 60 + 31 * k, 37);
+    add_cell(l, 300, DAT_BITS);
+    one_array(id, 1, "spare I/O cell with column repair");
+    if (!image[id].col.valid || image[id].col.idx != 37) fail("column 37 not repaired");
+  endtask
+
+  task automatic directed_spare_meets_spio();
+    int id;
+    int l;
+    id = 8;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    add_cell(l, DAT_ROWS + 1, DAT_BITS);
+    for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 20);
+    add_cell(l, 70, 2);
+    add_cell(l, 71, 90);
+    add_cell(l, 400, 127);
+    one_array(id, 1, "spare row meets spare I/O");
+    if (image[id].spare[1].valid) fail("spare 1 used though its spare I/O cell fails");
+  endtask
+
+  task automatic directed_spare_bad_in_excluded();
+    int id;
+    int l;
+    id = 9;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 37);
+    add_cell(l, DAT_ROWS + 2, 37);
+    for (int k = 0; k < 4; k++) begin
+      add_cell(l, 10 + 100 * k, 1);
+      add_cell(l, 10 + 100 * k, 2);
+    end
+    one_array(id, 1, "spare bad only in excluded column");
+    if (!image[id].spare[2].valid) fail("spare 2 not used");
+  endtask
+
+  task automatic directed_lockstep();
+    int ids[$];
+    int back_to_back;
+    int same_lane;
+    back_to_back = evt_back_to_back;
+    same_lane = evt_same_lane;
+    for (int id = 0; id < NUM_LANES; id++) begin
+      int l;
+      l = lane_of(id);
+      ids.push_back(id);
+      map_clear(l, ARR_DAT);
+      fused_clear(fused[id]);
+      image[id] = '0;
+      result_writes[id] = 0;
+      // Column faults in lockstep on every lane
+      for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 44 + (id % 3));
+      // Adjacent failing rows give back-to-back events on one lane
+      if (id == 4) begin
+        for (int r = 200; r < 204; r++) begin
+          add_cell(l, r, 1);
+          add_cell(l, r, 2);
+        end
+      end
+    end
+    run_session(ARR_DAT, ids);
+    if (seen_overflow != '0) fail($sformatf("lockstep columns overflowed lanes %h", seen_overflow));
+    foreach (ids[i]) begin
+      if (!check_array(ids[i], 1, "lockstep")) fail($sformatf("lockstep array %0d", ids[i]));
+    end
+    if (evt_same_lane == same_lane) fail("no back-to-back events on one lane");
+    if (evt_back_to_back == back_to_back) fail("no events in consecutive cycles");
+  endtask
+
+  // Hard multi-bit row 40 in both runs, a transient cell in one run only
+  task automatic directed_hard_and_transient();
+    int id;
+    int l;
+    id = 10;
+    l  = lane_of(id);
+    for (int run = 1; run <= 2; run++) begin
+      map_clear(l, ARR_DAT);
+      fused_clear(fused[id]);
+      trans_run[l] = run;
+      add_cell(l, 40, 3);
+      add_cell(l, 40, 4);
+      add_cell(l, 200, 77, 1);
+      one_array(id, 1, $sformatf("hard and transient (run %0d)", run));
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (image[id].spare[i].valid && image[id].spare[i].cand && image[id].spare[i].row != 40) begin
+          fail($sformatf("transient row %0d became a candidate", image[id].spare[i].row));
+        end
+      end
+      if (!has_row_cand(image[id], 40)) fail("hard row 40 is not a candidate");
+      if (image[id].col.valid && image[id].col.cand) fail("column candidate from a transient");
+      if (results[id].transient != (run == 2))
+        fail($sformatf("transient flag %0d after run-%0d transient", results[id].transient, run));
+    end
+  endtask
+
+  function automatic bit has_row_cand(img_entry_t e, int row);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (e.spare[i].valid && e.spare[i].cand && int'(e.spare[i].row) == row) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic directed_repeat_run();
+    int id;
+    int l;
+    int hard_rows[3] = '{10, 20, 30};
+    int hard_cols[3] = '{5, 5, 7};
+    id = 11;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    trans_run[l] = 1;
+    for (int k = 0; k < 3; k++) add_cell(l, hard_rows[k], hard_cols[k]);
+    add_cell(l, 40, 7, 1);
+    add_cell(l, 50, 7, 1);
+    one_array(id, 1, "repeat run");
+    if (result_writes[id] < 2) fail("no retest run");
+    for (int k = 0; k < 3; k++) begin
+      bit covered;
+      covered = has_row_cand(image[id], hard_rows[k]) ||
+          (image[id].col.valid && image[id].col.cand && int'(image[id].col.idx) == hard_cols[k]);
+      if (!covered)
+        fail($sformatf("hard cell (%0d,%0d) not covered by a candidate", hard_rows[k], hard_cols[k]
+             ));
+    end
+  endtask
+
+  task automatic directed_fused_no_retest();
+    int id;
+    int l;
+    int ids[$];
+    img_entry_t image_before;
+    id = 12;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    fused[id].row_valid[2] = 1;
+    fused[id].row[2] = 77;
+    fused[id].col_valid = 1;
+    fused[id].col = 9;
+    add_cell(l, 77, 30);
+    add_cell(l, 77, 31);
+    for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 9);
+    image[id] = fused_image(fused[id]);
+    image_before = image[id];
+    ids.push_back(id);
+    for (int k = 0; k < 2; k++) begin
+      result_writes[id] = 0;
+      run_session(ARR_DAT, ids);
+      if (seen_retest[l]) fail("fused array asked for a retest");
+      if (image[id] != image_before) fail("fused array's image changed");
+      if (results[id].hard || results[id].unrepairable || !results[id].repaired)
+        fail("fused array result wrong");
+    end
+  endtask
+
+  // Reset in mid-run, with column faults reporting on every lane, then a
+  // clean session on the same lanes must start from nothing
+  task automatic directed_reset_mid_run();
+    int ids[$];
+    ids.delete();
+    for (int id = 0; id < NUM_LANES; id++) begin
+      map_clear(lane_of(id), ARR_DAT);
+      for (int r = 0; r < DAT_ROWS; r++) add_cell(lane_of(id), r, 3 + id);
+      make_tables(lane_of(id), 0);
+      lane_active[lane_of(id)] = 1;
+      lane_bank[lane_of(id)]   = id / NUM_WAYS;
+      lane_slot[lane_of(id)]   = id % NUM_WAYS;
+    end
+    @(posedge clk);
+    type_drv <= ARR_DAT;
+    act_drv  <= '{clear: 1'b1, valid: 1'b0, id: '0};
+    for (int id = 0; id < NUM_LANES; id++) begin
+      @(posedge clk);
+      act_drv <= '{clear: 1'b0, valid: 1'b1, id: ARRAY_ID_W'(id)};
+    end
+    @(posedge clk);
+    act_drv <= '0;
+    run_start <= 1'b1;
+    run_second <= 1'b0;
+    @(posedge clk);
+    run_start <= 1'b0;
+    @(posedge clk);
+    wait_for("o_ready");
+    for (int a = 0; a < 40; a++) begin
+      @(posedge clk);
+      op_drv <= '{
+          valid: 1'b1,
+          write: 1'b0,
+          value: 1'b1,
+          cmp: 1'b1,
+          bg: BG_SOLID,
+          addr: PHYS_ADDR_W'(a)
+      };
+    end
+    @(posedge clk);
+    if (!evt.valid) fail("no events in flight at the reset");
+    rst_n  <= 1'b0;
+    op_drv <= '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (hold || overflow != '0 || ra_ready || evt.valid)
+      fail("state left over from before the reset");
+
+    // A clean session afterwards
+    for (int id = 0; id < NUM_LANES; id++) begin
+      map_clear(lane_of(id), ARR_DAT);
+      fused_clear(fused[id]);
+      image[id] = '0;
+      result_writes[id] = 0;
+    end
+    add_cell(lane_of(9), 33, 21);
+    ids_fill(ids, 0, NUM_LANES);
+    run_session(ARR_DAT, ids);
+    for (int id = 0; id < NUM_LANES; id++) begin
+      if (!check_array(id, 0, "after reset")) fail($sformatf("array %0d after the reset", id));
+      if (id != 9 && (image[id] != '0 || results[id].failed))
+        fail($sformatf("array %0d not clean", id));
+    end
+  endtask
+
+  function automatic void ids_fill(output int ids[$], input int first, input int count);
+    ids.delete();
+    for (int k = 0; k < count; k++) ids.push_back(first + k);
+  endfunction
+
+  task automatic directed_shared_lane();
+    int ids_a[$];
+    int ids_b[$];
+    int l;
+    l = lane_of(3);
+    // Arrays 3 and 35 share lane 3 in consecutive sessions
+    ids_a.push_back(3);
+    ids_b.push_back(35);
+    fused_clear(fused[3]);
+    fused_clear(fused[35]);
+    image[3] = '0;
+    image[35] = '0;
+    result_writes[3] = 0;
+    result_writes[35] = 0;
+    map_clear(l, ARR_DAT);
+    add_cell(l, 100, 12);
+    add_cell(l, 100, 13);
+    add_cell(l, 101, 50);
+    run_session(ARR_DAT, ids_a);
+    if (!check_array(3, 1, "array 3")) fail("array 3");
+    map_clear(l, ARR_DAT);
+    for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 64);
+    add_cell(l, 300, 1);
+    add_cell(l, 300, 2);
+    run_session(ARR_DAT, ids_b);
+    if (!check_array(35, 1, "array 35")) fail("array 35");
+    if (has_row_cand(image[35], 100) || has_row_cand(image[35], 101))
+      fail("array 3's rows leaked into 35");
+    if (!image[3].spare[0].valid && !image[3].spare[1].valid) fail("array 3's image lost");
+  endtask
+
+  // Main
+  initial begin
+    int seed;
+    int maps;
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = "ra_random";
+    if (!$value$plusargs("name=%s", test_name)) test_name = test_kind;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("maps=%d", maps)) maps = 10000;
+    void'($value$plusargs("trace_lane=%d", trace_lane));
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    op_drv = '0;
+    elem_start_drv = 1'b0;
+    run_start = 1'b0;
+    run_second = 1'b0;
+    run_end = 1'b0;
+    act_drv = '0;
+    type_drv = ARR_DAT;
+    bank_rpt = '0;
+    for (int l = 0; l < NUM_LANES; l++) lane_active[l] = 0;
+    for (int k = 0; k < BANK_DELAY; k++) op_hist[k] = '0;
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      image[id] = '0;
+      results[id] = '0;
+      result_writes[id] = 0;
+      fused_clear(fused[id]);
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (test_kind)
+      "ra_random": random_maps(maps);
+      "ra_repeat": repeat_maps(maps);
+      "ra_directed": begin
+        directed_unrepairable();
+        directed_spare_after_alloc();
+        directed_spio_cell_with_col();
+        directed_spare_meets_spio();
+        directed_spare_bad_in_excluded();
+        directed_lockstep();
+        directed_hard_and_transient();
+        directed_repeat_run();
+        directed_fused_no_retest();
+        directed_shared_lane();
+        directed_reset_mid_run();
+      end
+      default: fail($sformatf("unknown test %s", test_kind));
+    endcase
+
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,527 @@
+// Final allocation at the end of a run, one active lane at a time. For each
+// lane we try the decided column, or else the spare I/O and every column that
+// the cell table or a spare summary names, one choice per cycle, and keep the
+// feasible one with the fewest spares (ties: no column repair, then the lower
+// column). Rows are then placed on usable spares one per cycle, keeping each
+// row on its own slot's spare where that spare is usable, and on a retest run
+// every new allocation is compared with the first run's failures.
+module cnm_ra_final
+  import cnm_pkg::*;
+  import cnm_ra_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_start,
+    input  logic      [NUM_LANES-1:0]              i_active,
+    input  logic                                   i_second,
+    input  logic                                   i_single,
+    input  arr_type_e                              i_type,
+    input  logic      [NUM_LANES-1:0][ID_HI_W-1:0] i_id_hi,
+    output logic                                   o_rd_en,
+    output logic      [   LANE_W-1:0]              o_rd_lane,
+    input  ra_state_t                              i_state,
+    input  ra_state_t                              i_first,
+    output logic                                   o_first_wr_en,
+    output logic      [   LANE_W-1:0]              o_first_wr_lane,
+    output ra_state_t                              o_first_wr_state,
+    input  logic      [NUM_LANES-1:0]              i_overflow,
+    input  logic      [NUM_LANES-1:0][        7:0] i_fail_count,
+    output img_req_t                               o_img_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the grant is used, the image is written here and never read
+    input  img_rsp_t                               i_img_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output res_wr_t                                o_res_wr,
+    output logic                                   o_done,
+    output logic      [NUM_LANES-1:0]              o_retest,
+    output logic                                   o_unrep,
+    output logic                                   o_transient
+);
+
+  localparam int unsigned NUM_CAND = 1 + RA_CELLS + NUM_SPARE_ROWS;  // 13
+  localparam int unsigned NUM_ITEMS = NUM_SPARE_ROWS + RA_CELLS;  // 12
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned CNT_W = 4;
+  localparam int unsigned KEY_W = COL_W + 1;
+  localparam int unsigned CELL_W = $clog2(RA_CELLS);
+
+  typedef enum logic [2:0] {
+    F_IDLE,
+    F_READ,
+    F_LATCH,
+    F_CAND,
+    F_MAP,
+    F_CLASS,
+    F_WRITE,
+    F_DONE
+  } fstate_e;
+
+  fstate_e fstate_r;
+  logic [NUM_LANES-1:0] remaining_r;
+  logic [LANE_W-1:0] lane_r;
+  logic [STEP_W-1:0] step_r;
+  ra_state_t ws_r;
+  // Only the first run's placement, cells and summaries are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  ra_state_t first_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COL_W-1:0] spio;
+  logic ws_decided;
+  logic ws_fused;
+  logic ws_unrep;
+
+  assign spio = spio_col(i_type);
+  assign ws_decided = (ws_r.excl_state == EXCL_SET) | (ws_r.excl_state == EXCL_FUSED);
+  assign ws_fused = ws_r.excl_state == EXCL_FUSED;
+  assign ws_unrep = ws_r.excl_state == EXCL_UNREP;
+
+  // Next lane
+  logic [LANE_W-1:0] next_lane;
+
+  always_comb begin
+    next_lane = '0;
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (remaining_r[l]) next_lane = LANE_W'(l);
+    end
+  end
+
+  // Candidate exclusion of this step
+  logic cand_valid;
+  logic [COL_W-1:0] cand_col;
+  logic [CNT_W-1:0] num_slots;
+  logic [CNT_W-1:0] rows_needed;
+  logic [CNT_W-1:0] num_usable;
+  logic [CNT_W-1:0] cand_cost;
+  logic [KEY_W-1:0] cand_key;
+  logic cand_better;
+  logic best_valid_r;
+  logic [COL_W-1:0] best_col_r;
+  logic [CNT_W-1:0] best_cost_r;
+  logic [KEY_W-1:0] best_key_r;
+
+  always_comb begin
+    cand_valid = 1'b0;
+    cand_col   = spio;
+    if (step_r == '0) begin
+      cand_valid = 1'b1;
+      cand_col   = ws_decided ? ws_r.excl_col : spio;
+    end else if (int'(step_r) <= RA_CELLS) begin
+      cand_valid = ~ws_decided & ws_r.cells[CELL_W'(step_r-1'b1)].valid;
+      cand_col   = ws_r.cells[CELL_W'(step_r-1'b1)].col;
+    end else if (int'(step_r) < NUM_CAND) begin
+      cand_valid = ~ws_decided & (ws_r.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))] < SUM_RETIRED);
+      cand_col = ws_r.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))];
+    end
+
+    num_slots  = '0;
+    num_usable = '0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      num_slots  = num_slots + CNT_W'(ws_r.slot[i].valid);
+      num_usable = num_usable + CNT_W'(sum_usable(ws_r.spare_cols[i], cand_col));
+    end
+    rows_needed = num_slots;
+    for (int j = 0; j < RA_CELLS; j++) begin
+      rows_needed = rows_needed + CNT_W'(ws_r.cells[j].valid & (ws_r.cells[j].col != cand_col));
+    end
+    cand_cost = rows_needed + CNT_W'(cand_col != spio);
+    cand_key = (cand_col == spio) ? '0 : KEY_W'(cand_col) + 1'b1;
+    cand_better = cand_valid & ~ws_unrep & (rows_needed <= num_usable) &
+                  (~best_valid_r | (cand_cost < best_cost_r) |
+                   ((cand_cost == best_cost_r) & (cand_key < best_key_r)));
+  end
+
+  // Chosen exclusion and the spares usable under it
+  logic [COL_W-1:0] excl;
+  logic unrep;
+  logic [NUM_SPARE_ROWS-1:0] usable;
+
+  assign unrep = ~best_valid_r;
+  assign excl  = best_valid_r ? best_col_r : (ws_decided ? ws_r.excl_col : spio);
+
+  always_comb begin
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      usable[i] = sum_usable(ws_r.spare_cols[i], excl);
+    end
+  end
+
+  // Row placement
+  logic [NUM_SPARE_ROWS-1:0] map_valid_r;
+  logic [NUM_SPARE_ROWS-1:0] map_fused_r;
+  logic [NUM_SPARE_ROWS-1:0] map_was_fused_r;
+  logic [NUM_SPARE_ROWS-1:0][ROW_W-1:0] map_row_r;
+  logic [NUM_SPARE_ROWS-1:0] retire_r;
+  logic map_error_r;
+
+  logic item_valid;
+  logic [ROW_W-1:0] item_row;
+  logic item_fused;
+  logic [NUM_SPARE_ROWS-1:0] free_usable;
+  logic [SPARE_W-1:0] free_spare;
+
+  always_comb begin
+    item_valid = 1'b0;
+    item_row   = '0;
+    item_fused = 1'b0;
+    if (int'(step_r) > 0 && int'(step_r) <= NUM_SPARE_ROWS) begin
+      item_valid = ws_r.slot[SPARE_W'(step_r-1'b1)].valid & ~usable[SPARE_W'(step_r-1'b1)];
+      item_row   = ws_r.slot[SPARE_W'(step_r-1'b1)].row;
+      item_fused = ws_r.slot[SPARE_W'(step_r-1'b1)].fused;
+    end else if (int'(step_r) > NUM_SPARE_ROWS && int'(step_r) <= NUM_ITEMS) begin
+      item_valid = ws_r.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].valid &
+                   (ws_r.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].col != excl);
+      item_row = ws_r.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].row;
+    end
+    free_usable = usable & ~map_valid_r;
+    free_spare  = '0;
+    for (int i = NUM_SPARE_ROWS - 1; i >= 0; i--) begin
+      if (free_usable[i]) free_spare = SPARE_W'(i);
+    end
+  end
+
+  // Comparison with the first run
+  logic [NUM_SPARE_ROWS-1:0] cand_r;
+  logic col_cand_r;
+  logic transient_r;
+  logic spio_bad_r;
+  logic row_hard;
+  logic col_hard;
+  logic spio_seen;
+  logic [SPARE_W-1:0] class_spare;
+
+  assign class_spare = SPARE_W'(step_r);
+
+  // A new spare row is hard when its row failed in both runs outside the
+  // excluded column. The first run kept a table cell's column, but a row that
+  // took a slot at once (two columns or several bits) only as a row, so such
+  // a row counts as hard whenever it failed in the first run. An unrepairable
+  // first run stopped recording, so every new allocation counts as hard: a
+  // hard row left out of the fuses is worse than a spare fused in vain.
+  logic [ROW_W-1:0] class_row;
+  logic kept_cell_hit;
+  logic [COL_W-1:0] kept_cell_col;
+  logic first_slot_hit;
+  logic first_cell_any;
+  logic first_cell_match;
+
+  assign class_row = map_row_r[class_spare];
+
+  always_comb begin
+    kept_cell_hit = 1'b0;
+    kept_cell_col = '0;
+    for (int j = 0; j < RA_CELLS; j++) begin
+      if (ws_r.cells[j].valid && ws_r.cells[j].row == class_row && ws_r.cells[j].col != excl) begin
+        kept_cell_hit = 1'b1;
+        kept_cell_col = ws_r.cells[j].col;
+      end
+    end
+    first_slot_hit = 1'b0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      first_slot_hit = first_slot_hit | (first_r.slot[i].valid & (first_r.slot[i].row == class_row));
+    end
+    first_cell_any   = 1'b0;
+    first_cell_match = 1'b0;
+    for (int j = 0; j < RA_CELLS; j++) begin
+      if (first_r.cells[j].valid && first_r.cells[j].row == class_row) begin
+        first_cell_any = 1'b1;
+        if (first_r.cells[j].col != excl && (!kept_cell_hit || first_r.cells[j].col == kept_cell_col)) begin
+          first_cell_match = 1'b1;
+        end
+      end
+    end
+    row_hard = map_was_fused_r[class_spare] | (first_r.excl_state == EXCL_UNREP) |
+               (first_slot_hit & ~first_cell_any) | first_cell_match;
+  end
+
+  always_comb begin
+    col_hard  = (first_r.excl_state == EXCL_UNREP) |
+                ((first_r.excl_state == EXCL_SET) & (first_r.excl_col == excl));
+    spio_seen = ws_decided & (ws_r.excl_col == spio);
+    for (int j = 0; j < RA_CELLS; j++) begin
+      col_hard  = col_hard | (first_r.cells[j].valid & (first_r.cells[j].col == excl));
+      spio_seen = spio_seen | (ws_r.cells[j].valid & (ws_r.cells[j].col == spio));
+    end
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      col_hard  = col_hard | (first_r.spare_cols[i] == excl);
+      spio_seen = spio_seen | (ws_r.spare_cols[i] == spio);
+    end
+  end
+
+  // Outcome of the lane
+  logic col_new;
+  logic [NUM_SPARE_ROWS-1:0] new_rows;
+  logic adds_nothing;
+  logic overflow;
+  logic [2:0] rows_used;
+  result_t result;
+  img_entry_t image;
+  ra_state_t first_state;
+
+  assign col_new = ~unrep & (excl != spio) & ~ws_fused;
+  assign new_rows = map_valid_r & ~map_fused_r;
+  assign adds_nothing = ~unrep & ~|new_rows & ~|retire_r & ~col_new;
+  assign overflow = i_overflow[lane_r];
+
+  always_comb begin
+    rows_used = '0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      rows_used = rows_used + 3'(map_valid_r[i]);
+    end
+
+    result = '0;
+    result.tested = 1'b1;
+    result.fail_count = i_fail_count[lane_r];
+    result.failed = i_fail_count[lane_r] != '0;
+    if (overflow) begin
+      result.overflow = 1'b1;
+      result.unrepairable = 1'b1;
+    end else begin
+      result.unrepairable = unrep;
+      result.transient = i_second & transient_r;
+      result.repaired = ~unrep & ((rows_used != '0) | (excl != spio));
+      result.rows_used = unrep ? '0 : rows_used;
+      result.spio_used = ~unrep & (excl != spio);
+      result.spare_bad = ~usable;
+      result.spio_bad = spio_bad_r;
+      result.hard = i_second & ~unrep & ((|cand_r) | col_cand_r | (|retire_r));
+    end
+
+    image = '0;
+    image.spio_retired = ws_fused & (ws_r.excl_col == spio);
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      image.retired[i] = (ws_r.spare_cols[i] == SUM_RETIRED) | retire_r[i];
+      image.spare[i].valid = map_valid_r[i];
+      image.spare[i].row = map_valid_r[i] ? map_row_r[i] : (retire_r[i] ? ws_r.slot[i].row : '0);
+      image.spare[i].fused = map_fused_r[i];
+      image.spare[i].cand = cand_r[i] | retire_r[i];
+    end
+    if (excl != spio) begin
+      image.col.valid = 1'b1;
+      image.col.idx   = excl[BIT_IDX_W-1:0];
+      image.col.fused = ws_fused;
+      image.col.cand  = col_cand_r;
+    end
+
+    // First-run state for the retest: slots hold the final placement
+    first_state = ws_r;
+    if (unrep) begin
+      first_state.excl_state = EXCL_UNREP;
+    end else begin
+      first_state.excl_state = (excl == spio) ? EXCL_OPEN : (ws_fused ? EXCL_FUSED : EXCL_SET);
+      first_state.excl_col   = excl;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        first_state.slot[i].valid = map_valid_r[i];
+        first_state.slot[i].fused = map_fused_r[i];
+        first_state.slot[i].row   = map_row_r[i];
+      end
+    end
+  end
+
+  // Sequencer
+  logic img_pending_r;
+  img_req_t img_req_r;
+  res_wr_t res_wr_r;
+  logic done_r;
+  logic unrep_pulse_r;
+  logic transient_pulse_r;
+  logic [NUM_LANES-1:0] retest_r;
+  logic first_wr_en_r;
+  ra_state_t first_wr_state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fstate_r <= F_IDLE;
+      remaining_r <= '0;
+      lane_r <= '0;
+      step_r <= '0;
+      best_valid_r <= 1'b0;
+      map_valid_r <= '0;
+      map_fused_r <= '0;
+      map_was_fused_r <= '0;
+      retire_r <= '0;
+      map_error_r <= 1'b0;
+      cand_r <= '0;
+      col_cand_r <= 1'b0;
+      transient_r <= 1'b0;
+      spio_bad_r <= 1'b0;
+      img_pending_r <= 1'b0;
+      img_req_r <= '0;
+      res_wr_r <= '0;
+      done_r <= 1'b0;
+      unrep_pulse_r <= 1'b0;
+      transient_pulse_r <= 1'b0;
+      retest_r <= '0;
+      first_wr_en_r <= 1'b0;
+    end else begin
+      res_wr_r.valid <= 1'b0;
+      done_r <= 1'b0;
+      unrep_pulse_r <= 1'b0;
+      transient_pulse_r <= 1'b0;
+      first_wr_en_r <= 1'b0;
+      if (img_pending_r && i_img_rsp.gnt) begin
+        img_pending_r   <= 1'b0;
+        img_req_r.valid <= 1'b0;
+      end
+
+      case (fstate_r)
+        F_IDLE: begin
+          if (i_start) begin
+            remaining_r <= i_active;
+            retest_r <= '0;
+            fstate_r <= F_READ;
+          end
+        end
+
+        F_READ: begin
+          if (img_pending_r) begin
+            fstate_r <= F_READ;
+          end else if (remaining_r == '0) begin
+            fstate_r <= F_DONE;
+          end else begin
+            lane_r <= next_lane;
+            remaining_r[next_lane] <= 1'b0;
+            fstate_r <= F_LATCH;
+          end
+        end
+
+        F_LATCH: begin
+          ws_r <= i_state;
+          first_r <= i_first;
+          best_valid_r <= 1'b0;
+          step_r <= '0;
+          fstate_r <= overflow ? F_WRITE : F_CAND;
+        end
+
+        F_CAND: begin
+          if (cand_better) begin
+            best_valid_r <= 1'b1;
+            best_col_r   <= cand_col;
+            best_cost_r  <= cand_cost;
+            best_key_r   <= cand_key;
+          end
+          if (int'(step_r) == NUM_CAND - 1) begin
+            step_r   <= '0;
+            fstate_r <= F_MAP;
+          end else begin
+            step_r <= step_r + 1'b1;
+          end
+        end
+
+        F_MAP: begin
+          if (step_r == '0) begin
+            // Rows that stay on their own slot's spare
+            for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+              map_valid_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i];
+              map_fused_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i] & ws_r.slot[i].fused;
+              map_was_fused_r[i] <= 1'b0;
+              map_row_r[i] <= ws_r.slot[i].row;
+              retire_r[i] <= ~unrep & ws_r.slot[i].valid & ws_r.slot[i].fused & ~usable[i];
+            end
+            map_error_r <= 1'b0;
+            cand_r <= '0;
+            col_cand_r <= col_new & i_second & col_hard;
+            transient_r <= col_new & i_second & ~col_hard;
+            spio_bad_r <= spio_seen;
+          end else if (item_valid && !unrep) begin
+            if (free_usable != '0) begin
+              map_valid_r[free_spare] <= 1'b1;
+              map_fused_r[free_spare] <= 1'b0;
+              map_was_fused_r[free_spare] <= item_fused;
+              map_row_r[free_spare] <= item_row;
+            end else begin
+              map_error_r <= 1'b1;
+            end
+          end
+          if (int'(step_r) == NUM_ITEMS) begin
+            step_r   <= '0;
+            fstate_r <= F_CLASS;
+          end else begin
+            step_r <= step_r + 1'b1;
+          end
+        end
+
+        F_CLASS: begin
+          if (i_second && map_valid_r[class_spare] && !map_fused_r[class_spare]) begin
+            cand_r[class_spare] <= row_hard;
+            if (!row_hard) transient_r <= 1'b1;
+          end
+          if (int'(step_r) == NUM_SPARE_ROWS - 1) begin
+            step_r   <= '0;
+            fstate_r <= F_WRITE;
+          end else begin
+            step_r <= step_r + 1'b1;
+          end
+        end
+
+        F_WRITE: begin
+          res_wr_r.valid <= 1'b1;
+          res_wr_r.id <= {i_id_hi[lane_r], lane_r};
+          res_wr_r.data <= result;
+          unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
+          transient_pulse_r <= ~overflow & i_second & transient_r & ~unrep;
+          if (!overflow && !i_second) begin
+            retest_r[lane_r] <= ~adds_nothing;
+            first_wr_en_r <= 1'b1;
+            first_wr_state_r <= first_state;
+          end
+          if (!overflow && i_second && !unrep) begin
+            img_pending_r <= 1'b1;
+            img_req_r.valid <= 1'b1;
+            img_req_r.write <= 1'b1;
+            img_req_r.id <= {i_id_hi[lane_r], lane_r};
+            img_req_r.wdata <= image;
+          end
+          fstate_r <= F_READ;
+        end
+
+        F_DONE: begin
+          done_r   <= 1'b1;
+          fstate_r <= F_IDLE;
+        end
+
+        default: fstate_r <= F_IDLE;
+      endcase
+    end
+  end
+
+  assign o_rd_en = (fstate_r == F_READ) & ~img_pending_r & (remaining_r != '0);
+  assign o_rd_lane = next_lane;
+  assign o_first_wr_en = first_wr_en_r;
+  assign o_first_wr_lane = lane_r;
+  assign o_first_wr_state = first_wr_state_r;
+  assign o_img_req = img_req_r;
+  assign o_res_wr = res_wr_r;
+  assign o_done = done_r;
+  assign o_retest = retest_r;
+  assign o_unrep = unrep_pulse_r;
+  assign o_transient = transient_pulse_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_map_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !map_error_r);
+  a_img_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    img_req_r.valid && !i_img_rsp.gnt |=> img_req_r.valid && $stable(
+      img_req_r.wdata
+  ));
+  a_one_entry_per_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) img_req_r.valid |-> no_row_twice(
+      img_req_r.wdata
+  ));
+  a_done_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !img_pending_r);
+
+  // Reads only the spare entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic no_row_twice(input img_entry_t e);
+    for (int a = 0; a < NUM_SPARE_ROWS; a++) begin
+      for (int b = a + 1; b < NUM_SPARE_ROWS; b++) begin
+        if (e.spare[a].valid && e.spare[b].valid && e.spare[a].row == e.spare[b].row) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+`endif
+
+endmodule
