@@ -226,6 +226,23 @@ If a fused spare row is found to fail in an included column, it is retired: the
 image marks it retired and a fuse candidate for a retire record, and its row is
 given another spare.
 
+Fail lanes keep the analysis to one event per cycle. A lane drops the
+reports that cannot change its array's repair: every report once the array
+is unrepairable, single-cell reports in the excluded column, and an exact
+repeat of the report it queued last. When both entries of its queue are
+full, the March engine is held. A single-cell report that still finds no
+room is forgiven if its column proves to be a must-repair column before the
+run ends, because that column's exclusion covers it. Any other report that
+finds no room overflows the lane.
+
+If the first run of an array is unrepairable, the array is retested too, and
+then every allocation of the kept result that is not fused counts as hard.
+A hard defect left out of the fuses costs more than a spare fused for a
+transient. For a row that needed a spare at once (a multi-bit fail, or fails
+in two columns) the comparison between runs is made per row. Among valid
+repairs with the fewest spares, the analysis prefers no column repair, then
+the lowest column.
+
 A lane that cannot keep up with its fails overflows. The array's result for
 that run is discarded, and the array is run again after the pass in a session of
 at most two arrays. An array that overflows when run alone is reported with
