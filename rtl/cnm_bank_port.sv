@@ -1,7 +1,8 @@
 // Bank port: the data, tag and snoop-filter ports of one cache bank, the
 // collars of its 22 arrays and their share of the test path. Functional
 // requests go combinationally to the macros and read data returns in the next
-// cycle, with the row remap in each collar and one I/O shifter per port side.
+// cycle. The row remap and the I/O shift sit here, once for the addressed data
+// array and once per tag or snoop-filter array read.
 // Test operations are registered once, regenerate the background here for
 // every collar, and return as fail reports five cycles after the engine.
 module cnm_bank_port
@@ -75,6 +76,22 @@ module cnm_bank_port
       word[j] = b ^ value;
     end
     return word;
+  endfunction
+
+  // Spare row hit of one array, {hit, spare index}
+  function automatic logic [SPARE_W:0] spare_hit(input spare_entry_t [NUM_SPARE_ROWS-1:0] spare,
+                                                 input logic [ROW_W-1:0] row);
+    logic hit;
+    logic [SPARE_W-1:0] index;
+    hit   = 1'b0;
+    index = '0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (spare[i].valid && !spare[i].retired && spare[i].row == row) begin
+        hit = 1'b1;
+        index |= SPARE_W'(i);
+      end
+    end
+    return {hit, index};
   endfunction
 
   // Port ready, dropped combinationally in reset and with func_en. The test
@@ -184,6 +201,11 @@ module cnm_bank_port
   logic [NUM_WAYS-1:0] dat_func_ce;
   logic [NUM_WAYS-1:0] dat_func_we;
   col_entry_t [NUM_WAYS-1:0] dat_col;
+  spare_entry_t [NUM_WAYS-1:0][NUM_SPARE_ROWS-1:0] dat_spare;
+  logic dat_hit;
+  logic [SPARE_W-1:0] dat_hit_idx;
+  logic [PHYS_ADDR_W-1:0] dat_func_row;
+  logic [PHYS_ADDR_W-1:0] dat_row;
   logic [DAT_PHYS_BITS-1:0] dat_wr_phys;
   logic [DAT_PHYS_BITS-1:0] dat_wdata;
 
@@ -193,6 +215,12 @@ module cnm_bank_port
     assign dat_func_ce[w] = dat_fire & (i_dat_req.way == WAY_W'(w));
     assign dat_func_we[w] = dat_func_ce[w] & i_dat_req.write;
   end
+
+  // Only the addressed way is remapped, so the data arrays share one remap
+  assign {dat_hit, dat_hit_idx} = spare_hit(dat_spare[i_dat_req.way], i_dat_req.addr);
+  assign dat_func_row = dat_hit ? PHYS_ADDR_W'(DAT_ROWS) | PHYS_ADDR_W'(dat_hit_idx)
+                                : PHYS_ADDR_W'(i_dat_req.addr);
+  assign dat_row = test_mode ? op_q.addr : dat_func_row;
 
   cnm_io_shift #(
       .BITS (DAT_BITS),
@@ -290,6 +318,33 @@ module cnm_bank_port
 
   assign o_port_err = tag_err | sf_err;
 
+  // Tag and snoop-filter rows. Every array of a port is read at the set, so
+  // each has its own remap, and the test row is muxed once per port.
+  spare_entry_t [TAGS_PER_BANK-1:0][NUM_SPARE_ROWS-1:0] tag_spare;
+  spare_entry_t [SFS_PER_BANK-1:0][NUM_SPARE_ROWS-1:0] sf_spare;
+  logic [TAG_ROW_W-1:0] tag_base_row;
+  logic [SF_ROW_W-1:0] sf_base_row;
+  logic [TAGS_PER_BANK-1:0][TAG_ROW_W-1:0] tag_row;
+  logic [SFS_PER_BANK-1:0][SF_ROW_W-1:0] sf_row;
+
+  assign tag_base_row = test_mode ? op_q.addr[TAG_ROW_W-1:0] : TAG_ROW_W'(i_tag_req.set);
+  assign sf_base_row  = test_mode ? op_q.addr[SF_ROW_W-1:0] : SF_ROW_W'(i_sf_req.set);
+
+  for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag_row
+    logic hit;
+    logic [SPARE_W-1:0] hit_idx;
+    assign {hit, hit_idx} = spare_hit(tag_spare[t], ROW_W'(i_tag_req.set));
+    assign tag_row[t] = (hit & ~test_mode) ? TAG_ROW_W'(TAG_ROWS) | TAG_ROW_W'(hit_idx)
+                                           : tag_base_row;
+  end
+
+  for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_sf_row
+    logic hit;
+    logic [SPARE_W-1:0] hit_idx;
+    assign {hit, hit_idx} = spare_hit(sf_spare[s], ROW_W'(i_sf_req.set));
+    assign sf_row[s] = (hit & ~test_mode) ? SF_ROW_W'(SF_ROWS) | SF_ROW_W'(hit_idx) : sf_base_row;
+  end
+
   // Collars, chained in id order within each segment
   fail_rpt_t [NUM_WAYS-1:0] dat_rpt;
   fail_rpt_t [TAGS_PER_BANK-1:0] tag_rpt;
@@ -314,11 +369,10 @@ module cnm_bank_port
         .i_rst_n      (i_rst_n),
         .i_func_ce    (dat_func_ce[w]),
         .i_func_we    (dat_func_we[w]),
-        .i_func_row   (i_dat_req.addr),
         .i_test_mode  (test_mode),
         .i_test_ce    (test_dat_ce),
         .i_test_we    (op_q.write),
-        .i_test_row   (op_q.addr),
+        .i_row        (dat_row),
         .i_wdata      (dat_wdata),
         .o_rdata      (dat_rdata[w]),
         .i_exp        (expected[DAT_PHYS_BITS-1:0]),
@@ -326,6 +380,7 @@ module cnm_bank_port
         .o_rpt        (dat_rpt[w]),
         .i_act_clear  (i_act.clear),
         .i_act_set    (act_dat[w]),
+        .o_spare      (dat_spare[w]),
         .o_col        (dat_col[w]),
         .i_chain_shift(i_chain_shift),
         .i_chain_si   (dat_chain[w]),
@@ -342,11 +397,10 @@ module cnm_bank_port
         .i_rst_n      (i_rst_n),
         .i_func_ce    (tag_func_ce[t]),
         .i_func_we    (tag_func_we[t]),
-        .i_func_row   (i_tag_req.set),
         .i_test_mode  (test_mode),
         .i_test_ce    (test_tag_ce),
         .i_test_we    (op_q.write),
-        .i_test_row   (op_q.addr[TAG_ROW_W-1:0]),
+        .i_row        (tag_row[t]),
         .i_wdata      (tag_wdata),
         .o_rdata      (tag_rdata[t]),
         .i_exp        (expected[TAG_PHYS_BITS-1:0]),
@@ -354,6 +408,7 @@ module cnm_bank_port
         .o_rpt        (tag_rpt[t]),
         .i_act_clear  (i_act.clear),
         .i_act_set    (act_tag[t]),
+        .o_spare      (tag_spare[t]),
         .o_col        (tag_col[t]),
         .i_chain_shift(i_chain_shift),
         .i_chain_si   (tag_chain[t]),
@@ -370,11 +425,10 @@ module cnm_bank_port
         .i_rst_n      (i_rst_n),
         .i_func_ce    (sf_func_ce[s]),
         .i_func_we    (sf_func_we[s]),
-        .i_func_row   (i_sf_req.set),
         .i_test_mode  (test_mode),
         .i_test_ce    (test_sf_ce),
         .i_test_we    (op_q.write),
-        .i_test_row   (op_q.addr[SF_ROW_W-1:0]),
+        .i_row        (sf_row[s]),
         .i_wdata      (sf_wdata),
         .o_rdata      (sf_rdata[s]),
         .i_exp        (expected[SF_PHYS_BITS-1:0]),
@@ -382,6 +436,7 @@ module cnm_bank_port
         .o_rpt        (sf_rpt[s]),
         .i_act_clear  (i_act.clear),
         .i_act_set    (act_sf[s]),
+        .o_spare      (sf_spare[s]),
         .o_col        (sf_col[s]),
         .i_chain_shift(i_chain_shift),
         .i_chain_si   (sf_chain[s]),
@@ -417,6 +472,35 @@ module cnm_bank_port
   a_dat_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dat_func_we))
   else $error("bank %0d: more than one data array written", BANK);
+
+  a_dat_remap_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dat_fire && dat_row >= PHYS_ADDR_W'(DAT_ROWS)
+    |-> dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].valid
+        && !dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].retired
+        && dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].row == i_dat_req.addr)
+  else $error("bank %0d: data remap to a spare that is not valid for the row", BANK);
+
+  for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag_remap_check
+    a_tag_remap_usable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_func_ce[t] && tag_row[t] >= TAG_ROW_W'(TAG_ROWS)
+      |-> tag_spare[t][tag_row[t][SPARE_W-1:0]].valid
+          && !tag_spare[t][tag_row[t][SPARE_W-1:0]].retired
+          && tag_spare[t][tag_row[t][SPARE_W-1:0]].row == ROW_W'(i_tag_req.set))
+    else $error("bank %0d: tag %0d remap to a spare that is not valid for the set", BANK, t);
+  end
+
+  for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_sf_remap_check
+    a_sf_remap_usable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sf_func_ce[s] && sf_row[s] >= SF_ROW_W'(SF_ROWS)
+      |-> sf_spare[s][sf_row[s][SPARE_W-1:0]].valid
+          && !sf_spare[s][sf_row[s][SPARE_W-1:0]].retired
+          && sf_spare[s][sf_row[s][SPARE_W-1:0]].row == ROW_W'(i_sf_req.set))
+    else
+      $error("bank %0d: snoop filter %0d remap to a spare that is not valid for the set", BANK, s);
+  end
 
   a_ready_func_en :
   assert property (@(posedge i_clk) !i_func_en || !i_rst_n |-> !ready)

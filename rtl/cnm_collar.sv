@@ -1,8 +1,8 @@
-// Collar of one array. It remaps the functional row to a spare row, muxes the
-// functional and test accesses onto the physical array and compares test
-// reads against the expected word broadcast by the bank port in two stages.
-// Its only state is the repair register (a segment of the serial repair
-// chain), the active bit and the compare pipeline.
+// Collar of one array. It drives the physical array with the functional or
+// test access chosen by the bank port, which also does the row remap from the
+// spare entries exported here, and compares test reads against the broadcast
+// expected word in two stages. Its only state is the repair register (a
+// segment of the serial repair chain), the active bit and the compare pipeline.
 module cnm_collar
   import cnm_pkg::*;
 #(
@@ -17,16 +17,13 @@ module cnm_collar
     input logic i_clk,
     input logic i_rst_n,
 
-    // Functional access, decoded by the bank port
+    // Access, decoded by the bank port
     input logic              i_func_ce,
     input logic              i_func_we,
-    input logic [LROW_W-1:0] i_func_row,
-
-    // Test access
     input logic              i_test_mode,
     input logic              i_test_ce,
     input logic              i_test_we,
-    input logic [PROW_W-1:0] i_test_row,
+    input logic [PROW_W-1:0] i_row,
 
     // Physical words
     input  logic [PBITS-1:0] i_wdata,
@@ -42,10 +39,11 @@ module cnm_collar
     input logic i_act_set,
 
     // Repair register
-    output col_entry_t o_col,
-    input  logic       i_chain_shift,
-    input  logic       i_chain_si,
-    output logic       o_chain_so
+    output spare_entry_t [NUM_SPARE_ROWS-1:0] o_spare,
+    output col_entry_t                        o_col,
+    input  logic                              i_chain_shift,
+    input  logic                              i_chain_si,
+    output logic                              o_chain_so
 );
 
   localparam int unsigned ENTRY_W = 2 + LROW_W;
@@ -80,6 +78,14 @@ module cnm_collar
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      o_spare[i].valid = spare_valid[i];
+      o_spare[i].retired = spare_retired[i];
+      o_spare[i].row = ROW_W'(spare_row[i]);
+    end
+  end
+
   assign o_col = repair_q[COL_W-1:0];
   assign o_chain_so = repair_q[0];
 
@@ -94,31 +100,14 @@ module cnm_collar
     end
   end
 
-  // Row remap
-  logic [NUM_SPARE_ROWS-1:0] hit;
-  logic [SPARE_W-1:0] hit_idx;
-  logic [PROW_W-1:0] func_row;
-
-  always_comb begin
-    hit_idx = '0;
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      hit[i] = spare_valid[i] && !spare_retired[i] && spare_row[i] == i_func_row;
-      hit_idx |= hit[i] ? SPARE_W'(i) : '0;
-    end
-  end
-
-  assign func_row = (|hit) ? PROW_W'(LROWS) | PROW_W'(hit_idx) : PROW_W'(i_func_row);
-
-  // Access mux
+  // Access
   logic test_access;
   logic ram_ce;
   logic ram_we;
-  logic [PROW_W-1:0] ram_row;
 
   assign test_access = i_test_ce & act_q;
   assign ram_ce = i_func_ce | test_access;
   assign ram_we = i_func_we | (test_access & i_test_we);
-  assign ram_row = i_test_mode ? i_test_row : func_row;
 
   cnm_ram_repairable #(
       .TYPE(TYPE)
@@ -126,20 +115,24 @@ module cnm_collar
       .i_clk  (i_clk),
       .i_ce   (ram_ce),
       .i_we   (ram_we),
-      .i_row  (ram_row),
+      .i_row  (i_row),
       .i_wdata(i_wdata),
       .o_rdata(o_rdata)
   );
 
-  // Compare stage 1: byte groups, and the bits of the lowest failing group.
+  // Compare stage 1: byte groups, the lowest failing group and its bits.
   // Gating with the compare enable keeps an unwritten word's X out of the
   // pipeline.
   logic cmp_en;
   logic [PBITS-1:0] diff;
   logic [NUM_GROUPS*GROUP_BITS-1:0] main_diff;
-  logic [NUM_GROUPS-1:0] group_fail;
+  logic group_any;
+  logic group_multi;
+  logic [GROUP_IDX_W-1:0] group_idx;
   logic [GROUP_BITS-1:0] first_bits;
-  logic [NUM_GROUPS-1:0] s1_group_q;
+  logic s1_any_q;
+  logic s1_multi_q;
+  logic [GROUP_IDX_W-1:0] s1_group_q;
   logic [GROUP_BITS-1:0] s1_first_q;
   logic s1_spio_q;
 
@@ -148,18 +141,26 @@ module cnm_collar
   assign main_diff = (NUM_GROUPS * GROUP_BITS)'(diff[MAIN_BITS-1:0]);
 
   always_comb begin
-    logic seen;
-    seen = 1'b0;
-    first_bits = '0;
+    logic group_fail;
+    logic first;
+    group_any   = 1'b0;
+    group_multi = 1'b0;
+    group_idx   = '0;
+    first_bits  = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_fail[g] = |main_diff[g*GROUP_BITS+:GROUP_BITS];
-      first_bits |= (group_fail[g] && !seen) ? main_diff[g*GROUP_BITS+:GROUP_BITS] : '0;
-      seen |= group_fail[g];
+      group_fail = |main_diff[g*GROUP_BITS+:GROUP_BITS];
+      first = group_fail & ~group_any;
+      group_idx |= first ? GROUP_IDX_W'(g) : '0;
+      first_bits |= first ? main_diff[g*GROUP_BITS+:GROUP_BITS] : '0;
+      group_multi |= group_fail & group_any;
+      group_any |= group_fail;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_group_q <= group_fail & {NUM_GROUPS{cmp_en}};
+    s1_any_q   <= group_any & cmp_en;
+    s1_multi_q <= group_multi & cmp_en;
+    s1_group_q <= group_idx & {GROUP_IDX_W{cmp_en}};
     s1_first_q <= first_bits & {GROUP_BITS{cmp_en}};
     s1_spio_q  <= diff[MAIN_BITS] & cmp_en;
   end
@@ -169,25 +170,9 @@ module cnm_collar
   fail_rpt_t s2_rpt_q;
 
   always_comb begin
-    logic group_any;
-    logic group_multi;
     logic bit_any;
     logic bit_multi;
-    logic [GROUP_IDX_W-1:0] group_idx;
     logic [BIT_SEL_W-1:0] bit_idx;
-
-    group_any   = 1'b0;
-    group_multi = 1'b0;
-    group_idx   = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (s1_group_q[g]) begin
-        group_idx = GROUP_IDX_W'(g);
-      end
-    end
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_multi |= group_any & s1_group_q[g];
-      group_any |= s1_group_q[g];
-    end
 
     bit_any   = 1'b0;
     bit_multi = 1'b0;
@@ -202,9 +187,9 @@ module cnm_collar
       bit_any |= s1_first_q[j];
     end
 
-    rpt.fail  = group_any;
-    rpt.multi = group_multi | bit_multi;
-    rpt.idx   = {group_idx, bit_idx};
+    rpt.fail  = s1_any_q;
+    rpt.multi = s1_multi_q | bit_multi;
+    rpt.idx   = {s1_group_q, bit_idx};
     rpt.spio  = s1_spio_q;
   end
 
@@ -234,10 +219,9 @@ module cnm_collar
 
   a_remap_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_func_ce && func_row >= PROW_W'(LROWS)
-    |-> spare_valid[func_row[SPARE_W-1:0]] && !spare_retired[func_row[SPARE_W-1:0]]
-        && spare_row[func_row[SPARE_W-1:0]] == i_func_row)
-  else $error("collar %0d: remap to a spare that is not valid for the row", ID);
+    i_func_ce && i_row >= PROW_W'(LROWS)
+    |-> spare_valid[i_row[SPARE_W-1:0]] && !spare_retired[i_row[SPARE_W-1:0]])
+  else $error("collar %0d: remap to a spare that is not valid", ID);
 
   a_func_or_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_func_ce && i_test_ce))
@@ -256,12 +240,12 @@ module cnm_collar
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       ram_ce
   ) && (ram_ce -> !$isunknown(
-      {ram_we, ram_row}
+      {ram_we, i_row}
   )))
   else $error("collar %0d: unknown macro control", ID);
 
   a_row_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ce |-> ram_row < PROW_W'(PROWS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_ce |-> i_row < PROW_W'(PROWS))
   else $error("collar %0d: physical row out of range", ID);
 
   a_act_bus :

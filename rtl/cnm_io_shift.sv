@@ -13,27 +13,37 @@ module cnm_io_shift
     output logic       [OUT_W-1:0] o_data
 );
 
-  // Logical bits at and above the failing I/O. The thermometer is built one
-  // index bit at a time, which keeps it seven gates deep.
-  localparam int unsigned SPAN = 2 ** BIT_IDX_W;
+  // Logical bits at and above the failing I/O. Bit i is above when its upper
+  // index bits exceed those of the entry, or equal them with its lower three
+  // bits at or above the entry's, which takes one AND-OR per bit after two
+  // small decodes.
+  localparam int unsigned LOW_W = 3;
+  localparam int unsigned HIGH_W = BIT_IDX_W - LOW_W;
+  localparam int unsigned NUM_HIGH = 2 ** HIGH_W;
+  localparam int unsigned NUM_LOW = 2 ** LOW_W;
 
-  logic [SPAN-1:0] therm;
+  logic [HIGH_W-1:0] col_high;
+  logic [LOW_W-1:0] col_low;
+  logic [NUM_HIGH-1:0] high_above;
+  logic [NUM_HIGH-1:0] high_equal;
+  logic [NUM_LOW-1:0] low_above;
   logic [BITS-1:0] above;
 
+  assign {col_high, col_low} = i_col.idx;
+
   always_comb begin
-    therm = '0;
-    therm[0] = 1'b1;
-    for (int level = 0; level < BIT_IDX_W; level++) begin
-      for (int i = 2 ** level; i < 2 ** (level + 1); i++) begin
-        therm[i] = i_col.idx[level] ? therm[i-2**level] : 1'b1;
-      end
-      for (int i = 0; i < 2 ** level; i++) begin
-        therm[i] = therm[i] & ~i_col.idx[level];
-      end
+    for (int h = 0; h < NUM_HIGH; h++) begin
+      high_above[h] = col_high < HIGH_W'(h);
+      high_equal[h] = col_high == HIGH_W'(h);
+    end
+    for (int l = 0; l < NUM_LOW; l++) begin
+      low_above[l] = col_low <= LOW_W'(l);
+    end
+    for (int i = 0; i < BITS; i++) begin
+      above[i] = i_col.valid & (high_above[i>>LOW_W]
+                                | (high_equal[i>>LOW_W] & low_above[i&(NUM_LOW-1)]));
     end
   end
-
-  assign above = therm[BITS-1:0] & {BITS{i_col.valid}};
 
   if (WRITE) begin : g_write
     assign o_data[0] = i_data[0];
