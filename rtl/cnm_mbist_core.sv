@@ -189,7 +189,7 @@ module cnm_mbist_core
     .i_run_done       (run_done),
     .i_unrep          (ra_unrep),
     .i_transient      (ra_transient),
-    .i_chain_err      (chain_err),
+    .i_chain_err      (chain_done && chain_err),
     .i_fuse_busy      (fuse_prog_busy),
     .i_fuse_done      (fuse_prog_done),
     .i_fuse_err       (fuse_prog_err),
