@@ -22,6 +22,7 @@ module cnm_fail_lanes
     output logic                                          o_idle,
     output logic      [NUM_LANES-1:0]                     o_overflow,
     output logic      [NUM_LANES-1:0][               7:0] o_fail_count,
+    output logic      [NUM_LANES-1:0]                     o_spio_seen,
     output lane_evt_t                                     o_evt,
     input  lane_ctl_t                                     i_ctl
 );
@@ -132,6 +133,7 @@ module cnm_fail_lanes
   logic [NUM_LANES-1:0][COL_W-1:0] drop_col_r, drop_col_nxt;
   logic [NUM_LANES-1:0] overflow_r, overflow_nxt;
   logic [NUM_LANES-1:0][7:0] fail_count_r, fail_count_nxt;
+  logic [NUM_LANES-1:0] spio_seen_r, spio_seen_nxt;
 
   // Picker
   logic [NUM_LANES-1:0] request;
@@ -236,6 +238,7 @@ module cnm_fail_lanes
       drop_col_nxt[l] = drop_col_r[l];
       overflow_nxt[l] = overflow_r[l];
       fail_count_nxt[l] = fail_count_r[l];
+      spio_seen_nxt[l] = spio_seen_r[l] | (dly_valid_r[DELAY-1] & rpt.spio);
 
       // Raw count, before any filter
       if (failing && fail_count_r[l] != FAIL_COUNT_MAX) begin
@@ -345,6 +348,7 @@ module cnm_fail_lanes
         drop_valid_nxt[l] = 1'b0;
         overflow_nxt[l] = 1'b0;
         fail_count_nxt[l] = '0;
+        spio_seen_nxt[l] = 1'b0;
       end
     end
   end
@@ -361,6 +365,7 @@ module cnm_fail_lanes
       drop_valid_r <= '0;
       overflow_r <= '0;
       fail_count_r <= '0;
+      spio_seen_r <= '0;
       rr_ptr_r <= '0;
       evt_r <= '0;
     end else begin
@@ -374,6 +379,7 @@ module cnm_fail_lanes
       drop_valid_r <= drop_valid_nxt;
       overflow_r <= overflow_nxt;
       fail_count_r <= fail_count_nxt;
+      spio_seen_r <= spio_seen_nxt;
       if (grant_any) begin
         rr_ptr_r <= grant_lane + 1'b1;
       end
@@ -420,6 +426,7 @@ module cnm_fail_lanes
   assign o_idle = ~(i_op.valid & ~i_op.write & i_op.cmp) & ~|dly_valid_r & ~|request & ~evt_r.valid;
   assign o_evt = evt_r;
   assign o_fail_count = fail_count_r;
+  assign o_spio_seen = spio_seen_r;
 
   // A column drop still open at the end of the run is an overflow
   assign o_overflow = overflow_r | drop_valid_r;

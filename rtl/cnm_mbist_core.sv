@@ -97,6 +97,7 @@ module cnm_mbist_core
   logic lanes_idle;
   logic [NUM_LANES-1:0] lanes_overflow;
   logic [NUM_LANES-1:0][7:0] lanes_fail_count;
+  logic [NUM_LANES-1:0] lanes_spio_seen;
   cnm_ra_pkg::lane_evt_t lane_evt;
   cnm_ra_pkg::lane_ctl_t lane_ctl;
   logic ra_ready;
@@ -341,6 +342,7 @@ module cnm_mbist_core
     .o_idle       (lanes_idle),
     .o_overflow   (lanes_overflow),
     .o_fail_count (lanes_fail_count),
+    .o_spio_seen  (lanes_spio_seen),
     .o_evt        (lane_evt),
     .i_ctl        (lane_ctl)
   );
@@ -360,6 +362,7 @@ module cnm_mbist_core
     .o_ctl         (lane_ctl),
     .i_overflow    (lanes_overflow),
     .i_fail_count  (lanes_fail_count),
+    .i_spio_seen   (lanes_spio_seen),
     .o_img_req     (ra_img_req),
     .i_img_rsp     (ra_img_rsp),
     .o_res_wr      (res_wr),

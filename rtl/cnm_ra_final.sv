@@ -26,6 +26,7 @@ module cnm_ra_final
     output ra_state_t                              o_first_wr_state,
     input  logic      [NUM_LANES-1:0]              i_overflow,
     input  logic      [NUM_LANES-1:0][        7:0] i_fail_count,
+    input  logic      [NUM_LANES-1:0]              i_spio_seen,
     output img_req_t                               o_img_req,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the grant is used, the image is written here and never read
@@ -420,7 +421,7 @@ module cnm_ra_final
             cand_r <= '0;
             col_cand_r <= col_new & i_second & col_hard;
             transient_r <= col_new & i_second & ~col_hard;
-            spio_bad_r <= spio_seen;
+            spio_bad_r <= spio_seen | i_spio_seen[lane_r];
           end else if (item_valid && !unrep) begin
             if (free_usable != '0) begin
               map_valid_r[free_spare] <= 1'b1;

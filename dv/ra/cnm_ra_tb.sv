@@ -32,6 +32,7 @@ module cnm_ra_tb;
   logic idle;
   logic [NUM_LANES-1:0] overflow;
   logic [NUM_LANES-1:0][7:0] fail_count;
+  logic [NUM_LANES-1:0] spio_seen;
   lane_evt_t evt;
   lane_ctl_t ctl;
   logic ra_ready;
@@ -55,6 +56,7 @@ module cnm_ra_tb;
       .o_idle      (idle),
       .o_overflow  (overflow),
       .o_fail_count(fail_count),
+      .o_spio_seen(spio_seen),
       .o_evt       (evt),
       .i_ctl       (ctl)
   );
@@ -74,6 +76,7 @@ module cnm_ra_tb;
       .o_ctl       (ctl),
       .i_overflow  (overflow),
       .i_fail_count(fail_count),
+      .i_spio_seen(spio_seen),
       .o_img_req   (img_req),
       .i_img_rsp   (img_rsp),
       .o_res_wr    (res_wr),
