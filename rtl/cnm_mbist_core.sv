@@ -40,6 +40,7 @@ module cnm_mbist_core
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
 
+  logic tap_logic_reset;
   logic tap_acc_valid;
   logic tap_acc_write;
   logic [REG_ADDR_W-1:0] tap_acc_addr;
@@ -144,6 +145,7 @@ module cnm_mbist_core
     .i_tdi         (i_tdi),
     .o_tdo         (o_tdo),
     .o_tdo_oe      (o_tdo_oe),
+    .o_logic_reset (tap_logic_reset),
     .o_acc_valid   (tap_acc_valid),
     .o_acc_write   (tap_acc_write),
     .o_acc_addr    (tap_acc_addr),
@@ -155,6 +157,7 @@ module cnm_mbist_core
   cnm_tck_cdc u_tck_cdc (
     .i_tck         (i_tck),
     .i_trst_n      (i_trst_n),
+    .i_tap_reset   (tap_logic_reset),
     .i_acc_valid   (tap_acc_valid),
     .i_acc_write   (tap_acc_write),
     .i_acc_addr    (tap_acc_addr),

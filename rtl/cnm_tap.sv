@@ -16,6 +16,7 @@ module cnm_tap
   output logic o_tdo,
   output logic o_tdo_oe,
 
+  output logic                    o_logic_reset,
   output logic                    o_acc_valid,
   output logic                    o_acc_write,
   output logic [  REG_ADDR_W-1:0] o_acc_addr,
@@ -68,7 +69,7 @@ module cnm_tap
   // Controller
   always_comb begin
     state_nxt = state_r;
-    unique case (state_r)
+    case (state_r)
       ST_RESET:      state_nxt = i_tms ? ST_RESET : ST_IDLE;
       ST_IDLE:       state_nxt = i_tms ? ST_SELECT_DR : ST_IDLE;
       ST_SELECT_DR:  state_nxt = i_tms ? ST_SELECT_IR : ST_CAPTURE_DR;
@@ -85,6 +86,9 @@ module cnm_tap
       ST_PAUSE_IR:   state_nxt = i_tms ? ST_EXIT2_IR : ST_PAUSE_IR;
       ST_EXIT2_IR:   state_nxt = i_tms ? ST_UPDATE_IR : ST_SHIFT_IR;
       ST_UPDATE_IR:  state_nxt = i_tms ? ST_SELECT_DR : ST_IDLE;
+      // An unknown state after power-up without TRST* recovers like any
+      // other state, by TMS held high
+      default:       state_nxt = ST_RESET;
     endcase
   end
 
@@ -147,7 +151,7 @@ module cnm_tap
 
   // Update decision, taken at capture
   always_ff @(posedge i_tck) begin
-    if (!i_trst_n) begin
+    if (!i_trst_n || state_r == ST_RESET) begin
       accept_r  <= 1'b0;
       dropped_r <= 1'b0;
     end else if (state_r == ST_CAPTURE_DR) begin
@@ -158,6 +162,7 @@ module cnm_tap
     end
   end
 
+  assign o_logic_reset = (state_r == ST_RESET);
   assign o_acc_valid = (state_r == ST_UPDATE_DR) && (ir_r == IR_REGACC) && accept_r;
   assign o_acc_write = dr_shift_r[DR_WRITE_BIT];
   assign o_acc_addr  = dr_shift_r[DR_ADDR_LSB+:REG_ADDR_W];

@@ -12,6 +12,7 @@ module cnm_tck_cdc
   // TRST* resets the request flop asynchronously and the rest synchronously
   // verilator lint_off SYNCASYNCNET
   input  logic                    i_trst_n,
+  input  logic                    i_tap_reset,
   // verilator lint_on SYNCASYNCNET
   input  logic                    i_acc_valid,
   input  logic                    i_acc_write,
@@ -70,17 +71,23 @@ module cnm_tck_cdc
   logic settled;
   logic new_req;
 
+  // Test-Logic-Reset clears the tck side like TRST*, so a TAP that powered up
+  // without TRST* is clean once TMS has been held high
+  logic tck_rst_n;
+
+  assign tck_rst_n = i_trst_n && !i_tap_reset;
+
   // Synchronizers into tck
   cnm_sync u_sync_ack (
     .i_clk  (i_tck),
-    .i_rst_n(i_trst_n),
+    .i_rst_n(tck_rst_n),
     .i_d    (ack_r),
     .o_q    (ack_tck)
   );
 
   cnm_sync u_sync_clk_up (
     .i_clk  (i_tck),
-    .i_rst_n(i_trst_n),
+    .i_rst_n(tck_rst_n),
     .i_d    (up_r[1]),
     .o_q    (clk_up_tck)
   );
@@ -96,6 +103,8 @@ module cnm_tck_cdc
   always_ff @(posedge i_tck or negedge i_trst_n) begin
     if (!i_trst_n) begin
       req_r <= 1'b0;
+    end else if (i_tap_reset) begin
+      req_r <= 1'b0;
     end else if (accept) begin
       req_r <= 1'b1;
     end else if (complete || abort) begin
@@ -104,7 +113,7 @@ module cnm_tck_cdc
   end
 
   always_ff @(posedge i_tck) begin
-    if (!i_trst_n || !req_r || clk_up_tck) begin
+    if (!tck_rst_n || !req_r || clk_up_tck) begin
       down_count_r <= '0;
     end else if (down_count_r != DOWN_W'(DOWN_LIMIT)) begin
       down_count_r <= down_count_r + 1'b1;
@@ -121,7 +130,7 @@ module cnm_tck_cdc
 
   // Status of the last access
   always_ff @(posedge i_tck) begin
-    if (!i_trst_n) begin
+    if (!tck_rst_n) begin
       done_r <= 1'b0;
       err_r  <= 1'b0;
     end else if (accept) begin
@@ -282,7 +291,7 @@ module cnm_tck_cdc
     @(posedge i_tck) disable iff (!i_trst_n) $fell(
       req_r
     ) |-> $past(
-      ack_tck || !clk_up_tck
+      ack_tck || !clk_up_tck || i_tap_reset
     ) || trst_mark;
   endproperty
   a_req_fall :

@@ -50,7 +50,10 @@ module tb_access_dut
   logic [31:0] acc_wdata;
   logic [31:0] acc_rdata;
 
+  logic tap_logic_reset;
+
   cnm_tap u_tap (
+    .o_logic_reset(tap_logic_reset),
     .i_tck        (tck),
     .i_trst_n     (trst_n),
     .i_tms        (tms),
@@ -68,6 +71,7 @@ module tb_access_dut
   cnm_tck_cdc u_tck_cdc (
     .i_tck        (tck),
     .i_trst_n     (trst_n),
+    .i_tap_reset  (tap_logic_reset),
     .i_acc_valid  (acc_valid),
     .i_acc_write  (acc_write),
     .i_acc_addr   (acc_addr),

@@ -166,9 +166,9 @@ module cnm_tap_bfm
       regacc_scan(write, addr, wdata, status, rdata);
       idle(IDLE_TCKS);
       polls++;
-    end while (status[TAP_ST_BUSY] && polls < POLL_LIMIT);
-    if (status[TAP_ST_BUSY]) begin
-      fail($sformatf("access to 0x%03h not taken after %0d scans", addr, polls));
+    end while (status[TAP_ST_BUSY] === 1'b1 && polls < POLL_LIMIT);
+    if (status[TAP_ST_BUSY] !== 1'b0) begin
+      fail($sformatf("access to 0x%03h not taken after %0d scans, status %03b", addr, polls, status));
     end
 
     polls = 0;
@@ -176,10 +176,10 @@ module cnm_tap_bfm
       regacc_scan(1'b0, REG_ID, '0, status, rdata);
       idle(IDLE_TCKS);
       polls++;
-    end while (status[TAP_ST_BUSY] && polls < POLL_LIMIT);
-    if (status[TAP_ST_BUSY]) begin
-      fail($sformatf("access to 0x%03h still busy after %0d scans", addr, polls));
-    end else if (!status[TAP_ST_DONE]) begin
+    end while (status[TAP_ST_BUSY] === 1'b1 && polls < POLL_LIMIT);
+    if (status[TAP_ST_BUSY] !== 1'b0) begin
+      fail($sformatf("access to 0x%03h still busy after %0d scans, status %03b", addr, polls, status));
+    end else if (status[TAP_ST_DONE] !== 1'b1 || $isunknown(status[TAP_ST_ERR])) begin
       fail($sformatf("access to 0x%03h not done, status %03b", addr, status));
     end
     last_status = status;
@@ -199,6 +199,9 @@ module cnm_tap_bfm
                           input bit expect_err = 1'b0);
     logic [TAP_STATUS_W-1:0] status;
     reg_access(1'b0, addr, '0, status, data);
+    if (!expect_err && $isunknown(data)) begin
+      fail($sformatf("read 0x%03h: unknown data %h", addr, data));
+    end
     if (status[TAP_ST_ERR] != expect_err) begin
       fail($sformatf("read 0x%03h: err %0b, expected %0b", addr, status[TAP_ST_ERR], expect_err));
     end
