@@ -1,0 +1,247 @@
+// Self-test of the cache controller BFM against a behavioural stand-in for the bank ports
+module cnm_vinfra_bfm_tb;
+  import cnm_pkg::*;
+  import cnm_cache_bfm_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+
+  logic clk;
+  logic rst_n;
+  int unsigned ready_percent;
+  int unsigned ready_delay;
+  logic [NUM_BANKS-1:0] bank_stall;
+  longint unsigned cycle;
+  int unsigned errors;
+
+  dat_req_t [NUM_BANKS-1:0] dat_req;
+  logic [NUM_BANKS-1:0] dat_ready;
+  dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
+  tag_req_t [NUM_BANKS-1:0] tag_req;
+  logic [NUM_BANKS-1:0] tag_ready;
+  tag_rdata_t [NUM_BANKS-1:0] tag_rdata;
+  sf_req_t [NUM_BANKS-1:0] sf_req;
+  logic [NUM_BANKS-1:0] sf_ready;
+  sf_rdata_t [NUM_BANKS-1:0] sf_rdata;
+
+  cnm_cache_bfm u_bfm (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .o_dat_req  (dat_req),
+    .i_dat_ready(dat_ready),
+    .i_dat_rdata(dat_rdata),
+    .o_tag_req  (tag_req),
+    .i_tag_ready(tag_ready),
+    .i_tag_rdata(tag_rdata),
+    .o_sf_req   (sf_req),
+    .i_sf_ready (sf_ready),
+    .i_sf_rdata (sf_rdata)
+  );
+
+  cnm_vinfra_port_stub u_stub (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_ready_percent(ready_percent),
+    .i_ready_delay  (ready_delay),
+    .i_bank_stall   (bank_stall),
+    .i_dat_req      (dat_req),
+    .o_dat_ready    (dat_ready),
+    .o_dat_rdata    (dat_rdata),
+    .i_tag_req      (tag_req),
+    .o_tag_ready    (tag_ready),
+    .o_tag_rdata    (tag_rdata),
+    .i_sf_req       (sf_req),
+    .o_sf_ready     (sf_ready),
+    .o_sf_rdata     (sf_rdata)
+  );
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL cnm_vinfra_bfm_tb: watchdog after %0d cycles", cycle);
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  // Errors are counted and reported at the end, because some simulators
+  // stop at the first $error
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR %t: %s", $time, what);
+  endfunction
+
+  // Scoreboard: replays the completed transactions in the order the ports
+  // took them and checks every read that no reset disturbed
+  logic [DAT_BITS-1:0] model[string];
+  int unsigned reads_checked;
+
+  function automatic string word_key(input port_e port, input int unsigned bank,
+                                     input int unsigned index, input int unsigned row);
+    return $sformatf("%0d.%0d.%0d.%0d", port, bank, index, row);
+  endfunction
+
+  function automatic logic [DAT_BITS-1:0] model_word(input string word);
+    return model.exists(word) ? model[word] : '0;
+  endfunction
+
+  function automatic void score();
+    txn_t done[$];
+    logic [DAT_BITS-1:0] expected;
+    int unsigned ways;
+    int unsigned bits;
+    done = u_bfm.completed;
+    u_bfm.completed.delete();
+    done.sort(t) with (t.accept_cycle);
+    foreach (done[i]) begin
+      ways = (done[i].port == PORT_TAG) ? TAGS_PER_BANK : SFS_PER_BANK;
+      bits = (done[i].port == PORT_DAT) ? DAT_BITS : (done[i].port == PORT_TAG) ? TAG_BITS : SF_BITS;
+      if (done[i].write) begin
+        if (done[i].raw_strobe && $countones(done[i].strobe) != 1) continue;
+        model[word_key(done[i].port, done[i].bank,
+                       done[i].raw_strobe ? $clog2(done[i].strobe) : done[i].target,
+                       done[i].addr)] = done[i].wdata & ((DAT_BITS'(1) << bits) - 1);
+      end else if (!done[i].reset_hit) begin
+        reads_checked++;
+        if (done[i].port == PORT_DAT) begin
+          expected = model_word(word_key(PORT_DAT, done[i].bank, done[i].target, done[i].addr));
+          if (done[i].rdata[0] !== expected) begin
+            fail($sformatf("data read bank %0d way %0d addr %0d: %h, expected %h", done[i].bank,
+                           done[i].target, done[i].addr, done[i].rdata[0], expected));
+          end
+        end else begin
+          for (int w = 0; w < ways; w++) begin
+            expected = model_word(word_key(done[i].port, done[i].bank, w, done[i].addr));
+            if (done[i].rdata[w] !== expected) begin
+              fail($sformatf("port %0d read bank %0d array %0d set %0d: %h, expected %h",
+                             done[i].port, done[i].bank, w, done[i].addr, done[i].rdata[w],
+                             expected));
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  task automatic reset_for(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Sequence
+  initial begin
+    longint unsigned delay[NUM_PORTS];
+    logic [DAT_BITS-1:0] word;
+    logic [DAT_BITS-1:0] words[$];
+    tag_rdata_t tags;
+    sf_rdata_t sfs;
+    txn_t done[$];
+    int unsigned accepted_before;
+    int unsigned ghost_count;
+    longint unsigned first;
+
+    errors = 0;
+    cycle = 0;
+    reads_checked = 0;
+    rst_n = 1'b1;
+    ready_percent = 100;
+    ready_delay = 0;
+    bank_stall = '0;
+
+    // A request held through reset is taken in the first cycle after it
+    fork
+      u_bfm.reset_probe(3, delay);
+      reset_for(6);
+    join
+    foreach (delay[p]) if (delay[p] != 0) fail($sformatf("port %0d taken %0d cycles after reset", p, delay[p]));
+    ready_delay = 4;
+    fork
+      u_bfm.reset_probe(6, delay);
+      reset_for(3);
+    join
+    foreach (delay[p]) if (delay[p] != 4) fail($sformatf("port %0d taken %0d cycles after reset, expected 4", p, delay[p]));
+    ready_delay = 0;
+
+    // Single accesses
+    u_bfm.data_write(1, 9, 300, {4{32'hCAFE_F00D}});
+    u_bfm.data_read(1, 9, 300, word);
+    if (word !== {4{32'hCAFE_F00D}}) fail($sformatf("data read %h", word));
+    u_bfm.tag_write(2, 3, 77, 104'h12_3456_789A_BCDE_F012_3456_789A);
+    u_bfm.tag_write(2, 0, 77, 104'h1);
+    u_bfm.tag_read(2, 77, tags);
+    if (tags[3] !== 104'h12_3456_789A_BCDE_F012_3456_789A || tags[0] !== 104'h1 || tags[1] !== '0)
+      fail("tag read");
+    u_bfm.sf_write(7, 1, 5, 60'hABC_DEF0_1234_5678);
+    u_bfm.sf_read(7, 5, sfs);
+    if (sfs[1] !== 60'hABC_DEF0_1234_5678 || sfs[0] !== '0) fail("SF read");
+
+    // Two strobes: nothing written
+    accepted_before = u_stub.port_errors;
+    u_bfm.raw_strobe_write(PORT_TAG, 2, 4'b1001, 77, '1);
+    u_bfm.tag_read(2, 77, tags);
+    if (u_stub.port_errors != accepted_before + 1 || tags[0] !== 104'h1) fail("two-strobe tag write");
+    score();
+
+    // A fill with ready high runs one write per cycle
+    for (int i = 0; i < 64; i++) words.push_back({$urandom, $urandom, $urandom, $urandom});
+    u_bfm.fill(0, 2, 40, words);
+    done = u_bfm.completed;
+    first = done[0].accept_cycle;
+    foreach (done[i]) begin
+      if (done[i].accept_cycle != first + i) fail($sformatf("fill word %0d taken in cycle %0d", i, done[i].accept_cycle - first));
+    end
+    score();
+    u_bfm.data_read(0, 2, 103, word);
+    if (word !== words[63]) fail("fill data");
+
+    // Random traffic with backpressure
+    ready_percent = 60;
+    u_bfm.random_traffic(11, 3000);
+    score();
+    u_bfm.random_traffic(13, 3000, '1, 16, 3);
+    score();
+
+    // Reset in mid-traffic: requests are held, none is lost
+    fork
+      u_bfm.random_traffic(12, 2000, '1, 32, 4);
+      begin
+        repeat (300) @(negedge clk);
+        reset_for(5);
+      end
+    join
+    score();
+    if (u_bfm.outstanding != 0) fail($sformatf("%0d requests outstanding", u_bfm.outstanding));
+
+    // Offers while ready is low are never taken
+    bank_stall[5] = 1'b1;
+    ready_percent = 100;
+    u_bfm.data_write(4, 0, 0, '0);
+    accepted_before = u_stub.accepted[0] + u_stub.accepted[1] + u_stub.accepted[2];
+    u_bfm.ghost_probe(5, 7, 21, 20);
+    ghost_count = u_bfm.ghosts.size();
+    if (ghost_count < 3 * 19) fail($sformatf("%0d ghost offers", ghost_count));
+    if (u_stub.accepted[0] + u_stub.accepted[1] + u_stub.accepted[2] != accepted_before)
+      fail("a ghost offer was taken");
+    bank_stall[5] = 1'b0;
+    u_bfm.data_read(5, 7, 21, word);
+    if (word === u_bfm.ghosts[0].wdata) fail("ghost data landed");
+    score();
+
+    if (u_bfm.violations != 0) fail($sformatf("%0d BFM violations", u_bfm.violations));
+    if (reads_checked < 3000) fail($sformatf("only %0d reads checked", reads_checked));
+    $display("cnm_vinfra_bfm_tb: %0d reads checked, %0d ghost offers", reads_checked, ghost_count);
+
+    if (errors == 0) $display("PASS cnm_vinfra_bfm_tb");
+    else begin
+      $display("FAIL cnm_vinfra_bfm_tb: %0d errors", errors);
+      $error("cnm_vinfra_bfm_tb failed");
+    end
+    $finish;
+  end
+
+endmodule
