@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of rtl/ and runs its test there."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+RUNNER = os.path.join("scripts", "run_tests.py")
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(["id", "file", "line", "old", "new", "operator",
+                                  "unit", "class", "test"], fields)))
+    return rows
+
+
+def prepare(root, folder, row=None):
+    """A run folder with its own copy of rtl/; dv/ and the rest are linked."""
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(folder, "rtl"))
+    for name in os.listdir(root):
+        if name in ("rtl", "build") or name.startswith("."):
+            continue
+        os.symlink(os.path.join(root, name), os.path.join(folder, name))
+    if row is None:
+        return "applied", ""
+
+    path = os.path.join(folder, row["file"])
+    if not os.path.isfile(path):
+        return "gone", f"{row['file']} no longer exists"
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    note = ""
+    if not (0 <= number < len(lines) and row["old"] in lines[number]):
+        matches = [index for index, text in enumerate(lines) if row["old"] in text]
+        if len(matches) != 1:
+            return "gone", f"line {row['line']} no longer holds the old text"
+        number = matches[0]
+        note = f"old text found at line {number + 1}"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return "applied", note
+
+
+def run_test(root, folder, test, args):
+    results = os.path.join(folder, "results.tsv")
+    command = [sys.executable, os.path.join(root, RUNNER), "--root", folder,
+               "--build", os.path.join(folder, "test"), "--only", test,
+               "--jobs", "2", "--seed", str(args.seed), "--timeout", str(args.timeout),
+               "--results", results, "--tests", args.tests, "--sims", args.sims]
+    with open(os.path.join(folder, "run.log"), "w") as log:
+        subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT)
+    if not os.path.isfile(results):
+        return []
+    with open(results) as handle:
+        return [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+
+
+def verdict(outcomes):
+    """killed: a check or watchdog of the test failed; else no kill."""
+    if not outcomes:
+        return "no verdict", "the test did not run"
+    kinds = {sim: kind for _, sim, kind, _ in outcomes}
+    if "check" in kinds.values():
+        sims = ", ".join(sim for sim, kind in sorted(kinds.items()) if kind == "check")
+        return "killed", f"failed its checks in {sims}"
+    if all(kind == "pass" for kind in kinds.values()):
+        return "survived", "the test passed"
+    reasons = ", ".join(f"{sim}: {kind}" for sim, kind in sorted(kinds.items()))
+    return "no verdict", reasons
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--tests", default="dv/*/tests.txt")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sims", default="sim", help="simulators each mutant's test runs in")
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--only", action="append", default=[], help="mutant ids to run")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="apply the mutants to their copies without running tests")
+    args = parser.parse_args()
+
+    root = os.path.abspath(".")
+    build = os.path.abspath(args.build)
+    if not os.path.isfile(args.table):
+        print(f"no mutant table at {args.table}")
+        return 1
+    rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
+
+    # Each test must pass on the unchanged RTL, or its mutants prove nothing
+    tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
+    baseline = {}
+    if not args.dry_run:
+        for test in tests:
+            folder = os.path.join(build, "baseline", test)
+            prepare(root, folder)
+            baseline[test] = verdict(run_test(root, folder, test, args))[0] == "survived"
+            print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}", flush=True)
+
+    def one(row):
+        folder = os.path.join(build, row["id"])
+        state, note = prepare(root, folder, row)
+        if state != "applied":
+            return row, "gone", note
+        if row["test"] in ("", "-"):
+            return row, "no verdict", "no test named"
+        if args.dry_run:
+            return row, "applied", note
+        if not baseline.get(row["test"]):
+            return row, "no verdict", f"{row['test']} fails without the mutant"
+        result, reason = verdict(run_test(root, folder, row["test"], args))
+        return row, result, f"{reason}{'; ' + note if note else ''}"
+
+    counts = {}
+    lines = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        for row, result, reason in pool.map(one, rows):
+            counts[result] = counts.get(result, 0) + 1
+            line = f"{row['id']}\t{result}\t{row['file']}:{row['line']}\t{row['test']}\t{reason}"
+            lines.append(line)
+            print(line, flush=True)
+    os.makedirs(build, exist_ok=True)
+    with open(os.path.join(build, "results.tsv"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
+    return 0 if counts.get("survived", 0) == 0 and counts.get("no verdict", 0) == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
