@@ -1,0 +1,764 @@
+// Reference model of the factory build at transaction level
+package cnm_ref_pkg;
+  import cnm_pkg::*;
+
+  // Geometry
+  function automatic int logical_rows(input int id);
+    return (array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? DAT_ROWS : TAG_ROWS;
+  endfunction
+
+  function automatic int main_bits(input int id);
+    case (array_type(ARRAY_ID_W'(id)))
+      ARR_DAT: return DAT_BITS;
+      ARR_TAG: return TAG_BITS;
+      default: return SF_BITS;
+    endcase
+  endfunction
+
+  function automatic int array_rows(input int id);
+    return phys_rows(array_type(ARRAY_ID_W'(id)));
+  endfunction
+
+  function automatic int array_bits(input int id);
+    return phys_bits(array_type(ARRAY_ID_W'(id)));
+  endfunction
+
+  function automatic int lane_of(input int id);
+    return id % NUM_LANES;
+  endfunction
+
+  function automatic int dat_id(input int bank, input int way);
+    return bank * NUM_WAYS + way;
+  endfunction
+
+  function automatic int tag_id(input int bank, input int t);
+    return TAG_ID_BASE + bank * TAGS_PER_BANK + t;
+  endfunction
+
+  function automatic int sf_id(input int bank, input int s);
+    return SF_ID_BASE + bank * SFS_PER_BANK + s;
+  endfunction
+
+  // Signature unit
+  // One step of the n-stage MISR, with q[k-1] holding stage qk and taps[k-1]
+  // set for every term x^k of the polynomial.
+  function automatic logic [31:0] misr_step(input int n, input logic [31:0] taps,
+                                            input logic [31:0] q, input logic [31:0] y);
+    logic [31:0] next;
+    logic feedback;
+    feedback = y[0];
+    for (int k = 1; k <= n; k++) if (taps[k-1]) feedback ^= q[k-1];
+    next = '0;
+    next[0] = feedback;
+    for (int i = 2; i <= n; i++) next[i-1] = q[i-2] ^ y[i-1];
+    return next;
+  endfunction
+
+  // Check bits of a fuse record, crc[i-1] holding stage qi
+  function automatic logic [7:0] fuse_crc(input logic [31:0] rec);
+    logic [31:0] q;
+    logic [31:0] taps;
+    taps = 32'h0000_0083;  // x^8 + x^2 + x
+    q = 32'h0000_00FF;
+    for (int b = 30; b >= 8; b--) q = misr_step(8, taps, q, {31'b0, rec[b]});
+    return q[7:0];
+  endfunction
+
+  // Worked example of the specification, run once at start
+  function automatic bit signature_selftest();
+    logic [31:0] q;
+    logic [3:0] expect_seq[6];
+    expect_seq = '{4'b1000, 4'b0100, 4'b0010, 4'b1001, 4'b1100, 4'b0110};
+    q = 32'b0001;  // q1..q4 = 1000
+    for (int s = 0; s < 6; s++) begin
+      if ({q[0], q[1], q[2], q[3]} != expect_seq[s]) return 0;
+      q = misr_step(4, 32'b1100, q, 0);
+    end
+    for (int s = 0; s < 9; s++) q = misr_step(4, 32'b1100, q, 0);
+    return q[3:0] == 4'b0001;
+  endfunction
+
+  // Fuse records
+  function automatic logic [31:0] fuse_record(input int kind, input int id, input int spare,
+                                              input int addr);
+    logic [31:0] rec;
+    rec = '0;
+    rec[30:29] = 2'(kind);
+    rec[28:21] = 8'(id);
+    rec[20:19] = 2'(spare);
+    rec[18:10] = 9'(addr);
+    rec[7:0] = fuse_crc(rec);
+    rec[31] = 1'b1;
+    return rec;
+  endfunction
+
+  function automatic bit fuse_slot_good(input logic [31:0] word);
+    return word[31] && (word[30:29] != 2'd0) && (fuse_crc(word) == word[7:0]);
+  endfunction
+
+  // Model state
+  img_entry_t img[NUM_ARRAYS];
+  img_entry_t img_start[NUM_ARRAYS];  // image after the fuse load
+  int fuse_used;
+  int fuse_bad;
+
+  // Failing cells of the kept run and of both runs, one mask per physical row
+  bit [MAX_PHYS_BITS-1:0] fail_map[NUM_ARRAYS][DAT_PHYS_ROWS];
+  bit [MAX_PHYS_BITS-1:0] hard_map[NUM_ARRAYS][DAT_PHYS_ROWS];
+  int fail_count[NUM_ARRAYS];
+  int fail_count_max[NUM_ARRAYS];
+  bit timing_sensitive[NUM_ARRAYS];  // retention makes the kept map depend on spacing
+  bit tested[NUM_ARRAYS];
+  bit retested[NUM_ARRAYS];
+
+  // Scratch of one simulated run
+  bit [MAX_PHYS_BITS-1:0] run_fails[DAT_PHYS_ROWS];
+  int run_count;
+
+  function automatic void clear_image();
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      img[id] = '0;
+      img_start[id] = '0;
+    end
+  endfunction
+
+  function automatic void clear_results();
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      tested[id] = 0;
+      retested[id] = 0;
+      fail_count[id] = 0;
+      fail_count_max[id] = 0;
+      timing_sensitive[id] = 0;
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+        fail_map[id][r] = '0;
+        hard_map[id][r] = '0;
+      end
+    end
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_field(input int id, input int addr);
+    return (array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? ROW_W'(addr) : ROW_W'(addr[SET_W-1:0]);
+  endfunction
+
+  // Power-on load of the fuse records into the image
+  function automatic void fuse_load(input logic [31:0] slots[NUM_FUSE_RECORDS]);
+    clear_image();
+    fuse_used = 0;
+    fuse_bad = 0;
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) begin
+      logic [31:0] word;
+      int id;
+      int sp;
+      int addr;
+      word = slots[s];
+      if (word == '0) continue;
+      fuse_used = s + 1;
+      id = int'(word[28:21]);
+      sp = int'(word[20:19]);
+      addr = int'(word[18:10]);
+      if (!fuse_slot_good(word) || id >= NUM_ARRAYS) begin
+        fuse_bad++;
+        continue;
+      end
+      case (word[30:29])
+        FREC_ROW: begin
+          for (int i = 0; i < NUM_SPARE_ROWS; i++)
+            if (i != sp && img[id].spare[i].valid && img[id].spare[i].row == row_field(id, addr))
+              img[id].spare[i] = '0;
+          img[id].spare[sp].valid = 1'b1;
+          img[id].spare[sp].row = row_field(id, addr);
+          img[id].spare[sp].fused = 1'b1;
+          img[id].spare[sp].cand = 1'b0;
+        end
+        FREC_COL: begin
+          img[id].col.valid = 1'b1;
+          img[id].col.idx = BIT_IDX_W'(addr);
+          img[id].col.fused = 1'b1;
+          img[id].col.cand = 1'b0;
+        end
+        default: begin
+          if (addr[8]) begin
+            img[id].spio_retired = 1'b1;
+            img[id].col = '0;
+          end else begin
+            img[id].retired[sp] = 1'b1;
+            img[id].spare[sp] = '0;
+          end
+        end
+      endcase
+    end
+    for (int id = 0; id < NUM_ARRAYS; id++) img_start[id] = img[id];
+  endfunction
+
+  // Backgrounds and March sequences
+  function automatic bit bg_bit(input int id, input int code, input int addr, input int j);
+    case (code)
+      0: return 1'b0;
+      1: return 1'(j) ^ 1'(addr);
+      2: return (array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? addr[2] : addr[0];
+      3: return 1'(j);
+      default: return j[code-4];
+    endcase
+  endfunction
+
+  function automatic bit [MAX_PHYS_BITS-1:0] bg_word(input int id, input int code,
+                                                     input int addr);
+    bit [MAX_PHYS_BITS-1:0] word;
+    word = '0;
+    for (int j = 0; j < array_bits(id); j++) word[j] = bg_bit(id, code, addr, j);
+    return word;
+  endfunction
+
+  function automatic bit [MAX_PHYS_BITS-1:0] width_mask(input int id);
+    bit [MAX_PHYS_BITS-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < array_bits(id); j++) mask[j] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic int num_backgrounds(input int id);
+    return 4 + num_intra_bg(array_type(ARRAY_ID_W'(id)));
+  endfunction
+
+  function automatic march_elem_t elem(input int num_ops, input int dir, input march_op_e op0,
+                                      input march_op_e op1 = OP_R0, input march_op_e op2 = OP_R0,
+                                      input march_op_e op3 = OP_R0, input march_op_e op4 = OP_R0,
+                                      input march_op_e op5 = OP_R0);
+    march_elem_t e;
+    e = '0;
+    e.num_ops = 3'(num_ops);
+    e.dir = march_dir_e'(dir);
+    e.ops[0] = op0;
+    e.ops[1] = op1;
+    e.ops[2] = op2;
+    e.ops[3] = op3;
+    e.ops[4] = op4;
+    e.ops[5] = op5;
+    return e;
+  endfunction
+
+  // Element list of a ROM algorithm, or the table for code 7
+  function automatic int algorithm(input int code, input march_elem_t table_elems[MAX_ELEMS],
+                                   input int table_len, output march_elem_t elems[MAX_ELEMS]);
+    for (int e = 0; e < MAX_ELEMS; e++) elems[e] = '0;
+    case (code)
+      ALG_MATS_PLUS: begin
+        elems[0] = elem(1, DIR_EITHER, OP_W0);
+        elems[1] = elem(2, DIR_UP, OP_R0, OP_W1);
+        elems[2] = elem(2, DIR_DOWN, OP_R1, OP_W0);
+        return 3;
+      end
+      ALG_MARCH_X: begin
+        elems[0] = elem(1, DIR_EITHER, OP_W0);
+        elems[1] = elem(2, DIR_UP, OP_R0, OP_W1);
+        elems[2] = elem(2, DIR_DOWN, OP_R1, OP_W0);
+        elems[3] = elem(1, DIR_EITHER, OP_R0);
+        return 4;
+      end
+      ALG_MARCH_CM: begin
+        elems[0] = elem(1, DIR_EITHER, OP_W0);
+        elems[1] = elem(2, DIR_UP, OP_R0, OP_W1);
+        elems[2] = elem(2, DIR_UP, OP_R1, OP_W0);
+        elems[3] = elem(2, DIR_DOWN, OP_R0, OP_W1);
+        elems[4] = elem(2, DIR_DOWN, OP_R1, OP_W0);
+        elems[5] = elem(1, DIR_EITHER, OP_R0);
+        return 6;
+      end
+      ALG_MARCH_B: begin
+        elems[0] = elem(1, DIR_EITHER, OP_W0);
+        elems[1] = elem(6, DIR_UP, OP_R0, OP_W1, OP_R1, OP_W0, OP_R0, OP_W1);
+        elems[2] = elem(3, DIR_UP, OP_R1, OP_W0, OP_W1);
+        elems[3] = elem(4, DIR_DOWN, OP_R1, OP_W0, OP_W1, OP_W0);
+        elems[4] = elem(3, DIR_DOWN, OP_R0, OP_W1, OP_W0);
+        return 5;
+      end
+      ALG_INIT: begin
+        elems[0] = elem(1, DIR_EITHER, OP_W0);
+        return 1;
+      end
+      default: begin
+        for (int e = 0; e < MAX_ELEMS; e++) elems[e] = table_elems[e];
+        return table_len;
+      end
+    endcase
+  endfunction
+
+  // Physical address of step s of an ascending pass
+  function automatic int march_addr(input int id, input int step, input bit row_fast);
+    if (row_fast && array_type(ARRAY_ID_W'(id)) == ARR_DAT) begin
+      int rows_per_col;
+      rows_per_col = DAT_PHYS_ROWS / 4;  // row field 0 to 128
+      return (step % rows_per_col) * 4 + step / rows_per_col;
+    end
+    return step;
+  endfunction
+
+  // Operation count of one background pass, pauses excluded
+  function automatic int march_ops(input int id, input march_elem_t elems[MAX_ELEMS],
+                                   input int num_elems);
+    int ops;
+    ops = 0;
+    for (int e = 0; e < num_elems; e++)
+      if (!elems[e].pause) ops += int'(elems[e].num_ops) * array_rows(id);
+    return ops;
+  endfunction
+
+  // Offline run of one array on a behavioural copy of its physical cells, with
+  // the fault semantics of the SRAM models. Every operation advances time by
+  // op_time and every element boundary by elem_gap, so retention faults can be
+  // judged at the shortest and at a very long spacing.
+  function automatic void march_sim(input int id, ref cnm_fault_pkg::word_t mem[],
+                                    ref cnm_fault_pkg::fault_q_t flist, input int alg,
+                                    input bit [NUM_BG-1:0] bgsel, input bit row_fast,
+                                    input march_elem_t table_elems[MAX_ELEMS],
+                                    input int table_len, input longint unsigned op_time,
+                                    input longint unsigned elem_gap,
+                                    inout longint unsigned now);
+    march_elem_t elems[MAX_ELEMS];
+    int num_elems;
+    int rows;
+    bit [MAX_PHYS_BITS-1:0] mask;
+    bit [NUM_BG-1:0] codes;
+    bit written[DAT_PHYS_ROWS];
+    cnm_fault_pkg::word_t expected;
+    cnm_fault_pkg::word_t got;
+    cnm_fault_pkg::word_t diff;
+    cnm_fault_pkg::word_t full;
+
+    num_elems = algorithm(alg, table_elems, table_len, elems);
+    rows = array_rows(id);
+    mask = width_mask(id);
+    full = '1;
+    run_count = 0;
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) run_fails[r] = '0;
+    codes = '0;
+    for (int code = 0; code < NUM_BG; code++) if (bgsel[code] && code < num_backgrounds(id)) codes[code] = 1;
+    if (codes == '0) codes[0] = 1;
+
+    for (int code = 0; code < NUM_BG; code++) begin
+      if (!codes[code]) continue;
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) written[r] = 0;
+      for (int e = 0; e < num_elems; e++) begin
+        now += elem_gap;
+        if (elems[e].pause) begin
+          now += longint'(elems[e].pause_len);
+          continue;
+        end
+        for (int step = 0; step < rows; step++) begin
+          int addr;
+          addr = march_addr(id, (elems[e].dir == DIR_DOWN) ? rows - 1 - step : step, row_fast);
+          for (int o = 0; o < int'(elems[e].num_ops); o++) begin
+            march_op_e op;
+            op = elems[e].ops[o];
+            expected = bg_word(id, code, addr);
+            if (op[0]) expected = expected ^ mask;
+            if (op[1]) begin
+              cnm_fault_pkg::sem_write(mem, flist, addr, full, expected, now);
+              written[addr] = 1;
+            end else begin
+              got = cnm_fault_pkg::sem_read(mem, flist, addr, now);
+              if (written[addr]) begin
+                diff = '0;
+                for (int j = 0; j < array_bits(id); j++) diff[j] = (got[j] !== expected[j]);
+                if (diff != '0) begin
+                  run_count++;
+                  run_fails[addr] |= diff;
+                end
+              end
+            end
+            now += op_time;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Expected outcome of a run of one array from the given physical content:
+  // the first run, the retest when the first run adds to the fused repair,
+  // and the kept map, hard cells and fail count range
+  function automatic void predict_array(input int id, input cnm_fault_pkg::word_t start_mem[],
+                                        input int alg, input bit [NUM_BG-1:0] bgsel,
+                                        input bit row_fast,
+                                        input march_elem_t table_elems[MAX_ELEMS],
+                                        input int table_len);
+    cnm_fault_pkg::word_t mem[];
+    cnm_fault_pkg::fault_q_t flist;
+    bit [MAX_PHYS_BITS-1:0] first_map[DAT_PHYS_ROWS];
+    bit [MAX_PHYS_BITS-1:0] fast_map[DAT_PHYS_ROWS];
+    int counts[2];
+    bit retest;
+    longint unsigned now;
+
+    tested[id] = 1;
+    retest = 0;
+    timing_sensitive[id] = 0;
+    for (int variant = 0; variant < 2; variant++) begin
+      mem = start_mem;
+      flist = cnm_fault_pkg::get_faults(id);
+      cnm_fault_pkg::restamp(flist, 0);
+      now = 0;
+      march_sim(id, mem, flist, alg, bgsel, row_fast, table_elems, table_len,
+                (variant == 0) ? 1 : 4096, 0, now);
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+        first_map[r] = run_fails[r];
+        fail_map[id][r] = run_fails[r];
+      end
+      counts[variant] = run_count;
+      if (variant == 0) retest = needs_retest(id);
+      if (retest) begin
+        march_sim(id, mem, flist, alg, bgsel, row_fast, table_elems, table_len,
+                  (variant == 0) ? 1 : 4096, 0, now);
+        counts[variant] = run_count;
+        for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+          fail_map[id][r] = run_fails[r];
+          hard_map[id][r] = run_fails[r] & first_map[r];
+        end
+      end else begin
+        for (int r = 0; r < DAT_PHYS_ROWS; r++) hard_map[id][r] = first_map[r];
+      end
+      if (variant == 0) for (int r = 0; r < DAT_PHYS_ROWS; r++) fast_map[r] = fail_map[id][r];
+    end
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) if (fast_map[r] != fail_map[id][r]) timing_sensitive[id] = 1;
+    retested[id] = retest;
+    fail_count[id] = (counts[0] < counts[1]) ? counts[0] : counts[1];
+    fail_count_max[id] = (counts[0] < counts[1]) ? counts[1] : counts[0];
+  endfunction
+
+  // Repair analysis
+  // Cost of the best repair of an array that excludes column c (c = main
+  // width means no column entry), -1 when none is valid under c.
+  function automatic int ra_cost_for(input int id, input img_entry_t start, input int c,
+                                     input bit use_hard = 0);
+    int rows;
+    int width;
+    int kept;
+    int need;
+    int avail;
+    bit [MAX_PHYS_BITS-1:0] included;
+    bit held[DAT_ROWS];
+    bit usable[NUM_SPARE_ROWS];
+    rows = logical_rows(id);
+    width = main_bits(id);
+    if (start.col.valid && start.col.fused && c != int'(start.col.idx)) return -1;
+    if (start.spio_retired && c != width) return -1;
+    included = width_mask(id);
+    included[c] = 1'b0;
+    for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
+    kept = 0;
+    need = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      usable[s] = !start.retired[s] && ((fail_map[id][rows+s] & included) == '0);
+    for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+      if (!start.spare[s].valid || !start.spare[s].fused || start.retired[s]) continue;
+      if (usable[s]) begin
+        held[start.spare[s].row] = 1;
+        usable[s] = 0;
+        kept++;
+      end else if (!held[start.spare[s].row]) begin
+        // a retired fused spare hands its row to another spare
+        held[start.spare[s].row] = 1;
+        need++;
+      end
+    end
+    for (int r = 0; r < rows; r++) if (!held[r] && ((fail_map[id][r] & included) != '0)) need++;
+    avail = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++) if (usable[s]) avail++;
+    if (need > avail) return -1;
+    return kept + need + ((c != width) ? 1 : 0);
+  endfunction
+
+  // Fewest spares of any valid repair, -1 for an unrepairable array
+  function automatic int ra_min_cost(input int id, input img_entry_t start);
+    int width;
+    int best;
+    int cost;
+    bit [MAX_PHYS_BITS-1:0] cols;
+    width = main_bits(id);
+    cols = '0;
+    for (int r = 0; r < array_rows(id); r++) cols |= fail_map[id][r];
+    best = ra_cost_for(id, start, width);
+    for (int c = 0; c < width; c++) begin
+      if (!cols[c] && !(start.col.valid && int'(start.col.idx) == c)) continue;
+      cost = ra_cost_for(id, start, c);
+      if (cost >= 0 && (best < 0 || cost < best)) best = cost;
+    end
+    return best;
+  endfunction
+
+  function automatic bit any_fail(input int id);
+    for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r] != '0) return 1;
+    return 0;
+  endfunction
+
+  // Whether the first run's minimum repair necessarily adds to the fused one
+  function automatic bit needs_retest(input int id);
+    return !fused_repair_valid(id, img_start[id]);
+  endfunction
+
+  function automatic int fused_cost(input img_entry_t start);
+    int cost;
+    cost = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      if (start.spare[s].valid && start.spare[s].fused && !start.retired[s]) cost++;
+    if (start.col.valid && start.col.fused && !start.spio_retired) cost++;
+    return cost;
+  endfunction
+
+  function automatic bit fused_repair_valid(input int id, input img_entry_t start);
+    int rows;
+    int c;
+    bit [MAX_PHYS_BITS-1:0] included;
+    bit held[DAT_ROWS];
+    rows = logical_rows(id);
+    c = (start.col.valid && !start.spio_retired) ? int'(start.col.idx) : main_bits(id);
+    included = width_mask(id);
+    included[c] = 1'b0;
+    for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+      if (!start.spare[s].valid || start.retired[s]) continue;
+      if ((fail_map[id][rows+s] & included) != '0) return 0;
+      held[start.spare[s].row] = 1;
+    end
+    for (int r = 0; r < rows; r++) if (!held[r] && ((fail_map[id][r] & included) != '0)) return 0;
+    return 1;
+  endfunction
+
+  // Check of one array's result and image entry against the failing cells.
+  // Returns an empty string when they agree. Spare indices are free, so the
+  // image is judged by validity, cost and the rows it holds.
+  function automatic string check_array(input int id, input result_t res, input img_entry_t dut);
+    img_entry_t start;
+    int rows;
+    int width;
+    int c;
+    int best;
+    int in_use;
+    int cost;
+    bit col_used;
+    bit [MAX_PHYS_BITS-1:0] included;
+    bit held[DAT_ROWS];
+    bit expect_cand;
+    bit any_cand;
+    bit any_transient;
+    bit spio_fail;
+    logic [NUM_SPARE_ROWS-1:0] spare_bad;
+    start = img_start[id];
+    rows = logical_rows(id);
+    width = main_bits(id);
+
+    if (!tested[id]) begin
+      if (res != '0) return $sformatf("untested array has result %08h", res);
+      if (dut != start) return $sformatf("untested array image %016h, fused %016h", dut, start);
+      return "";
+    end
+
+    if (!res.tested) return "tested clear";
+    if (res.failed != (fail_count[id] > 0)) return $sformatf("failed=%0d", res.failed);
+    if (int'(res.fail_count) < ((fail_count[id] > 255) ? 255 : fail_count[id]) ||
+        int'(res.fail_count) > ((fail_count_max[id] > 255) ? 255 : fail_count_max[id]))
+      return $sformatf("fail_count=%0d expected %0d to %0d", res.fail_count, fail_count[id],
+                       fail_count_max[id]);
+    if (res.reserved != '0 || dut.reserved) return "reserved bits set";
+
+    best = ra_min_cost(id, start);
+    if (best < 0) begin
+      if (!res.unrepairable) return "unrepairable map not flagged";
+      return "";
+    end
+    if (res.unrepairable) return $sformatf("MISS repairable map (cost %0d) flagged unrepairable", best);
+    if (res.overflow) return "overflow on a repairable map";
+
+    // column choice
+    col_used = dut.col.valid && !dut.spio_retired;
+    c = col_used ? int'(dut.col.idx) : width;
+    if (c > width) return $sformatf("column index %0d out of range", c);
+    if (dut.spio_retired != start.spio_retired) return "spio_retired changed";
+    if (start.col.valid && start.col.fused) begin
+      if (!dut.col.valid || dut.col.idx != start.col.idx || !dut.col.fused || dut.col.cand)
+        return "fused column entry not kept";
+    end
+    included = width_mask(id);
+    included[c] = 1'b0;
+
+    // spare rows in use
+    for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
+    in_use = 0;
+    any_cand = 0;
+    any_transient = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+      bit bad;
+      bad = (fail_map[id][rows+s] & included) != '0;
+      spare_bad[s] = bad;
+      if (start.retired[s] && !dut.retired[s]) return $sformatf("retired spare %0d reused", s);
+      if (!start.retired[s] && start.spare[s].valid && start.spare[s].fused) begin
+        if (bad) begin
+          if (!dut.retired[s] || !dut.spare[s].cand)
+            return $sformatf("failing fused spare %0d not retired as candidate", s);
+          any_cand = 1;
+        end else if (dut.retired[s] || !dut.spare[s].valid || !dut.spare[s].fused ||
+                     dut.spare[s].cand || dut.spare[s].row != start.spare[s].row) begin
+          return $sformatf("fused spare %0d not kept", s);
+        end
+      end else if (dut.retired[s] && !start.retired[s]) begin
+        return $sformatf("spare %0d retired without a fused entry", s);
+      end
+      if (!dut.spare[s].valid && !dut.retired[s] && (dut.spare[s].fused || dut.spare[s].cand))
+        return $sformatf("unused spare %0d marked fused or candidate", s);
+      if (dut.spare[s].valid && !dut.retired[s]) begin
+        if (bad) return $sformatf("spare %0d in use fails in an included column", s);
+        if (int'(dut.spare[s].row) >= rows) return $sformatf("spare %0d row out of range", s);
+        if (held[dut.spare[s].row]) return $sformatf("row %0d held twice", dut.spare[s].row);
+        held[dut.spare[s].row] = 1;
+        in_use++;
+        if (!(start.spare[s].valid && start.spare[s].fused && !start.retired[s])) begin
+          // new allocation
+          if (dut.spare[s].fused) return $sformatf("new spare %0d marked fused", s);
+          expect_cand = (hard_map[id][dut.spare[s].row] != '0);
+          if (dut.spare[s].cand != expect_cand)
+            return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand, expect_cand);
+          if (expect_cand) any_cand = 1;
+          else any_transient = 1;
+        end
+      end
+    end
+    for (int r = 0; r < rows; r++)
+      if (!held[r] && ((fail_map[id][r] & included) != '0))
+        return $sformatf("failing row %0d left in use", r);
+
+    // new column entry
+    if (col_used && !(start.col.valid && start.col.fused)) begin
+      expect_cand = 0;
+      for (int r = 0; r < array_rows(id); r++) if (hard_map[id][r][c]) expect_cand = 1;
+      if (dut.col.fused) return "new column marked fused";
+      if (dut.col.cand != expect_cand)
+        return $sformatf("column cand=%0d expected %0d", dut.col.cand, expect_cand);
+      if (expect_cand) any_cand = 1;
+      else any_transient = 1;
+    end
+
+    if (!dut.col.valid && (dut.col.fused || dut.col.cand)) return "unused column marked fused or candidate";
+    cost = in_use + (col_used ? 1 : 0);
+    if (cost != best) return $sformatf("repair uses %0d spares, minimum %0d", cost, best);
+
+    // result fields
+    spio_fail = 0;
+    for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r][width]) spio_fail = 1;
+    if (int'(res.rows_used) != in_use) return $sformatf("rows_used=%0d expected %0d", res.rows_used, in_use);
+    if (res.spio_used != col_used) return $sformatf("spio_used=%0d", res.spio_used);
+    if (res.repaired != (in_use > 0 || col_used)) return $sformatf("repaired=%0d", res.repaired);
+    if (res.spare_bad != spare_bad)
+      return $sformatf("spare_bad=%b expected %b", res.spare_bad, spare_bad);
+    if (res.spio_bad != spio_fail) return $sformatf("spio_bad=%0d", res.spio_bad);
+    if (res.hard != any_cand) return $sformatf("hard=%0d expected %0d", res.hard, any_cand);
+    if (res.transient != any_transient)
+      return $sformatf("transient=%0d expected %0d", res.transient, any_transient);
+    return "";
+  endfunction
+
+  // Whether the run saw every injected fault, so that the repair keeps the
+  // array's functional cells clear of it. Linked coupling faults can mask
+  // each other and escape March C-, and the logical rows they sit in are
+  // marked, so functional reads of them are not judged.
+  bit escaped_row[NUM_ARRAYS][DAT_ROWS];
+
+  function automatic bit faults_detected(input int id);
+    cnm_fault_pkg::fault_q_t flist;
+    bit all_seen;
+    int rows;
+    flist = cnm_fault_pkg::get_faults(id);
+    rows = logical_rows(id);
+    all_seen = 1;
+    for (int r = 0; r < DAT_ROWS; r++) escaped_row[id][r] = 0;
+    foreach (flist[i]) begin
+      bit seen;
+      seen = 1;
+      case (flist[i].kind)
+        cnm_fault_pkg::FLT_AF_MAP, cnm_fault_pkg::FLT_AF_MULTI:
+          seen = fail_map[id][flist[i].row] != '0 || fail_map[id][flist[i].aggr_row] != '0;
+        default:
+          if (flist[i].whole_column) begin
+            seen = 0;
+            for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r][flist[i].col]) seen = 1;
+          end else begin
+            seen = fail_map[id][flist[i].row][flist[i].col];
+          end
+      endcase
+      if (!seen) begin
+        all_seen = 0;
+        if (flist[i].row < rows) escaped_row[id][flist[i].row] = 1;
+        if (flist[i].aggr_row < rows) escaped_row[id][flist[i].aggr_row] = 1;
+      end
+    end
+    return all_seen;
+  endfunction
+
+  // Fuse records expected from programming, taken in order from image entries
+  // that the analysis check has accepted
+  function automatic int program_records(input img_entry_t entries[NUM_ARRAYS],
+                                         output logic [31:0] recs[NUM_FUSE_RECORDS]);
+    int n;
+    n = 0;
+    for (int r = 0; r < NUM_FUSE_RECORDS; r++) recs[r] = '0;
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+        if (!entries[id].spare[s].cand) continue;
+        if (entries[id].retired[s]) recs[n] = fuse_record(FREC_RETIRE, id, s, 0);
+        else recs[n] = fuse_record(FREC_ROW, id, s, int'(entries[id].spare[s].row));
+        n++;
+      end
+      if (entries[id].col.cand) begin
+        recs[n] = fuse_record(FREC_COL, id, 0, int'(entries[id].col.idx));
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Compares a programmed record with the expected one. A column map's spare
+  // field and a row retire's low address bits carry no meaning.
+  function automatic bit record_matches(input logic [31:0] got, input logic [31:0] expected);
+    logic [31:0] mask;
+    if (!fuse_slot_good(got)) return 0;
+    mask = 32'hFFFF_FF00;
+    if (expected[30:29] == FREC_COL) mask[20:19] = 2'b00;
+    if (expected[30:29] == FREC_RETIRE && !expected[18]) mask[17:10] = '0;
+    return (got & mask) == (expected & mask);
+  endfunction
+
+  // Functional memory, one logical word per key {id, row}. A word that is
+  // absent reads as the array's default, which is 0 after a power-on flow and
+  // unknown after an on-demand run or reload.
+  logic [DAT_BITS-1:0] func_mem[int];
+  bit func_default_known[NUM_ARRAYS];
+
+  function automatic int func_key(input int id, input int row);
+    return id * 1024 + row;
+  endfunction
+
+  function automatic void func_power_on();
+    func_mem.delete();
+    for (int id = 0; id < NUM_ARRAYS; id++) func_default_known[id] = 1;
+  endfunction
+
+  function automatic void func_forget(input int first, input int last);
+    for (int id = first; id <= last; id++) begin
+      func_default_known[id] = 0;
+      for (int r = 0; r < DAT_ROWS; r++) if (func_mem.exists(func_key(id, r))) func_mem.delete(func_key(id, r));
+    end
+  endfunction
+
+  function automatic void func_write(input int id, input int row, input logic [DAT_BITS-1:0] data);
+    func_mem[func_key(id, row)] = data;
+  endfunction
+
+  // Returns 0 when the word's content is not defined
+  function automatic bit func_read(input int id, input int row, output logic [DAT_BITS-1:0] data);
+    data = '0;
+    if (func_mem.exists(func_key(id, row))) begin
+      data = func_mem[func_key(id, row)];
+      return 1;
+    end
+    return func_default_known[id];
+  endfunction
+
+endpackage

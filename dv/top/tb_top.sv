@@ -1,0 +1,1088 @@
+`timescale 1ns / 1ps
+// Top-level testbench of the factory build, test chosen by +TEST=<name>
+module tb_top;
+  import cnm_pkg::*;
+  import cnm_ref_pkg::*;
+
+  localparam realtime CLK_PERIOD = 2.5ns;
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam int unsigned POWERON_LIMIT = 150_000;
+  localparam int unsigned POWERON_TIMEOUT = 600_000;
+  localparam longint unsigned DEFAULT_WATCHDOG = 40_000_000;
+
+  // Clocks, resets and straps
+  logic clk;
+  logic rst_n;
+  logic tck;
+  logic trst_n;
+  logic tms;
+  logic tdi;
+  logic tdo;
+  logic tdo_oe;
+  logic bist_on_reset;
+  logic func_ready;
+
+  // Bank ports
+  dat_req_t   [NUM_BANKS-1:0] dat_req;
+  logic       [NUM_BANKS-1:0] dat_ready;
+  dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
+  tag_req_t   [NUM_BANKS-1:0] tag_req;
+  logic       [NUM_BANKS-1:0] tag_ready;
+  tag_rdata_t [NUM_BANKS-1:0] tag_rdata;
+  sf_req_t    [NUM_BANKS-1:0] sf_req;
+  logic       [NUM_BANKS-1:0] sf_ready;
+  sf_rdata_t  [NUM_BANKS-1:0] sf_rdata;
+
+  efuse_req_t efuse_req;
+  efuse_rsp_t efuse_rsp;
+
+  initial clk = 1'b0;
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  cnm_mbist_factory u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_tck          (tck),
+    .i_trst_n       (trst_n),
+    .i_tms          (tms),
+    .i_tdi          (tdi),
+    .o_tdo          (tdo),
+    .o_tdo_oe       (tdo_oe),
+    .i_bist_on_reset(bist_on_reset),
+    .o_func_ready   (func_ready),
+    .i_dat_req      (dat_req),
+    .o_dat_ready    (dat_ready),
+    .o_dat_rdata    (dat_rdata),
+    .i_tag_req      (tag_req),
+    .o_tag_ready    (tag_ready),
+    .o_tag_rdata    (tag_rdata),
+    .i_sf_req       (sf_req),
+    .o_sf_ready     (sf_ready),
+    .o_sf_rdata     (sf_rdata),
+    .o_efuse        (efuse_req),
+    .i_efuse        (efuse_rsp)
+  );
+
+  cnm_tap_bfm u_tap (
+    .o_tck   (tck),
+    .o_trst_n(trst_n),
+    .o_tms   (tms),
+    .o_tdi   (tdi),
+    .i_tdo   (tdo),
+    .i_tdo_oe(tdo_oe)
+  );
+
+  cnm_efuse_model u_efuse (
+    .i_clk  (clk),
+    .i_rst_n(rst_n),
+    .i_req  (efuse_req),
+    .o_rsp  (efuse_rsp)
+  );
+
+  // Test bookkeeping
+  string test_name;
+  int unsigned errors;
+  longint unsigned cycle;
+  longint unsigned watchdog_limit;
+  bit short_run;
+  int unsigned seed;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("%s: %s", test_name, msg);
+  endfunction
+
+  task automatic finish_test();
+    errors += u_tap.error_count;
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $error("FAIL %s: %0d errors", test_name, errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  endtask
+
+  bit progress;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (progress && cycle % 20000 == 0) $display("cycle %0d", cycle);
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      $error("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $finish;
+    end
+  end
+
+  // Port drivers
+  // Each bank port has a queue of requests. The head is held on the port
+  // until it is taken, and an idle entry (valid clear) lasts one cycle.
+  dat_req_t dat_queue[NUM_BANKS][$];
+  tag_req_t tag_queue[NUM_BANKS][$];
+  sf_req_t sf_queue[NUM_BANKS][$];
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!dat_req[b].valid || dat_ready[b]) begin
+        if (dat_queue[b].size() != 0) dat_req[b] <= dat_queue[b].pop_front();
+        else dat_req[b] <= '0;
+      end
+      if (!tag_req[b].valid || tag_ready[b]) begin
+        if (tag_queue[b].size() != 0) tag_req[b] <= tag_queue[b].pop_front();
+        else tag_req[b] <= '0;
+      end
+      if (!sf_req[b].valid || sf_ready[b]) begin
+        if (sf_queue[b].size() != 0) sf_req[b] <= sf_queue[b].pop_front();
+        else sf_req[b] <= '0;
+      end
+    end
+  end
+
+  function automatic bit queues_empty();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (dat_queue[b].size() != 0 || tag_queue[b].size() != 0 || sf_queue[b].size() != 0)
+        return 0;
+      if (dat_req[b].valid || tag_req[b].valid || sf_req[b].valid) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic drain_ports();
+    while (!queues_empty()) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic dat_req_t dat_op(input bit write, input int way, input int row,
+                                      input logic [DAT_BITS-1:0] data);
+    dat_req_t req;
+    req.valid = 1'b1;
+    req.write = write;
+    req.way = WAY_W'(way);
+    req.addr = ROW_W'(row);
+    req.wdata = write ? data : '0;
+    return req;
+  endfunction
+
+  function automatic tag_req_t tag_op(input logic [TAGS_PER_BANK-1:0] wstrb, input int set,
+                                      input logic [TAG_BITS-1:0] data);
+    tag_req_t req;
+    req.valid = 1'b1;
+    req.wstrb = wstrb;
+    req.set = SET_W'(set);
+    req.wdata = data;
+    return req;
+  endfunction
+
+  function automatic sf_req_t sf_op(input logic [SFS_PER_BANK-1:0] wstrb, input int set,
+                                    input logic [SF_BITS-1:0] data);
+    sf_req_t req;
+    req.valid = 1'b1;
+    req.wstrb = wstrb;
+    req.set = SET_W'(set);
+    req.wdata = data;
+    return req;
+  endfunction
+
+  // Port scoreboard
+  // A request is judged in the cycle it is taken: a write updates the
+  // reference memory, and a read records the expected word, which the read
+  // data must show in the next cycle.
+  typedef struct {
+    bit pending;
+    bit known;
+    int id;
+    int row;
+    logic [DAT_BITS-1:0] data;
+  } expect_t;
+
+  expect_t dat_expect[NUM_BANKS];
+  expect_t tag_expect[NUM_BANKS][TAGS_PER_BANK];
+  expect_t sf_expect[NUM_BANKS][SFS_PER_BANK];
+  bit traffic_checked[NUM_ARRAYS];  // reads of arrays with an escaped fault are not judged
+  int unsigned reads_checked;
+  int unsigned reads_unknown;
+  int unsigned writes_taken;
+  int unsigned port_errors_sent;
+  int unsigned read_errors;
+  bit offline_active;  // a register command may hold the ports
+
+  function automatic logic [DAT_BITS-1:0] width_cut(input int id, input logic [DAT_BITS-1:0] data);
+    logic [DAT_BITS-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < main_bits(id); j++) mask[j] = 1'b1;
+    return data & mask;
+  endfunction
+
+  function automatic void judge(input expect_t e, input logic [DAT_BITS-1:0] got,
+                                input string port);
+    if (!e.pending) return;
+    if (!e.known || !traffic_checked[e.id] || escaped_row[e.id][e.row]) begin
+      reads_unknown++;
+      return;
+    end
+    reads_checked++;
+    if (got !== width_cut(e.id, e.data)) begin
+      read_errors++;
+      if (read_errors <= 20)
+        fail($sformatf("%s read of array %0d row %0d returned %h, expected %h", port, e.id, e.row,
+                       got, width_cut(e.id, e.data)));
+      else errors++;
+    end
+  endfunction
+
+  function automatic expect_t expect_read(input int id, input int row);
+    expect_t e;
+    e.pending = 1;
+    e.id = id;
+    e.row = row;
+    e.known = func_read(id, row, e.data);
+    return e;
+  endfunction
+
+  always @(posedge clk) begin
+    // read data of the requests taken in the previous cycle
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rst_n) begin
+        judge(dat_expect[b], dat_rdata[b], $sformatf("data port %0d", b));
+        for (int t = 0; t < TAGS_PER_BANK; t++)
+          judge(tag_expect[b][t], DAT_BITS'(tag_rdata[b][t]), $sformatf("tag port %0d", b));
+        for (int s = 0; s < SFS_PER_BANK; s++)
+          judge(sf_expect[b][s], DAT_BITS'(sf_rdata[b][s]), $sformatf("sf port %0d", b));
+      end
+      dat_expect[b].pending = 0;
+      for (int t = 0; t < TAGS_PER_BANK; t++) tag_expect[b][t].pending = 0;
+      for (int s = 0; s < SFS_PER_BANK; s++) sf_expect[b][s].pending = 0;
+    end
+
+    // requests taken in this cycle
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (dat_req[b].valid === 1'b1 && dat_ready[b] === 1'b1) begin
+        if (dat_req[b].write) begin
+          func_write(dat_id(b, dat_req[b].way), dat_req[b].addr, dat_req[b].wdata);
+          writes_taken++;
+        end else begin
+          dat_expect[b] = expect_read(dat_id(b, dat_req[b].way), dat_req[b].addr);
+        end
+      end
+      if (tag_req[b].valid === 1'b1 && tag_ready[b] === 1'b1) begin
+        if ($countones(tag_req[b].wstrb) > 1) begin
+          port_errors_sent++;
+        end else if (tag_req[b].wstrb != '0) begin
+          for (int t = 0; t < TAGS_PER_BANK; t++)
+            if (tag_req[b].wstrb[t]) func_write(tag_id(b, t), tag_req[b].set, DAT_BITS'(tag_req[b].wdata));
+          writes_taken++;
+        end else begin
+          for (int t = 0; t < TAGS_PER_BANK; t++)
+            tag_expect[b][t] = expect_read(tag_id(b, t), tag_req[b].set);
+        end
+      end
+      if (sf_req[b].valid === 1'b1 && sf_ready[b] === 1'b1) begin
+        if ($countones(sf_req[b].wstrb) > 1) begin
+          port_errors_sent++;
+        end else if (sf_req[b].wstrb != '0) begin
+          for (int s = 0; s < SFS_PER_BANK; s++)
+            if (sf_req[b].wstrb[s]) func_write(sf_id(b, s), sf_req[b].set, DAT_BITS'(sf_req[b].wdata));
+          writes_taken++;
+        end else begin
+          for (int s = 0; s < SFS_PER_BANK; s++)
+            sf_expect[b][s] = expect_read(sf_id(b, s), sf_req[b].set);
+        end
+      end
+    end
+  end
+
+  // Power-on bookkeeping
+  longint unsigned reset_release_cycle;
+  longint unsigned ready_cycle;
+  longint unsigned first_take_cycle;
+  bit counting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counting <= 1'b1;
+      reset_release_cycle <= cycle + 1;
+      ready_cycle <= 0;
+      first_take_cycle <= 0;
+    end else begin
+      if (counting && func_ready === 1'b1) begin
+        counting <= 1'b0;
+        ready_cycle <= cycle;
+      end
+      if (first_take_cycle == 0 && ((dat_req[0].valid && dat_ready[0]) === 1'b1))
+        first_take_cycle <= cycle;
+    end
+  end
+
+  // TAP access
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    u_tap.reg_read(addr, data);
+    if ($isunknown(data)) fail($sformatf("register 0x%03h read %08h", addr, data));
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    u_tap.reg_write(addr, data);
+  endtask
+
+  // Accesses without side effects, one scan each: a scan collects the result
+  // of the access before it and starts its own
+  task automatic reg_stream(input bit writes[$], input logic [REG_ADDR_W-1:0] addrs[$],
+                            input logic [31:0] wdata[$], output logic [31:0] rdata[$]);
+    logic [TAP_STATUS_W-1:0] status;
+    logic [31:0] captured;
+    int issued;
+    int next;
+    issued = -1;
+    next = 0;
+    rdata.delete();
+    foreach (addrs[i]) rdata.push_back('0);
+    while (next <= addrs.size()) begin
+      if (next < addrs.size())
+        u_tap.regacc_scan(writes[next], addrs[next], wdata[next], status, captured);
+      else u_tap.regacc_scan(1'b0, REG_ID, '0, status, captured);
+      u_tap.idle(u_tap.IDLE_TCKS);
+      if (status[TAP_ST_BUSY] === 1'b1) continue;
+      if (issued >= 0) begin
+        if (status !== 3'b001)
+          fail($sformatf("register 0x%03h access status %03b", addrs[issued], status));
+        rdata[issued] = captured;
+        if ($isunknown(captured))
+          fail($sformatf("register 0x%03h read %08h", addrs[issued], captured));
+      end
+      issued = next;
+      next++;
+    end
+  endtask
+
+  // Every array's result and image entry
+  task automatic read_arrays(input int first, input int last, output result_t results[NUM_ARRAYS],
+                             output img_entry_t images[NUM_ARRAYS]);
+    bit writes[$];
+    logic [REG_ADDR_W-1:0] addrs[$];
+    logic [31:0] wdata[$];
+    logic [31:0] rdata[$];
+    for (int id = first; id <= last; id++) begin
+      writes.push_back(1'b1);
+      addrs.push_back(REG_SEL);
+      wdata.push_back(32'(id));
+      writes.push_back(1'b0);
+      addrs.push_back(REG_RESULT);
+      wdata.push_back('0);
+      writes.push_back(1'b0);
+      addrs.push_back(REG_IMAGE_LO);
+      wdata.push_back('0);
+      writes.push_back(1'b0);
+      addrs.push_back(REG_IMAGE_HI);
+      wdata.push_back('0);
+    end
+    reg_stream(writes, addrs, wdata, rdata);
+    for (int id = first; id <= last; id++) begin
+      results[id] = result_t'(rdata[4*(id-first)+1]);
+      images[id] = img_entry_t'({rdata[4*(id-first)+3], rdata[4*(id-first)+2]});
+    end
+  endtask
+
+  // Entries of a list of arrays; the others keep the model's fused image
+  task automatic read_array_list(input int ids[$], output result_t results[NUM_ARRAYS],
+                                 output img_entry_t images[NUM_ARRAYS]);
+    result_t one_result[NUM_ARRAYS];
+    img_entry_t one_image[NUM_ARRAYS];
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      results[id] = '0;
+      images[id] = img_start[id];
+    end
+    foreach (ids[i]) begin
+      read_arrays(ids[i], ids[i], one_result, one_image);
+      results[ids[i]] = one_result[ids[i]];
+      images[ids[i]] = one_image[ids[i]];
+    end
+  endtask
+
+  task automatic check_arrays(input int first, input int last, input string label);
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    string msg;
+    int bad;
+    bad = 0;
+    read_arrays(first, last, results, images);
+    for (int id = first; id <= last; id++) begin
+      msg = check_array(id, results[id], images[id]);
+      if (msg != "") begin
+        bad++;
+        fail($sformatf("%s array %0d: %s (result %08h image %016h fused %016h)", label, id, msg,
+                       results[id], images[id], img_start[id]));
+        cnm_fault_pkg::print_faults(id);
+      end
+    end
+    $display("%s: %0d arrays checked, %0d wrong", label, last - first + 1, bad);
+  endtask
+
+  task automatic check_array_list(input int ids[$], input string label);
+    foreach (ids[i]) check_arrays(ids[i], ids[i], label);
+  endtask
+
+  // Power-on flow
+  // The model is given the fuse content and the physical cells as they stand
+  // while the clk domain is in reset, then the reset is released and the
+  // cycles to func_ready are counted.
+  int unsigned poweron_cycles;
+
+  task automatic predict_power_on(input bit bist);
+    logic [31:0] slots[NUM_FUSE_RECORDS];
+    march_elem_t none[MAX_ELEMS];
+    cnm_fault_pkg::word_t mem[];
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_efuse.peek(s);
+    for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
+    fuse_load(slots);
+    clear_results();
+    func_power_on();
+    cnm_fault_pkg::commit();
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      traffic_checked[id] = 1;
+      for (int r = 0; r < DAT_ROWS; r++) escaped_row[id][r] = 0;
+      if (!bist) continue;
+      tested[id] = 1;
+      if (cnm_fault_pkg::faults[id].size() == 0) continue;
+      mem = cnm_fault_pkg::cells[id];
+      predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+      if (!faults_detected(id))
+        $display("note: array %0d keeps a fault that March C- misses, reads of its rows not judged", id);
+      if (ra_min_cost(id, img_start[id]) < 0) begin
+        traffic_checked[id] = 0;
+        $display("note: array %0d cannot be repaired, its reads are not judged", id);
+      end
+    end
+  endtask
+
+  task automatic power_on(input bit bist, input string label);
+    @(negedge clk);
+    rst_n = 1'b0;
+    bist_on_reset = bist;
+    repeat (RESET_CYCLES) @(negedge clk);
+    predict_power_on(bist);
+    rst_n = 1'b1;
+    wait_ready(label);
+  endtask
+
+  task automatic wait_ready(input string label);
+    longint unsigned start;
+    start = cycle;
+    while (func_ready !== 1'b1 && cycle - start < POWERON_TIMEOUT) @(posedge clk);
+    if (func_ready !== 1'b1) begin
+      fail($sformatf("%s: func_ready not raised within %0d cycles", label, POWERON_TIMEOUT));
+      finish_test();
+    end
+    @(negedge clk);
+    poweron_cycles = int'(ready_cycle - reset_release_cycle + 1);
+    $display("%s: func_ready after %0d cycles", label, poweron_cycles);
+  endtask
+
+  function automatic bit may_be_transient();
+    for (int id = 0; id < NUM_ARRAYS; id++)
+      if (tested[id] && retested[id])
+        for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r] != hard_map[id][r]) return 1;
+    return 0;
+  endfunction
+
+  // Status registers after a power-on flow
+  task automatic check_status_after_power_on(input bit bist, input string label);
+    logic [31:0] data;
+    logic [31:0] expected;
+    bit unrepairable;
+    reg_read(REG_ID, data);
+    if (data !== REG_ID_VALUE) fail($sformatf("%s: ID %08h", label, data));
+    reg_read(REG_POWERON, data);
+    if (data > poweron_cycles + 2 || data + 2 < poweron_cycles)
+      fail($sformatf("%s: POWERON %0d, testbench counted %0d", label, data, poweron_cycles));
+    unrepairable = 0;
+    for (int id = 0; id < NUM_ARRAYS; id++)
+      if (tested[id] && ra_min_cost(id, img_start[id]) < 0) unrepairable = 1;
+    expected = '0;
+    expected[ST_FUNC_READY] = 1'b1;
+    expected[ST_POWERON_DONE] = 1'b1;
+    expected[ST_UNREPAIRABLE] = unrepairable;
+    reg_read(REG_STATUS, data);
+    // a cell seen in the kept run only may leave a transient allocation
+    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
+    if (data !== expected) fail($sformatf("%s: STATUS %08h, expected %08h", label, data, expected));
+    reg_read(REG_FUSE, data);
+    if (data[7:0] != 8'(fuse_used) || data[15:8] != 8'(fuse_bad) || data[31:16] != '0)
+      fail($sformatf("%s: FUSE %08h, expected used %0d bad %0d", label, data, fuse_used, fuse_bad));
+  endtask
+
+  // Traffic
+  function automatic logic [DAT_BITS-1:0] random_word();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // Writes then reads every row that a fault touches, in every faulty array
+  task automatic directed_traffic();
+    cnm_fault_pkg::fault_q_t flist;
+    int rows[$];
+    int id;
+    for (id = 0; id < NUM_ARRAYS; id++) begin
+      flist = cnm_fault_pkg::get_faults(id);
+      if (flist.size() == 0) continue;
+      rows.delete();
+      foreach (flist[i]) begin
+        if (flist[i].row < logical_rows(id)) rows.push_back(flist[i].row);
+        if (flist[i].aggr_row < logical_rows(id)) rows.push_back(flist[i].aggr_row);
+      end
+      rows.push_back(0);
+      rows.push_back(logical_rows(id) - 1);
+      foreach (rows[i]) begin
+        for (int pass = 0; pass < 3; pass++) begin
+          logic [DAT_BITS-1:0] data;
+          data = (pass == 0) ? '1 : (pass == 1) ? '0 : random_word();
+          access_array(id, 1'b1, rows[i], data);
+          access_array(id, 1'b0, rows[i], '0);
+        end
+      end
+    end
+  endtask
+
+  task automatic access_array(input int id, input bit write, input int row,
+                              input logic [DAT_BITS-1:0] data);
+    int bank;
+    int slot;
+    logic [TAGS_PER_BANK-1:0] tag_strobe;
+    logic [SFS_PER_BANK-1:0] sf_strobe;
+    case (array_type(ARRAY_ID_W'(id)))
+      ARR_DAT: begin
+        bank = id / NUM_WAYS;
+        dat_queue[bank].push_back(dat_op(write, id % NUM_WAYS, row, data));
+      end
+      ARR_TAG: begin
+        bank = (id - TAG_ID_BASE) / TAGS_PER_BANK;
+        slot = (id - TAG_ID_BASE) % TAGS_PER_BANK;
+        tag_strobe = '0;
+        if (write) tag_strobe[slot] = 1'b1;
+        tag_queue[bank].push_back(tag_op(tag_strobe, row, TAG_BITS'(data)));
+      end
+      default: begin
+        bank = (id - SF_ID_BASE) / SFS_PER_BANK;
+        slot = (id - SF_ID_BASE) % SFS_PER_BANK;
+        sf_strobe = '0;
+        if (write) sf_strobe[slot] = 1'b1;
+        sf_queue[bank].push_back(sf_op(sf_strobe, row, SF_BITS'(data)));
+      end
+    endcase
+  endtask
+
+  // Random reads and writes on every port, with idle cycles and same-word
+  // read-after-write, biased to a few rows so reads hit written words
+  task automatic random_traffic(input int ops_per_port);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int n = 0; n < ops_per_port; n++) begin
+        int row;
+        int sel;
+        logic [TAGS_PER_BANK-1:0] tag_strobe;
+        logic [SFS_PER_BANK-1:0] sf_strobe;
+        row = ($urandom_range(0, 3) == 0) ? $urandom_range(0, DAT_ROWS - 1) : $urandom_range(0, 15);
+        if ($urandom_range(0, 7) == 0) dat_queue[b].push_back('0);
+        dat_queue[b].push_back(dat_op($urandom_range(0, 1), $urandom_range(0, NUM_WAYS - 1), row,
+                                      random_word()));
+
+        sel = $urandom_range(0, 9);
+        tag_strobe = '0;
+        if (sel < 4) tag_strobe[sel] = 1'b1;
+        if ($urandom_range(0, 7) == 0) tag_queue[b].push_back('0);
+        tag_queue[b].push_back(tag_op(tag_strobe, row % TAG_ROWS, TAG_BITS'(random_word())));
+
+        sel = $urandom_range(0, 4);
+        sf_strobe = '0;
+        if (sel < 2) sf_strobe[sel] = 1'b1;
+        if ($urandom_range(0, 7) == 0) sf_queue[b].push_back('0);
+        sf_queue[b].push_back(sf_op(sf_strobe, row % SF_ROWS, SF_BITS'(random_word())));
+      end
+    end
+  endtask
+
+  // Reads every word of every array through all ports at once
+  task automatic read_everything();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int w = 0; w < NUM_WAYS; w++)
+        for (int r = 0; r < DAT_ROWS; r++) dat_queue[b].push_back(dat_op(1'b0, w, r, '0));
+      for (int r = 0; r < TAG_ROWS; r++) tag_queue[b].push_back(tag_op('0, r, '0));
+      for (int r = 0; r < SF_ROWS; r++) sf_queue[b].push_back(sf_op('0, r, '0));
+    end
+    drain_ports();
+  endtask
+
+  // Fault populations
+  function automatic void show_population(input string name);
+    int count;
+    count = 0;
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      if (cnm_fault_pkg::faults[id].size() == 0) continue;
+      count++;
+      cnm_fault_pkg::print_faults(id);
+    end
+    $display("population %s: %0d faulty arrays", name, count);
+  endfunction
+
+  function automatic void faulty_ids(output int ids[$]);
+    ids.delete();
+    for (int id = 0; id < NUM_ARRAYS; id++) if (cnm_fault_pkg::faults[id].size() != 0) ids.push_back(id);
+  endfunction
+
+  // Tests
+
+  // Register command and status helpers
+  task automatic wait_status(input int bit_index, input bit value, input int max_reads,
+                             input string label);
+    logic [31:0] data;
+    for (int n = 0; n < max_reads; n++) begin
+      reg_read(REG_STATUS, data);
+      if (data[bit_index] == value) return;
+    end
+    fail($sformatf("%s: STATUS bit %0d did not become %0d", label, bit_index, value));
+  endtask
+
+  // Traffic on the arrays of a list: every row a fault touches, written and read back
+  task automatic traffic_on(input int ids[$]);
+    cnm_fault_pkg::fault_q_t flist;
+    foreach (ids[i]) begin
+      flist = cnm_fault_pkg::get_faults(ids[i]);
+      foreach (flist[f]) begin
+        for (int pass = 0; pass < 3; pass++) begin
+          logic [DAT_BITS-1:0] data;
+          data = (pass == 0) ? '1 : (pass == 1) ? '0 : random_word();
+          if (flist[f].row < logical_rows(ids[i])) begin
+            access_array(ids[i], 1'b1, flist[f].row, data);
+            access_array(ids[i], 1'b0, flist[f].row, '0);
+          end
+        end
+      end
+      for (int r = 0; r < logical_rows(ids[i]); r += 37) access_array(ids[i], 1'b0, r, '0);
+    end
+    drain_ports();
+  endtask
+
+  function automatic void report_traffic(input string label);
+    $display("%s: %0d reads checked, %0d not judged, %0d writes, %0d read errors", label,
+             reads_checked, reads_unknown, writes_taken, read_errors);
+  endfunction
+
+  // Power-on with faults, register and result checks, traffic, resets of
+  // each domain alone, and a power-on without BIST
+  task automatic test_main();
+    int ids[$];
+    int ops;
+    logic [31:0] data;
+    logic [31:0] old_sel;
+    logic [63:0] scan_out;
+    bit ready_dropped;
+
+    ops = short_run ? 300 : 3000;
+    void'(cnm_fault_pkg::populate(seed, 4));
+    show_population("stated");
+    faulty_ids(ids);
+    u_efuse.erase_all();
+
+    // a read and a write wait on bank 0 for the first ready cycle
+    dat_queue[0].push_back(dat_op(1'b0, 0, 3, '0));
+    dat_queue[0].push_back(dat_op(1'b1, 0, 3, '1));
+    dat_queue[0].push_back(dat_op(1'b0, 0, 3, '0));
+    power_on(1'b1, "power-on with BIST");
+    repeat (8) @(posedge clk);
+    if (first_take_cycle != ready_cycle)
+      fail($sformatf("first request taken in cycle %0d, func_ready in cycle %0d", first_take_cycle,
+                     ready_cycle));
+    check_status_after_power_on(1'b1, "power-on with BIST");
+    if (short_run) begin
+      check_array_list(ids, "power-on with BIST");
+      check_arrays(0, 1, "power-on with BIST");
+      check_arrays(NUM_ARRAYS - 2, NUM_ARRAYS - 1, "power-on with BIST");
+    end else begin
+      check_arrays(0, NUM_ARRAYS - 1, "power-on with BIST");
+    end
+
+    directed_traffic();
+    random_traffic(ops);
+    drain_ports();
+    report_traffic("traffic");
+    check_register_errors();
+
+    // TAP reset alone in mid-access, TCK stopped while it is held
+    reg_write(REG_SEL, 32'd5);
+    old_sel = 32'd5;
+    random_traffic(ops / 2);
+    ready_dropped = 0;
+    fork
+      u_tap.reg_write(REG_SEL, 32'd77);
+      repeat ($urandom_range(10, 160)) @(posedge tck);
+    join_any
+    disable fork;
+    u_tap.tck_stop();
+    u_tap.trst_assert();
+    for (int n = 0; n < 100; n++) begin
+      @(posedge clk);
+      if (func_ready !== 1'b1) ready_dropped = 1;
+    end
+    u_tap.trst_release();
+    u_tap.tck_start();
+    // Test-Logic-Reset holds IDCODE, so a DR scan straight away returns it
+    u_tap.idle(1);
+    u_tap.dr_scan(32, '0, scan_out);
+    if (scan_out[31:0] !== TAP_IDCODE) fail($sformatf("IDCODE after TAP reset %08h", scan_out[31:0]));
+    reg_read(REG_SEL, data);
+    if (data != old_sel && data != 32'd77) fail($sformatf("SEL %0d after TAP reset", data));
+    if (ready_dropped) fail("func_ready dropped during TAP reset");
+    reg_read(REG_STATUS, data);
+    if (!data[ST_FUNC_READY] || data[ST_BUSY]) fail($sformatf("STATUS %08h after TAP reset", data));
+    drain_ports();
+    report_traffic("traffic across TAP reset");
+
+    // clk reset alone in mid-traffic, then a power-on without BIST: TAP
+    // refused during the reset and served right after it, every word 0 and
+    // no results afterwards. The faults go first, as no analysis will run.
+    random_traffic(ops);
+    repeat (200) @(negedge clk);
+    cnm_fault_pkg::clear_all_faults();
+    rst_n = 1'b0;
+    bist_on_reset = 1'b0;
+    u_tap.reg_read(REG_ID, data, 1'b1);
+    predict_power_on(1'b0);
+    @(negedge clk);
+    rst_n = 1'b1;
+    reg_read(REG_ID, data);
+    if (data !== REG_ID_VALUE) fail($sformatf("first TAP access after clk reset read ID %08h", data));
+    wait_ready("power-on without BIST after clk reset");
+    check_status_after_power_on(1'b0, "power-on without BIST");
+    if (short_run) begin
+      check_array_list(ids, "power-on without BIST");
+    end else begin
+      check_arrays(0, NUM_ARRAYS - 1, "power-on without BIST");
+    end
+    drain_ports();
+    read_everything();
+    report_traffic("traffic after clk reset");
+    if (reads_checked == 0) fail("no read was judged");
+  endtask
+
+  // Refused accesses and commands, clamped fields, port strobe errors
+  task automatic check_register_errors();
+    logic [31:0] data;
+    logic [31:0] expected;
+
+    u_tap.reg_read(12'h0FF, data, 1'b1);
+    reg_write(REG_BUDGET, 32'd0);
+    reg_read(REG_BUDGET, data);
+    if (data !== 32'd1) fail($sformatf("BUDGET written 0 reads %0d", data));
+    reg_write(REG_BUDGET, 32'd40);
+    reg_read(REG_BUDGET, data);
+    if (data !== 32'd32) fail($sformatf("BUDGET written 40 reads %0d", data));
+    reg_write(REG_BUDGET, 32'd16);
+
+    // RUN with first > last is refused and leaves the ports alone
+    reg_write(REG_RANGE, 32'h0000_0005);
+    reg_write(REG_CTRL, 32'h1 << CTRL_RUN);
+    reg_read(REG_STATUS, data);
+    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
+    expected = 32'h1 << ST_CMD_ERR | 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
+    if (data !== expected) fail($sformatf("STATUS %08h after a refused RUN, expected %08h", data, expected));
+    reg_write(REG_STATUS, 32'h1 << ST_CMD_ERR);
+    reg_write(REG_RANGE, 32'h0000_AF00);
+
+    // two strobes write nothing and set PORT_ERR
+    tag_queue[2].push_back(tag_op(4'b0110, 9, '1));
+    sf_queue[5].push_back(sf_op(2'b11, 9, '1));
+    tag_queue[2].push_back(tag_op('0, 9, '0));
+    sf_queue[5].push_back(sf_op('0, 9, '0));
+    drain_ports();
+    reg_read(REG_STATUS, data);
+    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
+    expected = 32'h1 << ST_PORT_ERR | 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
+    if (data !== expected) fail($sformatf("STATUS %08h after strobe errors, expected %08h", data, expected));
+    reg_write(REG_STATUS, 32'h1 << ST_PORT_ERR);
+    reg_read(REG_STATUS, data);
+    if (data[ST_PORT_ERR] !== 1'b0) fail("PORT_ERR not cleared by writing 1");
+  endtask
+
+  // Cycles of the power-on flow with a stated population
+  task automatic test_poweron_cycles();
+    string population;
+    int ids[$];
+    if (!$value$plusargs("POP=%s", population)) population = "stated";
+    if (population == "column") void'(cnm_fault_pkg::populate_column_heavy(seed, 4, 2, 3));
+    else void'(cnm_fault_pkg::populate(seed, 4));
+    show_population(population);
+    faulty_ids(ids);
+    u_efuse.erase_all();
+    power_on(1'b1, "power-on");
+    $display("POWERON cycles=%0d population=%s", poweron_cycles, population);
+    if (poweron_cycles > POWERON_LIMIT)
+      fail($sformatf("power-on took %0d cycles, limit %0d", poweron_cycles, POWERON_LIMIT));
+    check_status_after_power_on(1'b1, "power-on");
+    check_array_list(ids, "power-on");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Arrays repaired from fuses: no retest and no new fuse record
+  task automatic test_fused_no_refuse();
+    int ids[$];
+    int clean_cycles;
+    logic [31:0] data;
+    logic [31:0] slots[NUM_FUSE_RECORDS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    u_efuse.preset(0, fuse_record(FREC_ROW, 37, 1, 200));
+    u_efuse.preset(1, fuse_record(FREC_COL, 37, 0, 17));
+    u_efuse.preset(2, fuse_record(FREC_ROW, 140, 0, 5));
+    u_efuse.preset(3, fuse_record(FREC_COL, 170, 0, 33));
+    ids = '{37, 140, 170};
+
+    power_on(1'b1, "fused arrays without faults");
+    clean_cycles = poweron_cycles;
+    check_status_after_power_on(1'b1, "fused arrays without faults");
+    check_array_list(ids, "fused arrays without faults");
+
+    void'(cnm_fault_pkg::add_stuck_at(37, 200, 5, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(37, 200, 90, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_column(37, 17, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(140, 5, 50, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(170, 10, 33, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(170, 99, 33, 1'b0));
+    for (int round = 1; round <= 2; round++) begin
+      string label;
+      label = $sformatf("fused power-on %0d", round);
+      power_on(1'b1, label);
+      check_status_after_power_on(1'b1, label);
+      check_array_list(ids, label);
+      if (poweron_cycles > clean_cycles + 1000)
+        fail($sformatf("%s took %0d cycles, %0d without faults: a retest ran", label,
+                       poweron_cycles, clean_cycles));
+      for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_efuse.peek(s);
+      reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
+      wait_status(ST_FUSE_DONE, 1'b1, 200, label);
+      reg_read(REG_STATUS, data);
+      if (data[ST_FUSE_BUSY] || data[ST_FUSE_ERR] || data[ST_FUSE_FULL] || data[ST_CMD_ERR])
+        fail($sformatf("%s: STATUS %08h after FUSE_PROG", label, data));
+      reg_write(REG_STATUS, 32'h1 << ST_FUSE_DONE);
+      reg_read(REG_FUSE, data);
+      if (data[7:0] != 8'd4) fail($sformatf("%s: FUSE slots used %0d after FUSE_PROG", label, data[7:0]));
+      for (int s = 0; s < NUM_FUSE_RECORDS; s++)
+        if (u_efuse.peek(s) !== slots[s]) fail($sformatf("%s: fuse slot %0d changed", label, s));
+      traffic_on(ids);
+    end
+    report_traffic("traffic");
+  endtask
+
+  // A later row map for a row that another spare holds clears the older entry
+  task automatic test_row_map_override();
+    int ids[$];
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    u_efuse.preset(0, fuse_record(FREC_ROW, 21, 0, 300));
+    u_efuse.preset(1, fuse_record(FREC_ROW, 21, 1, 300));
+    ids = '{21};
+    void'(cnm_fault_pkg::add_stuck_at(21, 300, 7, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(21, 300, 64, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_at(21, DAT_ROWS + 0, 9, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(21, DAT_ROWS + 0, 100, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_at(21, DAT_ROWS + 0, 127, 1'b1));
+
+    power_on(1'b0, "row map override without BIST");
+    check_status_after_power_on(1'b0, "row map override without BIST");
+    if (img_start[21].spare[0].valid || !img_start[21].spare[1].valid)
+      fail("model: the older row map was not cleared");
+    check_array_list(ids, "row map override without BIST");
+    traffic_on(ids);
+
+    power_on(1'b1, "row map override with BIST");
+    check_status_after_power_on(1'b1, "row map override with BIST");
+    check_array_list(ids, "row map override with BIST");
+    read_arrays(21, 21, results, images);
+    if (!results[21].spare_bad[0]) fail("spare 0 of array 21 not reported bad");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Fuse programming, then a power-on without BIST that uses the fused repair
+  task automatic test_fuse_program();
+    int ids[$];
+    int others[$];
+    int count;
+    logic [31:0] data;
+    logic [31:0] expected[NUM_FUSE_RECORDS];
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    img_entry_t after[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    void'(cnm_fault_pkg::add_stuck_at(10, 40, 3, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(10, 41, 100, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_column(10, 77, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(100, DAT_ROWS + 3, 5, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(100, 7, DAT_BITS, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_at(100, 7, 9, 1'b1));
+    void'(cnm_fault_pkg::add_transition(130, 20, 50, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(130, 21, 51, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_at(175, 127, 0, 1'b1));
+    void'(cnm_fault_pkg::add_cf_inv(175, 3, 4, 1'b1, 90, 12));
+    faulty_ids(ids);
+
+    power_on(1'b1, "power-on before programming");
+    check_status_after_power_on(1'b1, "power-on before programming");
+    check_array_list(ids, "power-on before programming");
+    others = '{0, 11, 101, 131, 174};
+    check_array_list(others, "power-on before programming");
+    // arrays without faults hold no candidate, so the model's image stands in for them
+    read_array_list(ids, results, images);
+    count = program_records(images, expected);
+    $display("expecting %0d fuse records", count);
+    if (count == 0) fail("no fuse candidate to program");
+
+    reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
+    wait_status(ST_FUSE_DONE, 1'b1, 400, "programming");
+    reg_read(REG_STATUS, data);
+    if (data[ST_FUSE_BUSY] || data[ST_FUSE_ERR] || data[ST_FUSE_FULL] || data[ST_CMD_ERR])
+      fail($sformatf("STATUS %08h after FUSE_PROG", data));
+    reg_read(REG_FUSE, data);
+    if (int'(data[7:0]) != count || data[15:8] != 0) fail($sformatf("FUSE %08h after programming", data));
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) begin
+      if (s < count && !record_matches(u_efuse.peek(s), expected[s]))
+        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_efuse.peek(s), expected[s]));
+      if (s >= count && u_efuse.peek(s) != '0) fail($sformatf("fuse slot %0d written", s));
+    end
+    read_array_list(ids, results, after);
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      img_entry_t want;
+      want = images[id];
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+        if (want.spare[s].cand) begin
+          want.spare[s].cand = 1'b0;
+          if (!want.retired[s]) want.spare[s].fused = 1'b1;
+        end
+      end
+      if (want.col.cand) begin
+        want.col.cand = 1'b0;
+        want.col.fused = 1'b1;
+      end
+      if (after[id].retired != want.retired || after[id].col != want.col ||
+          after[id].spio_retired != want.spio_retired)
+        fail($sformatf("array %0d image %016h after programming, expected %016h", id, after[id], want));
+      for (int s = 0; s < NUM_SPARE_ROWS; s++)
+        if (!want.retired[s] && after[id].spare[s] != want.spare[s])
+          fail($sformatf("array %0d image %016h after programming, expected %016h", id, after[id],
+                         want));
+    end
+
+    power_on(1'b0, "power-on from programmed fuses");
+    check_status_after_power_on(1'b0, "power-on from programmed fuses");
+    check_array_list(ids, "power-on from programmed fuses");
+    check_array_list(others, "power-on from programmed fuses");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Two arrays of lane 3, three single-cell fails each
+  task automatic test_shared_lane();
+    int ids[$];
+    int others[$];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    void'(cnm_fault_pkg::add_stuck_at(3, 10, 20, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(3, 100, 40, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_at(3, 200, 60, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(35, 11, 21, 1'b0));
+    void'(cnm_fault_pkg::add_stuck_at(35, 101, 41, 1'b1));
+    void'(cnm_fault_pkg::add_transition(35, 201, 61, 1'b0));
+    ids = '{3, 35};
+    power_on(1'b1, "shared lane");
+    check_status_after_power_on(1'b1, "shared lane");
+    others = '{2, 4, 34, 36, 67, 99};
+    check_array_list(ids, "shared lane");
+    check_array_list(others, "shared lane");
+    foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    counting = 0;
+    offline_active = 0;
+    rst_n = 1'b0;
+    bist_on_reset = 1'b1;
+    dat_req = '0;
+    tag_req = '0;
+    sf_req = '0;
+    reads_checked = 0;
+    reads_unknown = 0;
+    writes_taken = 0;
+    port_errors_sent = 0;
+    read_errors = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      dat_expect[b].pending = 0;
+      for (int t = 0; t < TAGS_PER_BANK; t++) tag_expect[b][t].pending = 0;
+      for (int s = 0; s < SFS_PER_BANK; s++) sf_expect[b][s].pending = 0;
+    end
+    for (int id = 0; id < NUM_ARRAYS; id++) traffic_checked[id] = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_main";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = DEFAULT_WATCHDOG;
+    short_run = $test$plusargs("SHORT");
+    progress = $test$plusargs("PROGRESS");
+    void'($urandom(seed));
+    if (!signature_selftest()) fail("reference signature unit fails the worked example");
+
+    u_tap.trst_assert();
+    repeat (5) @(negedge tck);
+    u_tap.trst_release();
+    u_tap.idle(1);
+    repeat (4) @(negedge clk);
+    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+      fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
+                     cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
+      finish_test();
+    end
+
+    case (test_name)
+      "top_main", "top_main_short": test_main();
+      "top_poweron_cycles": test_poweron_cycles();
+      "top_fused_no_refuse": test_fused_no_refuse();
+      "top_row_map_override": test_row_map_override();
+      "top_fuse_program": test_fuse_program();
+      "top_shared_lane": test_shared_lane();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (read_errors > 0) fail($sformatf("%0d read errors", read_errors));
+    finish_test();
+  end
+
+  // Assertions
+  // No port takes a transfer while the clk domain is in reset or before the
+  // power-on flow has finished
+  property p_not_ready_in_reset;
+    @(posedge clk) !rst_n |-> (dat_ready == '0 && tag_ready == '0 && sf_ready == '0);
+  endproperty
+  a_not_ready_in_reset: assert property (p_not_ready_in_reset)
+  else fail("a port is ready during reset");
+
+  property p_ready_needs_func_ready;
+    @(posedge clk) disable iff (!rst_n)
+      (dat_ready != '0 || tag_ready != '0 || sf_ready != '0) |-> func_ready;
+  endproperty
+  a_ready_needs_func_ready: assert property (p_ready_needs_func_ready)
+  else fail("a port is ready without func_ready");
+
+  property p_func_ready_all_ready;
+    @(posedge clk) disable iff (!rst_n || offline_active)
+      func_ready |-> (dat_ready == '1 && tag_ready == '1 && sf_ready == '1);
+  endproperty
+  a_func_ready_all_ready: assert property (p_func_ready_all_ready)
+  else fail("a port is not ready while func_ready is high");
+
+  property p_known_outputs;
+    @(posedge clk) rst_n |-> !$isunknown({func_ready, dat_ready, tag_ready, sf_ready, efuse_req.req});
+  endproperty
+  a_known_outputs: assert property (p_known_outputs)
+  else fail("control output unknown out of reset");
+
+endmodule
