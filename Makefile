@@ -1,0 +1,102 @@
+# Cornettin-MBIST: lint, elaboration check, tests, synthesis and mutants
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+NPROC ?= $(shell nproc)
+BUILD_DIR ?= build
+SEED ?= 1
+TEST_TIMEOUT ?= 1800
+TEST_JOBS ?= $(NPROC)
+TESTS ?= dv/*/tests.txt
+
+# Shipped builds: top module and file list of each
+BUILDS := factory
+factory_TOP := cnm_mbist_factory
+factory_FILES := rtl/factory.f
+
+MACRO_DECLS := syn/cnm_macros.sv
+VLT_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+
+include tools/tools.mk
+
+# Verilator for the test runner; the runner fills the braces
+export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
+  -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  -f {filelist} --top-module {top} -Mdir {mdir} -o vsim --build-jobs 4 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
+  +verilator+seed+{seed} {plusargs}
+
+.PHONY: all check-tools lint elab test poweron repair-maps synth mutants mutants-draw clean \
+  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+check-tools:
+	@for tool in verilator slang python3 shuf $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# Lint: Verilator and slang on each build, waivers in rtl/lint
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	verilator -Wall --lint-only $(VLT_WAIVERS) -f $($*_FILES) $(MACRO_DECLS) \
+	  --top-module $($*_TOP) 2>&1 | tee $(BUILD_DIR)/lint/$*.verilator.log
+	slang -q -f $(SLANG_WAIVERS) -f $($*_FILES) $(MACRO_DECLS) \
+	  --top $($*_TOP) 2>&1 | tee $(BUILD_DIR)/lint/$*.slang.log
+
+# Elaboration check of each build by synthesis
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@if $(call ELAB_CMD,$($*_TOP),$($*_FILES),$(MACRO_DECLS),$(BUILD_DIR)/elab/$*.log); then \
+	  echo "elab $*: clean"; \
+	else \
+	  echo "elab $*: refused, see $(BUILD_DIR)/elab/$*.log"; exit 1; \
+	fi
+
+# Unit and top-level tests of dv/*/tests.txt
+test:
+	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(BUILD_DIR)/test \
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
+	  --results $(BUILD_DIR)/test/results.tsv
+
+# Measured targets: power-on cycles at budget 16 with two fault
+# populations, and the 10,000 seeded fault maps of the analysis
+poweron:
+	python3 scripts/run_tests.py --tests 'dv/top/tests.txt' --build $(BUILD_DIR)/poweron \
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
+	  --only top_poweron_cycles --only top_poweron_cycles_column
+
+repair-maps:
+	python3 scripts/run_tests.py --tests 'dv/ra/tests.txt' --build $(BUILD_DIR)/repair-maps \
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --only ra_random_full
+
+# Full-size synthesis of the factory build at the slow corner
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call SYNTH_CMD,$(factory_TOP),$(factory_FILES),syn/$(factory_TOP).sdc,$(BUILD_DIR)/synth) \
+	  2>&1 | tee $(BUILD_DIR)/synth/synth.log
+	python3 scripts/synth_summary.py $(BUILD_DIR)/synth
+
+# Mutants: each row of the table applied to a copy of rtl/ and run against its test
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+
+mutants:
+	python3 dv/mutants/run_mutants.py --table $(MUTANT_TABLE) \
+	  --build $(BUILD_DIR)/mutants --seed $(SEED) --timeout $(TEST_TIMEOUT) \
+	  --jobs $(TEST_JOBS) $(MUTANT_ARGS)
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py --operators dv/mutants/operators.tsv \
+	  --out $(MUTANT_TABLE) --source $(BUILD_DIR)/mutants/random-source.bin
+
+clean:
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test \
+	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants

@@ -1,0 +1,2 @@
+// Waivers of the slang lint, one warning option a line with its reason above it
+-Werror

@@ -1,0 +1,340 @@
+#!/usr/bin/env python3
+"""Runs every test listed in dv/*/tests.txt in the simulator and Verilator."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+SIMS = ("sim", "verilator")
+
+
+class Test:
+    def __init__(self, name, filelist, top, sims, plusargs, known, source):
+        self.name = name
+        self.filelist = filelist
+        self.top = top
+        self.sims = sims
+        self.plusargs = plusargs
+        self.known = known
+        self.source = source
+
+
+def parse_tests(root, pattern):
+    tests = []
+    errors = []
+    for path in sorted(glob.glob(os.path.join(root, pattern))):
+        rel = os.path.relpath(path, root)
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                text = line.strip()
+                known = False
+                if not text:
+                    continue
+                if text.startswith("#known "):
+                    known = True
+                    text = text[len("#known "):].strip()
+                elif text.startswith("#"):
+                    continue
+                words = text.split()
+                where = f"{rel}:{number}"
+                if len(words) < 4 or words[3] not in ("both",) + SIMS:
+                    errors.append(f"{where}: malformed test line")
+                    continue
+                sims = SIMS if words[3] == "both" else (words[3],)
+                tests.append(Test(words[0], words[1], words[2], sims,
+                                  words[4:], known, where))
+    return tests, errors
+
+
+def filelist_sources(root, filelist, seen=None):
+    """Source files named by a file list, following nested -f lists."""
+    seen = seen if seen is not None else set()
+    path = os.path.join(root, filelist)
+    if path in seen or not os.path.isfile(path):
+        return []
+    seen.add(path)
+    sources = []
+    words = []
+    with open(path) as handle:
+        for line in handle:
+            line = re.sub(r"//.*|#.*", "", line)
+            words.extend(line.split())
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            sources.extend(filelist_sources(root, words[index + 1], seen))
+            index += 2
+            continue
+        if word.endswith((".sv", ".v", ".svh")) and not word.startswith(("-", "+")):
+            sources.append(os.path.join(root, word))
+        index += 1
+    return sources
+
+
+def instances(body):
+    """(module, instance) pairs of the module instantiations in a module body."""
+    found = []
+    for match in re.finditer(r"^\s*(\w+)\s*(?=#|\w)", body, re.M):
+        module = match.group(1)
+        index = match.end()
+        if body.startswith("#", index):
+            depth = 0
+            index = body.find("(", index)
+            while 0 <= index < len(body):
+                depth += {"(": 1, ")": -1}.get(body[index], 0)
+                index += 1
+                if depth == 0:
+                    break
+        name = re.match(r"\s*(\w+)\s*\(", body[index:])
+        if name:
+            found.append((module, name.group(1)))
+    return found
+
+
+def random_state_scope(root, test):
+    """Scope of the random start state: the design under test in the top.
+
+    That is the instance named u_dut or dut, else the first instance of a
+    module from rtl/, else the whole testbench."""
+    sources = filelist_sources(root, test.filelist)
+    design_modules = set()
+    top_body = None
+    module_re = re.compile(r"^\s*module\s+(\w+)", re.M)
+    for source in sources:
+        try:
+            with open(source, errors="replace") as handle:
+                text = handle.read()
+        except OSError:
+            continue
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", text, flags=re.S)
+        for match in module_re.finditer(text):
+            if os.path.relpath(source, root).startswith("rtl" + os.sep):
+                design_modules.add(match.group(1))
+            if match.group(1) == test.top and top_body is None:
+                end = text.find("endmodule", match.end())
+                top_body = text[match.end():end if end >= 0 else len(text)]
+    if top_body is None:
+        return test.top
+    pairs = instances(top_body)
+    for module, name in pairs:
+        if name in ("u_dut", "dut"):
+            return f"{test.top}.{name}"
+    for module, name in pairs:
+        if module in design_modules:
+            return f"{test.top}.{name}"
+    return test.top
+
+
+def run_command(command, cwd, log_path, timeout, env=None):
+    """Runs a shell command into a log. Returns (exit code, timed out, seconds)."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(f"$ {command}\n")
+        log.flush()
+        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log,
+                                   stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=env)
+        try:
+            code = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+            timed_out = True
+    return code, timed_out, time.time() - start
+
+
+def judge_output(test, log_path, code, error_re):
+    """Reason for a failure, or None if the log shows a pass."""
+    with open(log_path, errors="replace") as handle:
+        lines = handle.read().splitlines()[1:]
+    pass_re = re.compile(r"^PASS " + re.escape(test.name) + r"(\s|$)")
+    fail_re = re.compile(r"\bFAIL\b|%Error|%Fatal|Assertion failed")
+    passed = any(pass_re.match(line) for line in lines)
+    for line in lines:
+        if fail_re.search(line) or (error_re and error_re.search(line)):
+            return f"error in output: {line.strip()[:120]}"
+    if code != 0:
+        return f"exit code {code}"
+    if not passed:
+        return f"no 'PASS {test.name}' line"
+    return None
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.root = os.path.abspath(args.root)
+        self.build = os.path.abspath(args.build)
+        self.error_re = re.compile(os.environ.get("SIM_ERROR_RE", r"^$^"))
+        self.refused_word = os.environ.get("SIM_REFUSED_WORD", "")
+        self.sim_cmd = os.environ.get("SIM_RUN_CMD", "")
+        self.vlt_build_cmd = os.environ.get("VLT_BUILD_CMD", "")
+        self.vlt_run_cmd = os.environ.get("VLT_RUN_CMD", "")
+        self.build_locks = {}
+        self.build_results = {}
+        self.lock = threading.Lock()
+
+    def fill(self, template, test, **fields):
+        values = {
+            "filelist": shlex.quote(test.filelist),
+            "top": shlex.quote(test.top),
+            "seed": str(self.args.seed),
+            "plusargs": " ".join(shlex.quote(word) for word in test.plusargs),
+        }
+        values.update(fields)
+        return template.format(**values)
+
+    def run_sim(self, test, folder):
+        if not self.sim_cmd:
+            return "build", "no simulator command given"
+        status = os.path.join(folder, "sim.status")
+        if os.path.exists(status):
+            os.remove(status)
+        command = self.fill(self.sim_cmd, test,
+                            scope=shlex.quote(random_state_scope(self.root, test)),
+                            status=shlex.quote(status))
+        log = os.path.join(folder, "sim.log")
+        code, timed_out, _ = run_command(command, self.root, log, self.args.timeout)
+        if timed_out:
+            return "timeout", f"wall-clock time-out after {self.args.timeout} s"
+        first = ""
+        if os.path.exists(status):
+            with open(status) as handle:
+                words = handle.read().split()
+                first = words[0] if words else ""
+        if not first or (self.refused_word and first == self.refused_word):
+            return "build", "compile error (see log)"
+        if code is not None and code < 0:
+            return "crash", f"killed by signal {-code}"
+        reason = judge_output(test, log, code, self.error_re)
+        return ("check", reason) if reason else ("pass", "")
+
+    def verilator_build(self, test):
+        key = (test.filelist, test.top)
+        with self.lock:
+            lock = self.build_locks.setdefault(key, threading.Lock())
+        with lock:
+            if key in self.build_results:
+                return self.build_results[key]
+            tag = re.sub(r"[^A-Za-z0-9_.]", "_", f"{test.top}__{test.filelist}")
+            folder = os.path.join(self.build, "verilator", tag)
+            os.makedirs(folder, exist_ok=True)
+            command = self.fill(self.vlt_build_cmd, test, mdir=shlex.quote(folder))
+            log = os.path.join(folder, "build.log")
+            code, timed_out, _ = run_command(command, self.root, log,
+                                             self.args.build_timeout)
+            if timed_out:
+                result = (folder, "timeout", "Verilator build time-out")
+            elif code != 0:
+                result = (folder, "build", f"Verilator build failed, see {log}")
+            else:
+                result = (folder, "pass", "")
+            self.build_results[key] = result
+            return result
+
+    def run_verilator(self, test, folder):
+        if not self.vlt_build_cmd or not self.vlt_run_cmd:
+            return "build", "no Verilator command given"
+        model, kind, reason = self.verilator_build(test)
+        if kind != "pass":
+            return kind, reason
+        command = self.fill(self.vlt_run_cmd, test, mdir=shlex.quote(model))
+        log = os.path.join(folder, "verilator.log")
+        code, timed_out, _ = run_command(command, self.root, log, self.args.timeout)
+        if timed_out:
+            return "timeout", f"wall-clock time-out after {self.args.timeout} s"
+        if code is not None and code < 0:
+            return "crash", f"killed by signal {-code}"
+        reason = judge_output(test, log, code, None)
+        return ("check", reason) if reason else ("pass", "")
+
+    def run_one(self, test, sim):
+        folder = os.path.join(self.build, test.name)
+        os.makedirs(folder, exist_ok=True)
+        start = time.time()
+        if not os.path.isfile(os.path.join(self.root, test.filelist)):
+            kind, reason = "build", f"missing file list {test.filelist}"
+        elif sim == "sim":
+            kind, reason = self.run_sim(test, folder)
+        else:
+            kind, reason = self.run_verilator(test, folder)
+        return test, sim, kind, reason, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--tests", default="dv/*/tests.txt")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--only", action="append", default=[],
+                        help="run only these tests")
+    parser.add_argument("--sims", default="both", choices=("both",) + SIMS)
+    parser.add_argument("--results", help="write a tab-separated result table")
+    args = parser.parse_args()
+
+    runner = Runner(args)
+    tests, errors = parse_tests(runner.root, args.tests)
+    if args.only:
+        tests = [test for test in tests if test.name in args.only]
+    names = [test.name for test in tests]
+    for name in sorted({name for name in names if names.count(name) > 1}):
+        errors.append(f"test name {name} is listed twice")
+
+    # Verilator runs first, since their builds take longest
+    jobs = []
+    for sim in ("verilator", "sim"):
+        for test in tests:
+            if sim in test.sims and args.sims in ("both", sim):
+                jobs.append((test, sim))
+
+    passed = failed = 0
+    known = []
+    rows = []
+    for error in errors:
+        print(f"FAIL  {error}")
+        failed += 1
+    os.makedirs(runner.build, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = [pool.submit(runner.run_one, test, sim) for test, sim in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            test, sim, kind, reason, seconds = future.result()
+            rows.append((test.name, sim, kind, reason))
+            verdict = "PASS" if kind == "pass" else "FAIL"
+            if test.known:
+                known.append(f"{test.name} ({sim}, {verdict.lower()}s)")
+                verdict = "KNOWN"
+            elif kind == "pass":
+                passed += 1
+            else:
+                failed += 1
+            detail = f"  {reason}" if reason else ""
+            print(f"{verdict:5} {sim:9} {test.name:32} {seconds:7.1f} s{detail}",
+                  flush=True)
+
+    if args.results:
+        with open(args.results, "w") as handle:
+            for row in sorted(rows):
+                handle.write("\t".join(row) + "\n")
+    if known:
+        print("known issues: " + ", ".join(sorted(known)))
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
