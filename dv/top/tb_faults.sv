@@ -1,9 +1,17 @@
 `timescale 1ns / 1ps
 // ROM algorithms against the fault classes they must detect, on every array type
 module tb_faults;
+
   import cnm_pkg::*;
   import cnm_fault_pkg::*;
   import cnm_march_sim_pkg::*;
+
+  // Test name for the result line, from +name=
+  string test_name = "tb_faults";
+
+  initial begin
+    void'($value$plusargs("name=%s", test_name));
+  end
 
   localparam realtime CLK_PERIOD = 2.5ns;
   localparam int unsigned RESET_CYCLES = 16;
@@ -112,7 +120,7 @@ module tb_faults;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_faults: watchdog after %0d cycles", cycle);
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
       $error("watchdog");
       $finish;
     end
@@ -432,9 +440,9 @@ module tb_faults;
     foreach (predicted[id]) if (!predicted[id]) fail($sformatf("table with pause misses array %0d", id));
 
     errors += u_tap.error_count + u_bfm.violations;
-    if (errors == 0) $display("PASS tb_faults");
+    if (errors == 0) $display("PASS %s", test_name);
     else begin
-      $display("FAIL tb_faults: %0d errors", errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
       $error("tb_faults failed");
     end
     $finish;

@@ -1,6 +1,14 @@
 // Self-test of the cache controller BFM against a behavioural stand-in for the bank ports
 module cnm_vinfra_bfm_tb;
+
   import cnm_pkg::*;
+
+  // Test name for the result line, from +name=
+  string test_name = "cnm_vinfra_bfm_tb";
+
+  initial begin
+    void'($value$plusargs("name=%s", test_name));
+  end
   import cnm_cache_bfm_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
@@ -61,7 +69,7 @@ module cnm_vinfra_bfm_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL cnm_vinfra_bfm_tb: watchdog after %0d cycles", cycle);
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
       $error("watchdog");
       $finish;
     end
@@ -236,9 +244,9 @@ module cnm_vinfra_bfm_tb;
     if (reads_checked < 3000) fail($sformatf("only %0d reads checked", reads_checked));
     $display("cnm_vinfra_bfm_tb: %0d reads checked, %0d ghost offers", reads_checked, ghost_count);
 
-    if (errors == 0) $display("PASS cnm_vinfra_bfm_tb");
+    if (errors == 0) $display("PASS %s", test_name);
     else begin
-      $display("FAIL cnm_vinfra_bfm_tb: %0d errors", errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
       $error("cnm_vinfra_bfm_tb failed");
     end
     $finish;

@@ -1,8 +1,16 @@
 // Self-test of the fault-injecting SRAM models and the fault package
 module cnm_vinfra_models_tb;
+
   import cnm_pkg::*;
   import cnm_fault_pkg::*;
   import cnm_march_sim_pkg::*;
+
+  // Test name for the result line, from +name=
+  string test_name = "cnm_vinfra_models_tb";
+
+  initial begin
+    void'($value$plusargs("name=%s", test_name));
+  end
 
   // Macro slots: data array of bank 2 way 5 (id 37), tag array of bank 1 t 3
   // (id 135), snoop-filter array of bank 6 s 1 (id 173), then plain macros
@@ -169,7 +177,7 @@ module cnm_vinfra_models_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL cnm_vinfra_models_tb: watchdog after %0d cycles", cycle);
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
       $error("watchdog");
       $finish;
     end
@@ -942,9 +950,9 @@ module cnm_vinfra_models_tb;
     check_population();
     foreach (kinds[k]) check_march_claims(kinds[k]);
 
-    if (errors == 0) $display("PASS cnm_vinfra_models_tb");
+    if (errors == 0) $display("PASS %s", test_name);
     else begin
-      $display("FAIL cnm_vinfra_models_tb: %0d errors", errors);
+      $display("FAIL %s: %0d errors", test_name, errors);
       $error("cnm_vinfra_models_tb failed");
     end
     $finish;
