@@ -36,15 +36,15 @@ Findings
      - high
      - The repeat-run rule works per allocation (refined by R14 to failing
        cells).
-     - RA unit test, directed case ``hard_and_transient``.
+     - ``ra_directed`` (one hard and one transient defect) and ``ra_repeat``.
    * - R3
      - A row fused to spare 0 is later given spare 1. Entry 0 stays valid, so
        the remap still hits the bad spare.
      - high
      - Loading a row map clears any older entry for the same row. The collar
        asserts that at most one valid entry matches a row.
-     - Fuse controller unit test (row map clearing an older entry) and the
-       top-level R3 test. Online soft repair is not built yet.
+     - ``tb_cnm_fuse_ctrl`` and ``top_row_map_override``. Online soft repair
+       is not built yet.
    * - R4
      - The RA lane state does not fit the planned RAM, and a single-port RAM
        gives half an event per cycle, so column faults in lockstep overflow.
@@ -52,8 +52,8 @@ Findings
      - Lane state in a 1R1W register file, one event per cycle with
        forwarding, a two-entry pending queue and a local must-repair column
        counter per lane.
-     - RA unit test, directed cases for back-to-back events on one lane and
-       column faults in lockstep.
+     - ``ra_directed`` (back-to-back events on one lane, column faults in
+       lockstep).
    * - R5
      - The area estimate is 4.7% for the factory build against 2.5%. A lower
        bound for the collars alone is already above budget.
@@ -67,8 +67,8 @@ Findings
      - high
      - Retest sessions hold only the arrays that need one, overflow reruns
        take sessions of at most two, and lanes filter column faults locally.
-     - Top-level power-on measurement with a few-percent and a
-       column-fault-heavy population.
+     - ``make poweron`` (``top_poweron_cycles`` and
+       ``top_poweron_cycles_column``).
    * - R7
      - A spare I/O with one bad cell, or a spare row whose only bad cell is in
        the excluded column, is judged bad as a whole, and a repairable map is
@@ -76,16 +76,15 @@ Findings
      - medium
      - Exactly one column is excluded and spares are judged by their failing
        cells under that exclusion.
-     - RA unit test, directed cases and the seeded maps with faults in spare
-       cells.
+     - ``ra_directed`` and the seeded maps of ``ra_random`` and
+       ``make repair-maps``.
    * - R8
      - With a zero-start CRC, a record cut short by a reset can check good, and
        a blank record checks too.
      - medium
      - Nonzero CRC start value and a seal bit programmed last. Only sealed
        records with a good check apply.
-     - Fuse controller unit test with a reset at every bit position of a
-       record.
+     - ``tb_cnm_fuse_ctrl`` (a reset at every step of a record).
    * - R9
      - Eight banks send every cycle into a nearly full FIFO. The loss record
        never finds a slot and sequence numbers skip.
@@ -106,7 +105,8 @@ Findings
      - medium
      - An array whose allocation adds nothing to the fused repair needs no
        retest, and a fused allocation is never a candidate.
-     - RA unit test (two runs of a fused array) and the top-level R11 test.
+     - ``ra_directed`` (two runs of a fused array) and
+       ``top_fused_no_refuse``.
    * - R12
      - Retest sessions of failing arrays only, selected by id range, can put
        arrays 3 and 35 on lane 3. Their fails are ORed into one analysis, and
@@ -115,8 +115,7 @@ Findings
      - The retest of a session follows it at once, so its arrays keep
        distinct lanes. Arrays are activated by id, never by range, and every
        session is checked for distinct lanes.
-     - Scheduler unit test (lanes of every session) and the top-level test of
-       arrays 3 and 35.
+     - ``sched_flow`` (lanes of every session) and ``top_shared_lane``.
    * - R13
      - In an online slice a cell that can rise but not fall damages the word
        under test. The engine holds only the damaged word and later copies it
@@ -133,7 +132,7 @@ Findings
      - high
      - Cells failing in both runs are hard. Every kept allocation that covers
        a hard cell becomes a fuse candidate.
-     - RA unit test, directed case ``repeat_run_cells``.
+     - ``ra_directed`` (this exact map) and ``ra_repeat``.
    * - R15
      - An address-decoder fault makes whole words read inverted. An XOR fold
        of an even number of bits cannot see an inverted word, and a mismatch
@@ -159,4 +158,4 @@ Findings
      - The TAP controller, the instruction register and the crossing's
        request flop are reset asynchronously by ``trst_n``, as IEEE 1149.1
        requires.
-     - Access unit test, case with TCK stopped during ``trst_n``.
+     - ``access_path`` (TCK stopped during ``trst_n``).

@@ -95,6 +95,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", action="append", default=[], help="mutant ids to run")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv",
+                        help="survivors shown equivalent, one id and reason a line")
     parser.add_argument("--dry-run", action="store_true",
                         help="apply the mutants to their copies without running tests")
     args = parser.parse_args()
@@ -105,6 +107,13 @@ def main():
         print(f"no mutant table at {args.table}")
         return 1
     rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
+    waivers = {}
+    if os.path.isfile(args.waivers):
+        with open(args.waivers) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    waivers[ident] = reason
 
     # Each test must pass on the unchanged RTL, or its mutants prove nothing
     tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
@@ -134,6 +143,8 @@ def main():
     lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         for row, result, reason in pool.map(one, rows):
+            if result == "survived" and row["id"] in waivers:
+                result, reason = "waived", waivers[row["id"]]
             counts[result] = counts.get(result, 0) + 1
             line = f"{row['id']}\t{result}\t{row['file']}:{row['line']}\t{row['test']}\t{reason}"
             lines.append(line)
