@@ -2,8 +2,9 @@
 // by array type, ORed across banks and registered, and the engine's row is
 // delayed to meet them. Each lane filters its reports (excluded column,
 // unrepairable, repeats), finds a must-repair column on its own, and keeps a
-// two-entry queue that a round-robin picker drains into the analysis at one
-// event per cycle.
+// two-entry queue. A round-robin picker chooses the next lane one cycle ahead,
+// from the entries that outlast the current pop, and that lane pops in the
+// following cycle. The queues drain into the analysis at one event per cycle.
 module cnm_fail_lanes
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -137,33 +138,52 @@ module cnm_fail_lanes
 
   // Picker
   logic [NUM_LANES-1:0] request;
-  logic [NUM_LANES-1:0] grant;
+  logic [NUM_LANES-1:0] pending;
+  logic [NUM_LANES-1:0] pick;
+  logic pick_any;
+  logic [NUM_LANES-1:0] rr_mask_r, rr_mask_nxt;
+  logic [NUM_LANES-1:0] grant_r;
   logic [LANE_W-1:0] grant_lane;
   logic grant_any;
-  logic [LANE_W-1:0] rr_ptr_r;
   lane_evt_t evt_nxt;
   lane_evt_t evt_r;
 
+  // Entries left after this cycle's pop, not counting this cycle's arrivals.
+  // A lane whose only entry pops now is left out, so the next pick goes to
+  // another lane and no cycle is lost.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       request[l] = (occ_r[l] != '0) | col_pend_r[l];
+      if (grant_r[l]) begin
+        pending[l] = col_pend_r[l] ? (occ_r[l] != '0) : (occ_r[l] > OCC_W'(1));
+      end else begin
+        pending[l] = request[l];
+      end
     end
   end
 
-  // Round-robin: lowest request at or after the pointer, else the lowest
-  // request. The lowest set bit is isolated with x & -x, which synthesis
-  // builds as a fast adder, because a priority loop over the lanes was the
-  // critical path.
+  // Round-robin: lowest pending lane above the last pick, else the lowest.
+  // The lowest set bit is isolated with x & ~(x - 1), which synthesis builds
+  // as a fast adder, and the same difference gives the mask for the next
+  // pick, because a priority loop over the lanes was the critical path.
   always_comb begin
     logic [NUM_LANES-1:0] masked;
     logic [NUM_LANES-1:0] pick_from;
-    masked = request & ({NUM_LANES{1'b1}} << rr_ptr_r);
-    pick_from = (masked != '0) ? masked : request;
-    grant = pick_from & (~pick_from + 1'b1);
-    grant_any = |request;
+    logic [NUM_LANES-1:0] below;
+    masked = pending & rr_mask_r;
+    pick_from = (masked != '0) ? masked : pending;
+    below = pick_from - 1'b1;
+    pick = pick_from & ~below;
+    pick_any = |pending;
+    rr_mask_nxt = ~(pick_from ^ below);
+  end
+
+  // The picked lane pops in the next cycle
+  always_comb begin
+    grant_any = |grant_r;
     grant_lane = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (grant[l]) grant_lane = grant_lane | LANE_W'(l);
+      if (grant_r[l]) grant_lane = grant_lane | LANE_W'(l);
     end
   end
 
@@ -186,7 +206,7 @@ module cnm_fail_lanes
         candidate.row = queue_r[l][0].row;
         candidate.rpt = queue_r[l][0].rpt;
       end
-      evt_nxt = evt_nxt | (grant[l] ? candidate : '0);
+      evt_nxt = evt_nxt | (grant_r[l] ? candidate : '0);
     end
     evt_nxt.valid = grant_any;
     evt_nxt.lane  = grant_lane;
@@ -286,7 +306,7 @@ module cnm_fail_lanes
         excl_col_nxt[l] = col;
         // A second column while the first is still pending makes the lane
         // unrepairable, and the analysis learns it from the conflict flag.
-        if (col_pend_r[l] && !grant[l]) begin
+        if (col_pend_r[l] && !grant_r[l]) begin
           col_conflict_nxt[l] = 1'b1;
           unrep_nxt[l] = 1'b1;
         end else begin
@@ -297,13 +317,13 @@ module cnm_fail_lanes
         if (drop_valid_r[l] && drop_col_r[l] == col) begin
           drop_valid_nxt[l] = 1'b0;
         end
-      end else if (grant[l] && col_pend_r[l]) begin
+      end else if (grant_r[l] && col_pend_r[l]) begin
         col_pend_nxt[l] = 1'b0;
         col_conflict_nxt[l] = 1'b0;
       end
 
       // Queue, oldest entry at index 0
-      pop = grant[l] & ~col_pend_r[l];
+      pop = grant_r[l] & ~col_pend_r[l];
       room = (occ_r[l] < OCC_W'(QUEUE_DEPTH)) | pop;
       push = kept & ~dup & ~fire & room;
       arriving[l] = (kept & ~dup) | fire;
@@ -366,7 +386,8 @@ module cnm_fail_lanes
       overflow_r <= '0;
       fail_count_r <= '0;
       spio_seen_r <= '0;
-      rr_ptr_r <= '0;
+      rr_mask_r <= '0;
+      grant_r <= '0;
       evt_r <= '0;
     end else begin
       occ_r <= occ_nxt;
@@ -380,9 +401,10 @@ module cnm_fail_lanes
       overflow_r <= overflow_nxt;
       fail_count_r <= fail_count_nxt;
       spio_seen_r <= spio_seen_nxt;
-      if (grant_any) begin
-        rr_ptr_r <= grant_lane + 1'b1;
+      if (pick_any) begin
+        rr_mask_r <= rr_mask_nxt;
       end
+      grant_r <= i_run_start ? '0 : pick;
       evt_r <= evt_nxt;
     end
   end
@@ -400,7 +422,7 @@ module cnm_fail_lanes
   // Hold and idle. The hold rises in the cycle after a report reaches any
   // queue and stays while any queue holds an entry, which leaves at most
   // LANE_LATENCY + 1 reads per lane in flight. It ignores this cycle's pop,
-  // so it lasts one cycle longer than needed, to keep the picker off the path.
+  // so it lasts one cycle longer than needed.
   // A lone lane drains one event per cycle, so its queue never fills, and
   // lanes with column faults in lockstep drop only reports that their own
   // must-repair column covers later.
@@ -437,11 +459,15 @@ module cnm_fail_lanes
     a_occ_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r[l] <= OCC_W'(QUEUE_DEPTH));
     a_pop_nonempty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant[l] |-> request[l]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r[l] |-> request[l]);
+    a_pick_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick[l] |-> pending[l]);
   end
 
   a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
   a_idle_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle && !i_run_start && !(i_op.valid & ~i_op.write & i_op.cmp) |=> $stable(
