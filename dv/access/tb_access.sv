@@ -144,6 +144,22 @@ module tb_access;
     end
   end
 
+  // Read data at the TAP changes only on the TCK edge that completes an access
+  logic [31:0] tap_rdata_seen;
+  logic tap_complete_seen;
+  bit tap_rdata_valid = 1'b0;
+
+  always @(posedge tck) begin
+    if (tap_rdata_valid && !tap_complete_seen) begin
+      check(u_dut.u_tck_cdc.o_acc_rdata === tap_rdata_seen,
+            $sformatf("TAP read data changed to %h with no access completing",
+                      u_dut.u_tck_cdc.o_acc_rdata));
+    end
+    tap_rdata_seen    = u_dut.u_tck_cdc.o_acc_rdata;
+    tap_complete_seen = u_dut.u_tck_cdc.complete;
+    tap_rdata_valid   = !$isunknown(tap_complete_seen);
+  end
+
   // Result file stand-in: data is a fixed function of the id
   function automatic logic [31:0] result_of(input logic [ARRAY_ID_W-1:0] id);
     return {id ^ 8'h5A, 8'hC3, ~id, id};
@@ -848,6 +864,21 @@ module tb_access;
     read_check(12'h011, "first after trst_n");
   endtask
 
+  // Test-Logic-Reset by TMS alone clears the crossing's status like trst_n
+  task automatic test_logic_reset();
+    logic [TAP_STATUS_W-1:0] status;
+    logic [31:0] rdata;
+
+    write_model(12'h014, 32'h3C3C_5AA5);
+    wait_crossing_idle("logic reset");
+    u_bfm.tap_reset();
+    u_bfm.regacc_scan(1'b0, REG_ID, '0, status, rdata);
+    check(status == 3'b000, $sformatf("logic reset: first capture %03b", status));
+    collect(status, rdata, "logic reset");
+    check(status == 3'b001 && rdata == REG_ID_VALUE, "logic reset: ID read");
+    read_check(12'h014, "logic reset");
+  endtask
+
   // TCK stopped with a request pending, then resets
   task automatic test_stopped_tck_pending();
     logic [TAP_STATUS_W-1:0] status;
@@ -1007,6 +1038,7 @@ module tb_access;
     test_clk_reset_mid_access();
     test_clk_reset_edges();
     test_tap_reset_mid_access();
+    test_logic_reset();
     test_stopped_tck_pending();
     test_random_traffic();
     read_all("end");

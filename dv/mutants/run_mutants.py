@@ -85,6 +85,22 @@ def verdict(outcomes):
     return "no verdict", reasons
 
 
+def proof_exists(root, ident):
+    return os.path.isfile(os.path.join(root, "dv", "mutants", "equiv", f"{ident}.eqy"))
+
+
+def prove(root, build, ident):
+    """A survivor with an equivalence proof counts only if the proof passes now."""
+    log = os.path.join(build, f"{ident}-equiv.log")
+    with open(log, "w") as handle:
+        status = subprocess.call([sys.executable, os.path.join("dv", "mutants", "equiv", "run_equiv.py"),
+                                  "--only", ident, "--build", os.path.join(build, "equiv")],
+                                 cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+    if status == 0:
+        return "equivalent", "proved equal to the design, see " + os.path.relpath(log, root)
+    return "survived", "the test passed and the equivalence proof failed"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -143,6 +159,8 @@ def main():
     lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         for row, result, reason in pool.map(one, rows):
+            if result == "survived" and proof_exists(root, row["id"]):
+                result, reason = prove(root, build, row["id"])
             if result == "survived" and row["id"] in waivers:
                 result, reason = "waived", waivers[row["id"]]
             counts[result] = counts.get(result, 0) + 1

@@ -137,6 +137,20 @@ module cnm_ra_tb;
     end
   end
 
+  // Status pulses only come with a run's results, never out of reset
+  int unsigned cycles_since_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else begin
+      cycles_since_reset <= cycles_since_reset + 1;
+      if ((unrep_pulse || transient_pulse) && cycles_since_reset < 8) begin
+        fail($sformatf("status pulse %0d cycles after reset", cycles_since_reset));
+      end
+    end
+  end
+
   // Bank ports: the read on op in cycle t is reported in cycle t+5
   test_op_t op_hist[BANK_DELAY];
 
@@ -315,6 +329,7 @@ module cnm_ra_tb;
   // March C- over the physical array, one op per cycle, honouring the hold
   task automatic run_march(arr_type_e t);
     int n;
+    int held;
     n = int'(phys_rows(t));
     for (int el = 0; el < 6; el++) begin
       int num_ops;
@@ -370,10 +385,17 @@ module cnm_ra_tb;
           op.bg = BG_SOLID;
           op.addr = PHYS_ADDR_W'(up ? a : n - 1 - a);
           @(posedge clk);
+          held = 0;
           while (hold) begin
             op_drv <= '0;
             elem_start_drv <= 1'b0;
             @(posedge clk);
+            held++;
+            if (held > WAIT_LIMIT) begin
+              $display("FAIL %s: hold stuck for %0d cycles", test_name, held);
+              $error("timeout");
+              $finish;
+            end
           end
           op_drv <= op;
           elem_start_drv <= (a == 0) && (k == 0);
@@ -1015,6 +1037,22 @@ module cnm_ra_tb;
     if (!image[id].spare[2].valid) fail("spare 2 not used");
   endtask
 
+  // Column 12 fills exactly the spare rows with single cells and is kept in
+  // the cell table. Column 50 then needs the spare column, and the map is
+  // repairable only if column 12 was not excluded one fail early.
+  task automatic directed_column_at_limit();
+    int id;
+    int l;
+    id = 13;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    for (int k = 0; k < NUM_SPARE_ROWS; k++) add_cell(l, 20 + 10 * k, 12);
+    for (int k = 0; k <= NUM_SPARE_ROWS; k++) add_cell(l, 200 + 10 * k, 50);
+    one_array(id, 1, "column at the spare-row limit");
+    if (!image[id].col.valid || image[id].col.idx != 50) fail("column 50 not repaired");
+  endtask
+
   task automatic directed_lockstep();
     int ids[$];
     int back_to_back;
@@ -1279,6 +1317,7 @@ module cnm_ra_tb;
         directed_spio_cell_with_col();
         directed_spare_meets_spio();
         directed_spare_bad_in_excluded();
+        directed_column_at_limit();
         directed_lockstep();
         directed_hard_and_transient();
         directed_repeat_run();
