@@ -95,6 +95,9 @@ module cnm_ra_final
   logic [CNT_W-1:0] cand_cost;
   logic [KEY_W-1:0] cand_key;
   logic cand_better;
+  logic pipe_valid_r;
+  logic pcand_valid_r;
+  logic [COL_W-1:0] pcand_col_r;
   logic best_valid_r;
   logic [COL_W-1:0] best_col_r;
   logic [CNT_W-1:0] best_cost_r;
@@ -113,20 +116,24 @@ module cnm_ra_final
       cand_valid = ~ws_decided & (ws_r.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))] < SUM_RETIRED);
       cand_col = ws_r.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))];
     end
+  end
 
+  // The candidate picked in one cycle is costed in the next, to keep the
+  // pick, the row count and the comparison with the best out of one cycle
+  always_comb begin
     num_slots  = '0;
     num_usable = '0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       num_slots  = num_slots + CNT_W'(ws_r.slot[i].valid);
-      num_usable = num_usable + CNT_W'(sum_usable(ws_r.spare_cols[i], cand_col));
+      num_usable = num_usable + CNT_W'(sum_usable(ws_r.spare_cols[i], pcand_col_r));
     end
     rows_needed = num_slots;
     for (int j = 0; j < RA_CELLS; j++) begin
-      rows_needed = rows_needed + CNT_W'(ws_r.cells[j].valid & (ws_r.cells[j].col != cand_col));
+      rows_needed = rows_needed + CNT_W'(ws_r.cells[j].valid & (ws_r.cells[j].col != pcand_col_r));
     end
-    cand_cost = rows_needed + CNT_W'(cand_col != spio);
-    cand_key = (cand_col == spio) ? '0 : KEY_W'(cand_col) + 1'b1;
-    cand_better = cand_valid & ~ws_unrep & (rows_needed <= num_usable) &
+    cand_cost = rows_needed + CNT_W'(pcand_col_r != spio);
+    cand_key = (pcand_col_r == spio) ? '0 : KEY_W'(pcand_col_r) + 1'b1;
+    cand_better = pipe_valid_r & pcand_valid_r & ~ws_unrep & (rows_needed <= num_usable) &
                   (~best_valid_r | (cand_cost < best_cost_r) |
                    ((cand_cost == best_cost_r) & (cand_key < best_key_r)));
   end
@@ -335,6 +342,7 @@ module cnm_ra_final
       lane_r <= '0;
       step_r <= '0;
       best_valid_r <= 1'b0;
+      pipe_valid_r <= 1'b0;
       map_valid_r <= '0;
       map_fused_r <= '0;
       map_was_fused_r <= '0;
@@ -388,18 +396,24 @@ module cnm_ra_final
           ws_r <= i_state;
           first_r <= i_first;
           best_valid_r <= 1'b0;
+          pipe_valid_r <= 1'b0;
           step_r <= '0;
           fstate_r <= overflow ? F_WRITE : F_CAND;
         end
 
         F_CAND: begin
+          pipe_valid_r  <= 1'b1;
+          pcand_valid_r <= cand_valid;
+          pcand_col_r   <= cand_col;
           if (cand_better) begin
             best_valid_r <= 1'b1;
-            best_col_r   <= cand_col;
+            best_col_r   <= pcand_col_r;
             best_cost_r  <= cand_cost;
             best_key_r   <= cand_key;
           end
-          if (int'(step_r) == NUM_CAND - 1) begin
+
+          // One step past the last candidate costs it
+          if (int'(step_r) == NUM_CAND) begin
             step_r   <= '0;
             fstate_r <= F_MAP;
           end else begin
