@@ -314,14 +314,173 @@ module tb_top;
     end
   end
 
+  // Driver processes
+  // The TAP tasks, the heavier reference model calls and the stimulus run in
+  // the three server processes below, and the test posts a request and waits
+  // for it. Verilator inlines every task and function into its caller, and
+  // called from each test step they made the build too large to compile.
+  typedef enum int {
+    TAP_READ, TAP_WRITE, TAP_WRITE_CUT, TAP_REGACC, TAP_IDLE, TAP_DR,
+    DRV_PREDICT, DRV_JUDGE, DRV_UNREPAIRABLE, DRV_TRANSIENT, DRV_SEED, DRV_RANDOM_TRAFFIC,
+    DRV_DIRECTED_TRAFFIC, DRV_FAULT_ROWS, DRV_STUCK_AT, DRV_STUCK_COLUMN, DRV_TRANSITION,
+    DRV_CF_INV, DRV_POPULATE, DRV_POPULATE_COLUMN, DRV_PRESET
+  } drv_op_e;
+
+  drv_op_e drv_op;
+  logic tap_write;
+  logic [REG_ADDR_W-1:0] tap_addr;
+  logic [31:0] tap_wdata;
+  bit tap_expect_err;
+  int unsigned tap_count;
+  logic [TAP_STATUS_W-1:0] tap_status;
+  logic [31:0] tap_rdata;
+  logic [63:0] tap_scan_out;
+  bit drv_bist;
+  int drv_first;
+  int drv_last;
+  string drv_label;
+  result_t drv_results[NUM_ARRAYS];
+  img_entry_t drv_images[NUM_ARRAYS];
+  bit drv_answer;
+  int drv_arg[6];
+  int drv_ids[$];
+  int unsigned drv_req = 0;
+  int unsigned drv_ack = 0;
+
+  // TAP
+  initial begin
+    forever begin
+      wait (drv_req != drv_ack && drv_op < DRV_PREDICT);
+      case (drv_op)
+        TAP_READ: u_tap.reg_read(tap_addr, tap_rdata, tap_expect_err);
+        TAP_WRITE: u_tap.reg_write(tap_addr, tap_wdata);
+        // write cut short after a number of TCK cycles
+        TAP_WRITE_CUT: begin
+          fork
+            u_tap.reg_write(tap_addr, tap_wdata);
+            repeat (tap_count) @(posedge tck);
+          join_any
+          disable fork;
+        end
+        TAP_REGACC: begin
+          u_tap.regacc_scan(tap_write, tap_addr, tap_wdata, tap_status, tap_rdata);
+          u_tap.idle(u_tap.IDLE_TCKS);
+        end
+        TAP_IDLE: u_tap.idle(tap_count);
+        default: u_tap.dr_scan(tap_count, 64'(tap_wdata), tap_scan_out);
+      endcase
+      drv_ack = drv_req;
+    end
+  end
+
+  // Reference model
+  initial begin
+    forever begin
+      wait (drv_req != drv_ack && drv_op inside {[DRV_PREDICT:DRV_TRANSIENT]});
+      case (drv_op)
+        DRV_PREDICT: model_power_on(drv_bist);
+        DRV_JUDGE: judge_arrays(drv_first, drv_last, drv_label, drv_results, drv_images);
+        DRV_UNREPAIRABLE: drv_answer = any_unrepairable();
+        default: drv_answer = may_be_transient();
+      endcase
+      drv_ack = drv_req;
+    end
+  end
+
+  // Faults, fuses and traffic
+  initial begin
+    forever begin
+      wait (drv_req != drv_ack && drv_op > DRV_TRANSIENT);
+      case (drv_op)
+        DRV_SEED: void'($urandom(seed));
+        DRV_RANDOM_TRAFFIC: random_traffic(drv_arg[0]);
+        DRV_DIRECTED_TRAFFIC: directed_traffic();
+        DRV_FAULT_ROWS: queue_fault_rows(drv_ids);
+        DRV_STUCK_AT:
+          void'(cnm_fault_pkg::add_stuck_at(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3]));
+        DRV_STUCK_COLUMN: void'(cnm_fault_pkg::add_stuck_column(drv_arg[0], drv_arg[1], drv_arg[2]));
+        DRV_TRANSITION:
+          void'(cnm_fault_pkg::add_transition(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3]));
+        DRV_CF_INV:
+          void'(cnm_fault_pkg::add_cf_inv(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3], drv_arg[4],
+                                          drv_arg[5]));
+        DRV_POPULATE: void'(cnm_fault_pkg::populate(seed, 4));
+        DRV_POPULATE_COLUMN: void'(cnm_fault_pkg::populate_column_heavy(seed, 4, 2, 3));
+        default:
+          u_efuse.preset(drv_arg[0], fuse_record(drv_arg[1], drv_arg[2], drv_arg[3], drv_arg[4]));
+      endcase
+      drv_ack = drv_req;
+    end
+  end
+
+  task automatic driver_call(input drv_op_e op);
+    drv_op = op;
+    drv_req++;
+    wait (drv_ack == drv_req);
+  endtask
+
+  task automatic tap_call(input drv_op_e op, input logic write, input logic [REG_ADDR_W-1:0] addr,
+                          input logic [31:0] wdata, input bit expect_err, input int unsigned count);
+    tap_write = write;
+    tap_addr = addr;
+    tap_wdata = wdata;
+    tap_expect_err = expect_err;
+    tap_count = count;
+    driver_call(op);
+  endtask
+
+  task automatic driver_args(input drv_op_e op, input int a0, input int a1 = 0, input int a2 = 0,
+                             input int a3 = 0, input int a4 = 0, input int a5 = 0);
+    drv_arg = '{a0, a1, a2, a3, a4, a5};
+    driver_call(op);
+  endtask
+
+  // Fault injection
+  task automatic stuck_at(input int id, input int row, input int bit_index, input int value);
+    driver_args(DRV_STUCK_AT, id, row, bit_index, value);
+  endtask
+
+  task automatic stuck_column(input int id, input int column, input int value);
+    driver_args(DRV_STUCK_COLUMN, id, column, value);
+  endtask
+
+  task automatic transition(input int id, input int row, input int bit_index, input int value);
+    driver_args(DRV_TRANSITION, id, row, bit_index, value);
+  endtask
+
+  task automatic cf_inv(input int id, input int row, input int bit_index, input int value,
+                        input int aggr_row, input int aggr_bit);
+    driver_args(DRV_CF_INV, id, row, bit_index, value, aggr_row, aggr_bit);
+  endtask
+
+  task automatic populate(input bit column_heavy);
+    driver_call(column_heavy ? DRV_POPULATE_COLUMN : DRV_POPULATE);
+  endtask
+
+  task automatic preset_record(input int slot, input int kind, input int id, input int spare,
+                               input int addr);
+    driver_args(DRV_PRESET, slot, kind, id, spare, addr);
+  endtask
+
   // TAP access
   task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
-    u_tap.reg_read(addr, data);
+    tap_call(TAP_READ, 1'b0, addr, '0, 1'b0, 0);
+    data = tap_rdata;
     if ($isunknown(data)) fail($sformatf("register 0x%03h read %08h", addr, data));
   endtask
 
+  // read that the design must refuse
+  task automatic reg_read_refused(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    tap_call(TAP_READ, 1'b0, addr, '0, 1'b1, 0);
+    data = tap_rdata;
+  endtask
+
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
-    u_tap.reg_write(addr, data);
+    tap_call(TAP_WRITE, 1'b1, addr, data, 1'b0, 0);
+  endtask
+
+  task automatic tap_idle(input int unsigned cycles);
+    tap_call(TAP_IDLE, 1'b0, '0, '0, 1'b0, cycles);
   endtask
 
   // Accesses without side effects, one scan each: a scan collects the result
@@ -337,10 +496,10 @@ module tb_top;
     rdata.delete();
     foreach (addrs[i]) rdata.push_back('0);
     while (next <= addrs.size()) begin
-      if (next < addrs.size())
-        u_tap.regacc_scan(writes[next], addrs[next], wdata[next], status, captured);
-      else u_tap.regacc_scan(1'b0, REG_ID, '0, status, captured);
-      u_tap.idle(u_tap.IDLE_TCKS);
+      if (next < addrs.size()) tap_call(TAP_REGACC, writes[next], addrs[next], wdata[next], 1'b0, 0);
+      else tap_call(TAP_REGACC, 1'b0, REG_ID, '0, 1'b0, 0);
+      status = tap_status;
+      captured = tap_rdata;
       if (status[TAP_ST_BUSY] === 1'b1) continue;
       if (issued >= 0) begin
         if (status !== 3'b001)
@@ -399,12 +558,19 @@ module tb_top;
   endtask
 
   task automatic check_arrays(input int first, input int last, input string label);
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    read_arrays(first, last, drv_results, drv_images);
+    drv_first = first;
+    drv_last = last;
+    drv_label = label;
+    driver_call(DRV_JUDGE);
+  endtask
+
+  function automatic void judge_arrays(input int first, input int last, input string label,
+                                       input result_t results[NUM_ARRAYS],
+                                       input img_entry_t images[NUM_ARRAYS]);
     string msg;
     int bad;
     bad = 0;
-    read_arrays(first, last, results, images);
     for (int id = first; id <= last; id++) begin
       msg = check_array(id, results[id], images[id]);
       if (msg != "") begin
@@ -415,7 +581,7 @@ module tb_top;
       end
     end
     $display("%s: %0d arrays checked, %0d wrong", label, last - first + 1, bad);
-  endtask
+  endfunction
 
   task automatic check_array_list(input int ids[$], input string label);
     foreach (ids[i]) check_arrays(ids[i], ids[i], label);
@@ -428,6 +594,11 @@ module tb_top;
   int unsigned poweron_cycles;
 
   task automatic predict_power_on(input bit bist);
+    drv_bist = bist;
+    driver_call(DRV_PREDICT);
+  endtask
+
+  task automatic model_power_on(input bit bist);
     logic [31:0] slots[NUM_FUSE_RECORDS];
     march_elem_t none[MAX_ELEMS];
     cnm_fault_pkg::word_t mem[];
@@ -477,10 +648,21 @@ module tb_top;
     $display("%s: func_ready after %0d cycles", label, poweron_cycles);
   endtask
 
+  task automatic mask_transient(inout logic [31:0] data);
+    driver_call(DRV_TRANSIENT);
+    if (drv_answer) data[ST_TRANSIENT] = 1'b0;
+  endtask
+
   function automatic bit may_be_transient();
     for (int id = 0; id < NUM_ARRAYS; id++)
       if (tested[id] && retested[id])
         for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r] != hard_map[id][r]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit any_unrepairable();
+    for (int id = 0; id < NUM_ARRAYS; id++)
+      if (tested[id] && ra_min_cost(id, img_start[id]) < 0) return 1;
     return 0;
   endfunction
 
@@ -494,16 +676,15 @@ module tb_top;
     reg_read(REG_POWERON, data);
     if (data > poweron_cycles + 2 || data + 2 < poweron_cycles)
       fail($sformatf("%s: POWERON %0d, testbench counted %0d", label, data, poweron_cycles));
-    unrepairable = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++)
-      if (tested[id] && ra_min_cost(id, img_start[id]) < 0) unrepairable = 1;
+    driver_call(DRV_UNREPAIRABLE);
+    unrepairable = drv_answer;
     expected = '0;
     expected[ST_FUNC_READY] = 1'b1;
     expected[ST_POWERON_DONE] = 1'b1;
     expected[ST_UNREPAIRABLE] = unrepairable;
     reg_read(REG_STATUS, data);
     // a cell seen in the kept run only may leave a transient allocation
-    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
+    mask_transient(data);
     if (data !== expected) fail($sformatf("%s: STATUS %08h, expected %08h", label, data, expected));
     reg_read(REG_FUSE, data);
     if (data[7:0] != 8'(fuse_used) || data[15:8] != 8'(fuse_bad) || data[31:16] != '0)
@@ -641,6 +822,12 @@ module tb_top;
 
   // Traffic on the arrays of a list: every row a fault touches, written and read back
   task automatic traffic_on(input int ids[$]);
+    drv_ids = ids;
+    driver_call(DRV_FAULT_ROWS);
+    drain_ports();
+  endtask
+
+  task automatic queue_fault_rows(input int ids[$]);
     cnm_fault_pkg::fault_q_t flist;
     foreach (ids[i]) begin
       flist = cnm_fault_pkg::get_faults(ids[i]);
@@ -656,7 +843,6 @@ module tb_top;
       end
       for (int r = 0; r < logical_rows(ids[i]); r += 37) access_array(ids[i], 1'b0, r, '0);
     end
-    drain_ports();
   endtask
 
   function automatic void report_traffic(input string label);
@@ -675,7 +861,7 @@ module tb_top;
     bit ready_dropped;
 
     ops = short_run ? 300 : 3000;
-    void'(cnm_fault_pkg::populate(seed, 4));
+    populate(1'b0);
     show_population("stated");
     faulty_ids(ids);
     u_efuse.erase_all();
@@ -698,8 +884,8 @@ module tb_top;
       check_arrays(0, NUM_ARRAYS - 1, "power-on with BIST");
     end
 
-    directed_traffic();
-    random_traffic(ops);
+    driver_call(DRV_DIRECTED_TRAFFIC);
+    driver_args(DRV_RANDOM_TRAFFIC, ops);
     drain_ports();
     report_traffic("traffic");
     check_register_errors();
@@ -707,13 +893,9 @@ module tb_top;
     // TAP reset alone in mid-access, TCK stopped while it is held
     reg_write(REG_SEL, 32'd5);
     old_sel = 32'd5;
-    random_traffic(ops / 2);
+    driver_args(DRV_RANDOM_TRAFFIC, ops / 2);
     ready_dropped = 0;
-    fork
-      u_tap.reg_write(REG_SEL, 32'd77);
-      repeat ($urandom_range(10, 160)) @(posedge tck);
-    join_any
-    disable fork;
+    tap_call(TAP_WRITE_CUT, 1'b1, REG_SEL, 32'd77, 1'b0, $urandom_range(10, 160));
     u_tap.tck_stop();
     u_tap.trst_assert();
     for (int n = 0; n < 100; n++) begin
@@ -723,8 +905,9 @@ module tb_top;
     u_tap.trst_release();
     u_tap.tck_start();
     // Test-Logic-Reset holds IDCODE, so a DR scan straight away returns it
-    u_tap.idle(1);
-    u_tap.dr_scan(32, '0, scan_out);
+    tap_idle(1);
+    tap_call(TAP_DR, 1'b0, '0, '0, 1'b0, 32);
+    scan_out = tap_scan_out;
     if (scan_out[31:0] !== TAP_IDCODE) fail($sformatf("IDCODE after TAP reset %08h", scan_out[31:0]));
     reg_read(REG_SEL, data);
     if (data != old_sel && data != 32'd77) fail($sformatf("SEL %0d after TAP reset", data));
@@ -737,12 +920,12 @@ module tb_top;
     // clk reset alone in mid-traffic, then a power-on without BIST: TAP
     // refused during the reset and served right after it, every word 0 and
     // no results afterwards. The faults go first, as no analysis will run.
-    random_traffic(ops);
+    driver_args(DRV_RANDOM_TRAFFIC, ops);
     repeat (200) @(negedge clk);
     cnm_fault_pkg::clear_all_faults();
     rst_n = 1'b0;
     bist_on_reset = 1'b0;
-    u_tap.reg_read(REG_ID, data, 1'b1);
+    reg_read_refused(REG_ID, data);
     predict_power_on(1'b0);
     @(negedge clk);
     rst_n = 1'b1;
@@ -766,7 +949,7 @@ module tb_top;
     logic [31:0] data;
     logic [31:0] expected;
 
-    u_tap.reg_read(12'h0FF, data, 1'b1);
+    reg_read_refused(12'h0FF, data);
     reg_write(REG_BUDGET, 32'd0);
     reg_read(REG_BUDGET, data);
     if (data !== 32'd1) fail($sformatf("BUDGET written 0 reads %0d", data));
@@ -779,7 +962,7 @@ module tb_top;
     reg_write(REG_RANGE, 32'h0000_0005);
     reg_write(REG_CTRL, 32'h1 << CTRL_RUN);
     reg_read(REG_STATUS, data);
-    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
+    mask_transient(data);
     expected = 32'h1 << ST_CMD_ERR | 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
     if (data !== expected) fail($sformatf("STATUS %08h after a refused RUN, expected %08h", data, expected));
     reg_write(REG_STATUS, 32'h1 << ST_CMD_ERR);
@@ -792,7 +975,7 @@ module tb_top;
     sf_queue[5].push_back(sf_op('0, 9, '0));
     drain_ports();
     reg_read(REG_STATUS, data);
-    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
+    mask_transient(data);
     expected = 32'h1 << ST_PORT_ERR | 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
     if (data !== expected) fail($sformatf("STATUS %08h after strobe errors, expected %08h", data, expected));
     reg_write(REG_STATUS, 32'h1 << ST_PORT_ERR);
@@ -805,8 +988,7 @@ module tb_top;
     string population;
     int ids[$];
     if (!$value$plusargs("POP=%s", population)) population = "stated";
-    if (population == "column") void'(cnm_fault_pkg::populate_column_heavy(seed, 4, 2, 3));
-    else void'(cnm_fault_pkg::populate(seed, 4));
+    populate(population == "column");
     show_population(population);
     faulty_ids(ids);
     u_efuse.erase_all();
@@ -828,10 +1010,10 @@ module tb_top;
     logic [31:0] slots[NUM_FUSE_RECORDS];
     cnm_fault_pkg::clear_all_faults();
     u_efuse.erase_all();
-    u_efuse.preset(0, fuse_record(FREC_ROW, 37, 1, 200));
-    u_efuse.preset(1, fuse_record(FREC_COL, 37, 0, 17));
-    u_efuse.preset(2, fuse_record(FREC_ROW, 140, 0, 5));
-    u_efuse.preset(3, fuse_record(FREC_COL, 170, 0, 33));
+    preset_record(0, FREC_ROW, 37, 1, 200);
+    preset_record(1, FREC_COL, 37, 0, 17);
+    preset_record(2, FREC_ROW, 140, 0, 5);
+    preset_record(3, FREC_COL, 170, 0, 33);
     ids = '{37, 140, 170};
 
     power_on(1'b1, "fused arrays without faults");
@@ -839,12 +1021,12 @@ module tb_top;
     check_status_after_power_on(1'b1, "fused arrays without faults");
     check_array_list(ids, "fused arrays without faults");
 
-    void'(cnm_fault_pkg::add_stuck_at(37, 200, 5, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(37, 200, 90, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_column(37, 17, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(140, 5, 50, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(170, 10, 33, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(170, 99, 33, 1'b0));
+    stuck_at(37, 200, 5, 1'b1);
+    stuck_at(37, 200, 90, 1'b0);
+    stuck_column(37, 17, 1'b1);
+    stuck_at(140, 5, 50, 1'b1);
+    stuck_at(170, 10, 33, 1'b1);
+    stuck_at(170, 99, 33, 1'b0);
     for (int round = 1; round <= 2; round++) begin
       string label;
       label = $sformatf("fused power-on %0d", round);
@@ -877,14 +1059,14 @@ module tb_top;
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_efuse.erase_all();
-    u_efuse.preset(0, fuse_record(FREC_ROW, 21, 0, 300));
-    u_efuse.preset(1, fuse_record(FREC_ROW, 21, 1, 300));
+    preset_record(0, FREC_ROW, 21, 0, 300);
+    preset_record(1, FREC_ROW, 21, 1, 300);
     ids = '{21};
-    void'(cnm_fault_pkg::add_stuck_at(21, 300, 7, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(21, 300, 64, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_at(21, DAT_ROWS + 0, 9, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(21, DAT_ROWS + 0, 100, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_at(21, DAT_ROWS + 0, 127, 1'b1));
+    stuck_at(21, 300, 7, 1'b1);
+    stuck_at(21, 300, 64, 1'b0);
+    stuck_at(21, DAT_ROWS + 0, 9, 1'b1);
+    stuck_at(21, DAT_ROWS + 0, 100, 1'b0);
+    stuck_at(21, DAT_ROWS + 0, 127, 1'b1);
 
     power_on(1'b0, "row map override without BIST");
     check_status_after_power_on(1'b0, "row map override without BIST");
@@ -914,16 +1096,16 @@ module tb_top;
     img_entry_t after[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_efuse.erase_all();
-    void'(cnm_fault_pkg::add_stuck_at(10, 40, 3, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(10, 41, 100, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_column(10, 77, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(100, DAT_ROWS + 3, 5, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(100, 7, DAT_BITS, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_at(100, 7, 9, 1'b1));
-    void'(cnm_fault_pkg::add_transition(130, 20, 50, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(130, 21, 51, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_at(175, 127, 0, 1'b1));
-    void'(cnm_fault_pkg::add_cf_inv(175, 3, 4, 1'b1, 90, 12));
+    stuck_at(10, 40, 3, 1'b1);
+    stuck_at(10, 41, 100, 1'b0);
+    stuck_column(10, 77, 1'b1);
+    stuck_at(100, DAT_ROWS + 3, 5, 1'b1);
+    stuck_at(100, 7, DAT_BITS, 1'b0);
+    stuck_at(100, 7, 9, 1'b1);
+    transition(130, 20, 50, 1'b1);
+    stuck_at(130, 21, 51, 1'b0);
+    stuck_at(175, 127, 0, 1'b1);
+    cf_inv(175, 3, 4, 1'b1, 90, 12);
     faulty_ids(ids);
 
     power_on(1'b1, "power-on before programming");
@@ -986,12 +1168,12 @@ module tb_top;
     int others[$];
     cnm_fault_pkg::clear_all_faults();
     u_efuse.erase_all();
-    void'(cnm_fault_pkg::add_stuck_at(3, 10, 20, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(3, 100, 40, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_at(3, 200, 60, 1'b1));
-    void'(cnm_fault_pkg::add_stuck_at(35, 11, 21, 1'b0));
-    void'(cnm_fault_pkg::add_stuck_at(35, 101, 41, 1'b1));
-    void'(cnm_fault_pkg::add_transition(35, 201, 61, 1'b0));
+    stuck_at(3, 10, 20, 1'b1);
+    stuck_at(3, 100, 40, 1'b0);
+    stuck_at(3, 200, 60, 1'b1);
+    stuck_at(35, 11, 21, 1'b0);
+    stuck_at(35, 101, 41, 1'b1);
+    transition(35, 201, 61, 1'b0);
     ids = '{3, 35};
     power_on(1'b1, "shared lane");
     check_status_after_power_on(1'b1, "shared lane");
@@ -1030,12 +1212,14 @@ module tb_top;
     short_run = $test$plusargs("SHORT");
     progress = $test$plusargs("PROGRESS");
     void'($urandom(seed));
+    // the stimulus process draws from its own random state
+    driver_call(DRV_SEED);
     if (!signature_selftest()) fail("reference signature unit fails the worked example");
 
     u_tap.trst_assert();
     repeat (5) @(negedge tck);
     u_tap.trst_release();
-    u_tap.idle(1);
+    tap_idle(1);
     repeat (4) @(negedge clk);
     if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
       fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
@@ -1045,7 +1229,7 @@ module tb_top;
 
     case (test_name)
       "top_main", "top_main_short": test_main();
-      "top_poweron_cycles": test_poweron_cycles();
+      "top_poweron_cycles", "top_poweron_cycles_column": test_poweron_cycles();
       "top_fused_no_refuse": test_fused_no_refuse();
       "top_row_map_override": test_row_map_override();
       "top_fuse_program": test_fuse_program();
