@@ -84,8 +84,8 @@ the simulator exits 0 and prints `PASS <name>`. A line that starts with
 | Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 28,022 um2, 6.03% (missed) | `make synth` |
 | Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +90 ps | `make synth` |
 | Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,723 ps | `make synth` |
-| Power-on at budget 16, stated population (7 faulty arrays) | at most 150,000 cycles | 89,301 cycles | `make poweron` |
-| Power-on at budget 16, column-fault-heavy population (13 faulty arrays) | at most 150,000 cycles | 94,793 cycles | `make poweron` |
+| Power-on at budget 16, stated population (7 faulty arrays) | at most 150,000 cycles | 89,615 cycles | `make poweron` |
+| Power-on at budget 16, column-fault-heavy population (13 faulty arrays) | at most 150,000 cycles | 95,129 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
 | Mutants killed | all but at most two waived | see the known issues | `make mutants` |
