@@ -126,11 +126,6 @@ been run.
 - The top-level March tests (`dv/topmarch`) run in the simulator only. Their
   testbench inlines into one coroutine that Verilator does not compile in
   time, the problem that was fixed in `dv/top/tb_top.sv`.
-- `vinfra_faults_4state` is a listed known issue: in the four-state
-  simulator the first register read after TRST returned unknown data, and the
-  run takes about 15 minutes. The TAP has since been changed so that
-  Test-Logic-Reset clears the crossing, which was the likely cause, but the
-  test has not been rerun. The same test passes in Verilator.
 - CI takes longer than its ten-minute aim, mostly because of the top-level
   tests on the full design.
 - The row, index and retired fields of the collars' repair registers are not
