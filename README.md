@@ -88,7 +88,7 @@ the simulator exits 0 and prints `PASS <name>`. A line that starts with
 | Power-on at budget 16, column-fault-heavy population (13 faulty arrays) | at most 150,000 cycles | 95,129 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
-| Mutants killed | all but at most two waived | see the known issues | `make mutants` |
+| Planted bugs (30 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 
 Area by unit from `make synth`, in um2: collars 16,077 (103, 65 and 51 per
 data, tag and snoop-filter collar), bank ports 6,306, fail lanes 2,736,
@@ -126,8 +126,9 @@ been run.
 - The top-level March tests (`dv/topmarch`) run in the simulator only. Their
   testbench inlines into one coroutine that Verilator does not compile in
   time, the problem that was fixed in `dv/top/tb_top.sv`.
-- CI takes longer than its ten-minute aim, mostly because of the top-level
-  tests on the full design.
+- CI takes longer than its ten-minute aim: 22 minutes on an 8-core machine
+  for `.ci/run` (59 passed, 0 failed), mostly the top-level tests on the full
+  design and the mutant run.
 - The row, index and retired fields of the collars' repair registers are not
   reset, so in a gate-level run from power-up the read data is unknown until
   the chain is loaded. The ports are not ready during that time.
