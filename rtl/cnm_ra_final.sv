@@ -95,7 +95,6 @@ module cnm_ra_final
   logic [CNT_W-1:0] cand_cost;
   logic [KEY_W-1:0] cand_key;
   logic cand_better;
-  logic pipe_valid_r;
   logic pcand_valid_r;
   logic [COL_W-1:0] pcand_col_r;
   logic best_valid_r;
@@ -133,7 +132,7 @@ module cnm_ra_final
     end
     cand_cost = rows_needed + CNT_W'(pcand_col_r != spio);
     cand_key = (pcand_col_r == spio) ? '0 : KEY_W'(pcand_col_r) + 1'b1;
-    cand_better = pipe_valid_r & pcand_valid_r & ~ws_unrep & (rows_needed <= num_usable) &
+    cand_better = pcand_valid_r & ~ws_unrep & (rows_needed <= num_usable) &
                   (~best_valid_r | (cand_cost < best_cost_r) |
                    ((cand_cost == best_cost_r) & (cand_key < best_key_r)));
   end
@@ -342,7 +341,7 @@ module cnm_ra_final
       lane_r <= '0;
       step_r <= '0;
       best_valid_r <= 1'b0;
-      pipe_valid_r <= 1'b0;
+      pcand_valid_r <= 1'b0;
       map_valid_r <= '0;
       map_fused_r <= '0;
       map_was_fused_r <= '0;
@@ -396,13 +395,12 @@ module cnm_ra_final
           ws_r <= i_state;
           first_r <= i_first;
           best_valid_r <= 1'b0;
-          pipe_valid_r <= 1'b0;
+          pcand_valid_r <= 1'b0;
           step_r <= '0;
           fstate_r <= overflow ? F_WRITE : F_CAND;
         end
 
         F_CAND: begin
-          pipe_valid_r  <= 1'b1;
           pcand_valid_r <= cand_valid;
           pcand_col_r   <= cand_col;
           if (cand_better) begin
