@@ -18,11 +18,13 @@ package cnm_pkg;
   localparam int unsigned SF_ID_BASE = NUM_DAT_ARRAYS + NUM_TAG_ARRAYS;  // 160
   localparam int unsigned ARRAY_ID_W = 8;
 
-  // Fail lanes, lane = id mod NUM_LANES
+  // Fail lanes. Each bank has four compare slots and slot k of bank b is
+  // lane b*4 + k. It serves data ways k, k+4, k+8, k+12, tag array k and
+  // snoop-filter array k of the bank.
   localparam int unsigned NUM_LANES = 32;
   localparam int unsigned LANE_W = 5;
-  localparam int unsigned SLOTS_PER_BANK = 16;  // report slots of one bank port
-  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned SLOTS_PER_BANK = 4;
+  localparam int unsigned SLOT_W = 2;
 
   // Array geometry (logical, then physical with spares)
   localparam int unsigned NUM_SPARE_ROWS = 4;
@@ -64,6 +66,38 @@ package cnm_pkg;
     if (int'(id) < TAG_ID_BASE) return ARR_DAT;
     if (int'(id) < SF_ID_BASE) return ARR_TAG;
     return ARR_SF;
+  endfunction
+
+  // Lane of an array: bank*4 + (way mod 4), bank*4 + t or bank*4 + s. Tag ids
+  // are 128 + bank*4 + t and snoop-filter ids 160 + bank*2 + s.
+  function automatic logic [LANE_W-1:0] array_lane(input logic [ARRAY_ID_W-1:0] id);
+    case (array_type(id))
+      ARR_DAT: return {id[6:4], id[1:0]};
+      ARR_TAG: return id[LANE_W-1:0];
+      default: return {id[3:1], 1'b0, id[0]};
+    endcase
+  endfunction
+
+  // Session order: the array at position p of a type. Any 32 consecutive
+  // data positions occupy 32 distinct lanes. Data position p is bank
+  // (p mod 32)/4, way 4*(p/32) + p mod 4. Tag and snoop-filter positions
+  // follow id order.
+  function automatic logic [ARRAY_ID_W-1:0] session_array(input arr_type_e t,
+                                                          input logic [ARRAY_ID_W-1:0] p);
+    case (t)
+      ARR_DAT: return {1'b0, p[4:2], p[6:5], p[1:0]};
+      ARR_TAG: return ARRAY_ID_W'(TAG_ID_BASE) + p;
+      default: return ARRAY_ID_W'(SF_ID_BASE) + p;
+    endcase
+  endfunction
+
+  // Inverse of session_array: position of an array within its type
+  function automatic logic [ARRAY_ID_W-1:0] session_position(input logic [ARRAY_ID_W-1:0] id);
+    case (array_type(id))
+      ARR_DAT: return {1'b0, id[3:2], id[6:4], id[1:0]};
+      ARR_TAG: return id - ARRAY_ID_W'(TAG_ID_BASE);
+      default: return id - ARRAY_ID_W'(SF_ID_BASE);
+    endcase
   endfunction
 
   function automatic int unsigned phys_rows(input arr_type_e t);
@@ -408,5 +442,79 @@ package cnm_pkg;
   localparam int unsigned TAP_ST_DONE = 0;  // the previous access completed
   localparam int unsigned TAP_ST_BUSY = 1;  // the previous access is still in flight
   localparam int unsigned TAP_ST_ERR = 2;  // the previous access was refused
+
+  // Field build: register blocks of the field units. The register file
+  // forwards accesses in a unit's block to that unit's own register port
+  // (reg_req_t and reg_rsp_t, one access at a time).
+  localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;  // W1C
+  localparam logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h021;
+  localparam logic [REG_ADDR_W-1:0] REG_ONL_BASE = 12'h040;  // online engine, 0x040 to 0x05F
+  localparam logic [REG_ADDR_W-1:0] REG_REC_BASE = 12'h060;  // recorder, 0x060 to 0x07F
+  localparam int unsigned UNIT_REG_W = 5;  // word offset within a unit's block
+
+  // Interrupt sources, bit of IRQ_STATUS and IRQ_ENABLE
+  localparam int unsigned IRQ_POWERON_DONE = 0;
+  localparam int unsigned IRQ_RUN_DONE = 1;
+  localparam int unsigned IRQ_UNREPAIRABLE = 2;
+  localparam int unsigned IRQ_CHAIN_ERR = 3;
+  localparam int unsigned IRQ_FUSE_DONE = 4;
+  localparam int unsigned IRQ_FUSE_ERR = 5;
+  localparam int unsigned IRQ_PORT_ERR = 6;
+  localparam int unsigned IRQ_CMD_ERR = 7;
+  localparam int unsigned IRQ_ONL_REPAIR = 8;  // an online soft repair was loaded
+  localparam int unsigned IRQ_ONL_ERROR = 9;  // an online log entry was written
+  localparam int unsigned IRQ_REC_TRIGGER = 10;  // the recorder triggered
+  localparam int unsigned IRQ_REC_FROZEN = 11;  // the recorder froze
+  localparam int unsigned NUM_IRQ = 12;
+
+  // APB4 slave, byte addresses of the word registers
+  localparam int unsigned APB_ADDR_W = REG_ADDR_W + 2;
+
+  typedef struct packed {
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [2:0] pprot;
+    logic [3:0] pstrb;
+    logic [31:0] pwdata;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic pready;
+    logic pslverr;
+    logic [31:0] prdata;
+  } apb_rsp_t;
+
+  // Way lock of one bank, between the online engine and the cache controller
+  typedef struct packed {
+    logic req;  // held until released
+    logic [WAY_W-1:0] way;  // stable while req is high
+  } lock_req_t;
+
+  // Coherence event of one bank, one per cycle, never stalled
+  localparam int unsigned EVT_TYPE_W = 3;
+  localparam int unsigned EVT_OWN_W = 2;
+
+  typedef struct packed {
+    logic valid;
+    logic [EVT_TYPE_W-1:0] kind;
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+    logic [EVT_OWN_W-1:0] own;  // ownership change, 0 none
+  } coh_evt_t;
+
+  // One-cycle repair entry load of a data collar (online soft repair). It
+  // sets spare entry `spare` of bank `bank`, way `way` to `row` and, with
+  // `clear`, clears entry `clear_spare` of the same collar in the same cycle.
+  typedef struct packed {
+    logic valid;
+    logic [$clog2(NUM_BANKS)-1:0] bank;
+    logic [WAY_W-1:0] way;
+    logic [SPARE_W-1:0] spare;
+    logic [ROW_W-1:0] row;
+    logic clear;
+    logic [SPARE_W-1:0] clear_spare;
+  } entry_load_t;
 
 endpackage
