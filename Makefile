@@ -100,3 +100,26 @@ mutants-draw:
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test \
 	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants
+
+# Murphi models of the way lock and the online bank port, run outside CI
+MODELS := cnm_waylock cnm_online_port
+MODEL_TIMEOUT ?= 300
+
+.PHONY: model
+
+model:
+	@for tool in rumur cc timeout; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@mkdir -p $(BUILD_DIR)/model
+	@failed=0; \
+	for name in $(MODELS); do \
+	  out=$(BUILD_DIR)/model/$$name; \
+	  rumur --threads 1 --output $$out.c dv/model/$$name.m \
+	    && cc -O2 -mcx16 -o $$out $$out.c -lpthread \
+	    && timeout $(MODEL_TIMEOUT) $$out > $$out.log 2>&1 \
+	    && grep -q 'No error found' $$out.log \
+	    && echo "PASS $$name: $$(grep -E 'states, .* rules fired' $$out.log | sed 's/^[[:space:]]*//')" \
+	    || { echo "FAIL $$name, see $$out.log"; failed=1; }; \
+	done; \
+	exit $$failed
