@@ -12,13 +12,20 @@ module cnm_ram_sp #(
   output logic [WIDTH-1:0] o_rdata
 );
 
+  // Up to 1,024 x 64 is stacked in depth from 256 x 64 macros
+  localparam bit DEEP = (DEPTH > 256 && DEPTH <= 1024 && WIDTH <= 64) &&
+                        !(DEPTH <= 512 && WIDTH <= 8);
+  localparam int unsigned NUM_ROWS = DEEP ? (DEPTH + 255) / 256 : 1;
+
   // Macro choice by shape
-  localparam int unsigned MACRO_BITS = (DEPTH <= 32) ? 46 :
+  localparam int unsigned MACRO_BITS = DEEP ? 64 :
+                                       (DEPTH <= 32) ? 46 :
                                        (DEPTH <= 256 && WIDTH <= 32) ? 32 :
                                        (DEPTH <= 256 && WIDTH <= 64) ? 64 :
                                        (DEPTH <= 256) ? 128 : 8;
-  localparam int unsigned MACRO_AW = (DEPTH <= 32) ? 5 : (DEPTH <= 256) ? 8 : 9;
+  localparam int unsigned MACRO_AW = (DEPTH <= 32) ? 5 : (DEPTH <= 256 || DEEP) ? 8 : 9;
   localparam int unsigned NUM_TILES = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
+  localparam int unsigned NUM_FLAT_TILES = DEEP ? 0 : NUM_TILES;
   localparam int unsigned PAD_W = NUM_TILES * MACRO_BITS;
 
   logic [PAD_W-1:0] wdata_pad;
@@ -29,7 +36,7 @@ module cnm_ram_sp #(
   assign macro_addr = MACRO_AW'(i_addr);
   assign o_rdata = rdata_pad[WIDTH-1:0];
 
-  for (genvar t = 0; t < NUM_TILES; t++) begin : g_tile
+  for (genvar t = 0; t < NUM_FLAT_TILES; t++) begin : g_tile
     if (DEPTH <= 32) begin : g_32x46
       fakeram_32x46 u_macro (
         .clk     (i_clk),
@@ -78,8 +85,31 @@ module cnm_ram_sp #(
     end
   end
 
+  if (DEEP) begin : g_deep
+    logic [NUM_ROWS-1:0][MACRO_BITS-1:0] rdata_row;
+    logic [AW-MACRO_AW-1:0] row_q;
+
+    // Read select, registered with the macros' read data
+    always_ff @(posedge i_clk) begin
+      if (i_ce && !i_we) row_q <= i_addr[AW-1:MACRO_AW];
+    end
+
+    for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
+      fakeram_256x64 u_macro (
+        .clk     (i_clk),
+        .ce_in   (i_ce && i_addr[AW-1:MACRO_AW] == (AW - MACRO_AW)'(r)),
+        .we_in   (i_we),
+        .addr_in (macro_addr),
+        .wd_in   (wdata_pad),
+        .rd_out  (rdata_row[r])
+      );
+    end
+
+    assign rdata_pad = rdata_row[row_q];
+  end
+
   initial begin
-    assert (DEPTH <= 256 || (DEPTH <= 512 && WIDTH <= 8))
+    assert (DEPTH <= 256 || DEEP || (DEPTH <= 512 && WIDTH <= 8))
     else $fatal(1, "cnm_ram_sp: no macro for %0d x %0d", DEPTH, WIDTH);
   end
 
