@@ -36,6 +36,11 @@ foreach line [split [read $handle] "\n"] {
   regsub {//.*$} $line {} line
   set line [string trim $line]
   if {$line ne ""} {
+    # A file with a synthesis view of the same name in syn/ is replaced by it
+    set view syn/[file tail $line]
+    if {[file exists $view]} {
+      set line $view
+    }
     lappend sources $line
   }
 }

@@ -4,11 +4,12 @@ SYN := gatesyn
 SIM := poppy
 
 # Elaboration check: refuse latches, loops, undriven and multiply driven nets.
-# The macros are declared as black boxes in a trusted file.
+# The macros are declared as black boxes in a trusted file. The clock-gate
+# wrapper is a black box too, because its simulation view holds a latch.
 # It prints the warnings and errors of its log and fails on a refusal.
 # $(1) top, $(2) file list, $(3) macro declarations, $(4) log
 ELAB_CMD = ( $(SYN) lint --top $(1) --rules chip --no-latches --portable \
-  --ours $(3) --empty-blackboxes -f $(2) > $(4) 2>&1; status=$$?; \
+  --ours $(3) --empty-blackboxes --blackbox cnm_clock_gate -f $(2) > $(4) 2>&1; status=$$?; \
   grep -E '^(Warning|ERROR)' $(4); exit $$status )
 
 # Full-size synthesis at the slow corner
