@@ -1,14 +1,14 @@
 // Bank port: the data, tag and snoop-filter ports of one cache bank, the
-// collars of its 22 arrays and their share of the test path. Functional
+// collars of its 22 arrays and the bank's four compare slots. Functional
 // requests go combinationally to the macros and read data returns in the next
-// cycle. The row remap and the I/O shift sit here, once for the addressed data
-// array and once per tag or snoop-filter array read.
-// Test operations are registered once, regenerate the background here for
-// every collar, and return as fail reports five cycles after the engine.
+// cycle, with the row remap and the I/O shift done once per port here. A test
+// operation is registered once, the background is regenerated here, and each
+// slot compares the OR of its arrays' read words in two stages.
 module cnm_bank_port
   import cnm_pkg::*;
 #(
-    parameter int unsigned BANK = 0
+    parameter int unsigned BANK = 0,
+    parameter bit ENTRY_LOAD = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,7 +39,10 @@ module cnm_bank_port
     input  logic i_chain_tag,
     output logic o_chain_tag,
     input  logic i_chain_sf,
-    output logic o_chain_sf
+    output logic o_chain_sf,
+
+    // One-cycle entry load of a data collar, broadcast (field build)
+    input entry_load_t i_entry_load
 );
 
   localparam int unsigned DAT_ID = BANK * NUM_WAYS;
@@ -147,27 +150,22 @@ module cnm_bank_port
   // Compare pipeline. The expected word is regenerated one cycle later from
   // the few bits it depends on, which is cheaper than registering the word.
   logic cmp_q;
+  logic test_rd_q;
   arr_type_e cmp_type_q;
   logic [BG_W-1:0] exp_bg_q;
   logic exp_col_bit_q;
   logic exp_row_bit_q;
   logic exp_value_q;
-  logic cmp_stage1_q;
-  logic cmp_stage2_q;
   logic [MAX_PHYS_BITS-1:0] expected;
-  logic cmp_dat;
-  logic cmp_tag;
-  logic cmp_sf;
+  logic [MAX_PHYS_BITS-1:0] exp_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmp_q <= 1'b0;
-      cmp_stage1_q <= 1'b0;
-      cmp_stage2_q <= 1'b0;
+      test_rd_q <= 1'b0;
     end else begin
       cmp_q <= op_q.valid & test_mode & ~op_q.write & op_q.cmp;
-      cmp_stage1_q <= cmp_q;
-      cmp_stage2_q <= cmp_stage1_q;
+      test_rd_q <= op_q.valid & test_mode & ~op_q.write;
     end
     cmp_type_q <= op_type_q;
     exp_bg_q <= op_q.bg;
@@ -177,9 +175,19 @@ module cnm_bank_port
   end
 
   assign expected = background(exp_bg_q, exp_col_bit_q, exp_row_bit_q, exp_value_q);
-  assign cmp_dat  = cmp_q & (cmp_type_q == ARR_DAT);
-  assign cmp_tag  = cmp_q & (cmp_type_q == ARR_TAG);
-  assign cmp_sf   = cmp_q & (cmp_type_q == ARR_SF);
+
+  // Bits above the session type's word read as 0 and are expected as 0
+  always_comb begin
+    for (int j = 0; j < MAX_PHYS_BITS; j++) begin
+      if (j < SF_PHYS_BITS) begin
+        exp_word[j] = expected[j];
+      end else if (j < TAG_PHYS_BITS) begin
+        exp_word[j] = expected[j] & (cmp_type_q != ARR_SF);
+      end else begin
+        exp_word[j] = expected[j] & (cmp_type_q == ARR_DAT);
+      end
+    end
+  end
 
   // Active bits
   logic [NUM_WAYS-1:0] act_dat;
@@ -194,6 +202,60 @@ module cnm_bank_port
   end
   for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_act_sf
     assign act_sf[s] = i_act.valid & (i_act.id == ARRAY_ID_W'(SF_ID + s));
+  end
+
+  // Active bits held by the collars
+  logic [NUM_WAYS-1:0] dat_active;
+  logic [TAGS_PER_BANK-1:0] tag_active;
+  logic [SFS_PER_BANK-1:0] sf_active;
+
+  // Entry load, registered here and decoded to one data collar
+  logic [NUM_WAYS-1:0] load_sel;
+  logic [SPARE_W-1:0] load_spare;
+  logic [ROW_W-1:0] load_row;
+  logic load_clear;
+  logic [SPARE_W-1:0] load_clear_spare;
+
+  if (ENTRY_LOAD) begin : g_entry_load
+    logic [NUM_WAYS-1:0] load_sel_q;
+    logic [SPARE_W-1:0] load_spare_q;
+    logic [ROW_W-1:0] load_row_q;
+    logic load_clear_q;
+    logic [SPARE_W-1:0] load_clear_spare_q;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        load_sel_q <= '0;
+      end else begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          load_sel_q[w] <= i_entry_load.valid &&
+              i_entry_load.bank == $bits(i_entry_load.bank)'(BANK) && i_entry_load.way == WAY_W'(w);
+        end
+      end
+      load_spare_q <= i_entry_load.spare;
+      load_row_q <= i_entry_load.row;
+      load_clear_q <= i_entry_load.clear;
+      load_clear_spare_q <= i_entry_load.clear_spare;
+    end
+
+    assign load_sel = load_sel_q;
+    assign load_spare = load_spare_q;
+    assign load_row = load_row_q;
+    assign load_clear = load_clear_q;
+    assign load_clear_spare = load_clear_spare_q;
+
+  end else begin : g_no_entry_load
+    assign load_sel = '0;
+    assign load_spare = '0;
+    assign load_row = '0;
+    assign load_clear = 1'b0;
+    assign load_clear_spare = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The factory build has no entry load
+    logic unused_entry_load;
+    assign unused_entry_load = ^i_entry_load;
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   // Data port, request side
@@ -234,9 +296,11 @@ module cnm_bank_port
   assign dat_wdata = test_mode ? pattern[DAT_PHYS_BITS-1:0] : dat_wr_phys;
 
   // Data port, read side. Only the array read in the previous cycle drives a
-  // nonzero word, so the way mux is an OR.
+  // nonzero word, so the way mux is an OR, and its first level is the data
+  // part of the slot words.
   logic [WAY_W-1:0] dat_rd_way_q;
   logic [NUM_WAYS-1:0][DAT_PHYS_BITS-1:0] dat_rdata;
+  logic [SLOTS_PER_BANK-1:0][DAT_PHYS_BITS-1:0] dat_slot_word;
   logic [DAT_PHYS_BITS-1:0] dat_rd_phys;
 
   always_ff @(posedge i_clk) begin
@@ -245,8 +309,12 @@ module cnm_bank_port
 
   always_comb begin
     dat_rd_phys = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      dat_rd_phys |= dat_rdata[w];
+    for (int k = 0; k < SLOTS_PER_BANK; k++) begin
+      dat_slot_word[k] = '0;
+      for (int w = k; w < NUM_WAYS; w += SLOTS_PER_BANK) begin
+        dat_slot_word[k] |= dat_rdata[w];
+      end
+      dat_rd_phys |= dat_slot_word[k];
     end
   end
 
@@ -345,10 +413,18 @@ module cnm_bank_port
     assign sf_row[s] = (hit & ~test_mode) ? SF_ROW_W'(SF_ROWS) | SF_ROW_W'(hit_idx) : sf_base_row;
   end
 
+  // The repair flops of the collars are clocked a delta after i_clk in
+  // simulation, so an input that changes at the clock edge would reach them
+  // with its new value. We give the collars a registered copy of the reset to
+  // keep every input of those flops on a clk flop. It also reaches them one
+  // cycle later, while the ports are still not ready.
+  logic collar_rst_n_q;
+
+  always_ff @(posedge i_clk) begin
+    collar_rst_n_q <= i_rst_n;
+  end
+
   // Collars, chained in id order within each segment
-  fail_rpt_t [NUM_WAYS-1:0] dat_rpt;
-  fail_rpt_t [TAGS_PER_BANK-1:0] tag_rpt;
-  fail_rpt_t [SFS_PER_BANK-1:0] sf_rpt;
   logic [NUM_WAYS:0] dat_chain;
   logic [TAGS_PER_BANK:0] tag_chain;
   logic [SFS_PER_BANK:0] sf_chain;
@@ -362,109 +438,252 @@ module cnm_bank_port
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat
     cnm_collar #(
-        .TYPE(ARR_DAT),
-        .ID  (DAT_ID + w)
+        .TYPE      (ARR_DAT),
+        .ID        (DAT_ID + w),
+        .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_func_ce    (dat_func_ce[w]),
-        .i_func_we    (dat_func_we[w]),
-        .i_test_mode  (test_mode),
-        .i_test_ce    (test_dat_ce),
-        .i_test_we    (op_q.write),
-        .i_row        (dat_row),
-        .i_wdata      (dat_wdata),
-        .o_rdata      (dat_rdata[w]),
-        .i_exp        (expected[DAT_PHYS_BITS-1:0]),
-        .i_cmp        (cmp_dat),
-        .o_rpt        (dat_rpt[w]),
-        .i_act_clear  (i_act.clear),
-        .i_act_set    (act_dat[w]),
-        .o_spare      (dat_spare[w]),
-        .o_col        (dat_col[w]),
-        .i_chain_shift(i_chain_shift),
-        .i_chain_si   (dat_chain[w]),
-        .o_chain_so   (dat_chain[w+1])
+        .i_clk             (i_clk),
+        .i_rst_n           (collar_rst_n_q),
+        .i_func_ce         (dat_func_ce[w]),
+        .i_func_we         (dat_func_we[w]),
+        .i_test_mode       (test_mode),
+        .i_test_ce         (test_dat_ce),
+        .i_test_we         (op_q.write),
+        .i_row             (dat_row),
+        .i_wdata           (dat_wdata),
+        .o_rdata           (dat_rdata[w]),
+        .i_act_clear       (i_act.clear),
+        .i_act_set         (act_dat[w]),
+        .o_act             (dat_active[w]),
+        .o_spare           (dat_spare[w]),
+        .o_col             (dat_col[w]),
+        .i_chain_shift     (i_chain_shift),
+        .i_chain_si        (dat_chain[w]),
+        .o_chain_so        (dat_chain[w+1]),
+        .i_load            (load_sel[w]),
+        .i_load_spare      (load_spare),
+        .i_load_row        (load_row),
+        .i_load_clear      (load_clear),
+        .i_load_clear_spare(load_clear_spare)
     );
   end
 
   for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag
     cnm_collar #(
-        .TYPE(ARR_TAG),
-        .ID  (TAG_ID + t)
+        .TYPE      (ARR_TAG),
+        .ID        (TAG_ID + t),
+        .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_func_ce    (tag_func_ce[t]),
-        .i_func_we    (tag_func_we[t]),
-        .i_test_mode  (test_mode),
-        .i_test_ce    (test_tag_ce),
-        .i_test_we    (op_q.write),
-        .i_row        (tag_row[t]),
-        .i_wdata      (tag_wdata),
-        .o_rdata      (tag_rdata[t]),
-        .i_exp        (expected[TAG_PHYS_BITS-1:0]),
-        .i_cmp        (cmp_tag),
-        .o_rpt        (tag_rpt[t]),
-        .i_act_clear  (i_act.clear),
-        .i_act_set    (act_tag[t]),
-        .o_spare      (tag_spare[t]),
-        .o_col        (tag_col[t]),
-        .i_chain_shift(i_chain_shift),
-        .i_chain_si   (tag_chain[t]),
-        .o_chain_so   (tag_chain[t+1])
+        .i_clk             (i_clk),
+        .i_rst_n           (collar_rst_n_q),
+        .i_func_ce         (tag_func_ce[t]),
+        .i_func_we         (tag_func_we[t]),
+        .i_test_mode       (test_mode),
+        .i_test_ce         (test_tag_ce),
+        .i_test_we         (op_q.write),
+        .i_row             (tag_row[t]),
+        .i_wdata           (tag_wdata),
+        .o_rdata           (tag_rdata[t]),
+        .i_act_clear       (i_act.clear),
+        .i_act_set         (act_tag[t]),
+        .o_act             (tag_active[t]),
+        .o_spare           (tag_spare[t]),
+        .o_col             (tag_col[t]),
+        .i_chain_shift     (i_chain_shift),
+        .i_chain_si        (tag_chain[t]),
+        .o_chain_so        (tag_chain[t+1]),
+        .i_load            (1'b0),
+        .i_load_spare      (load_spare),
+        .i_load_row        (load_row),
+        .i_load_clear      (load_clear),
+        .i_load_clear_spare(load_clear_spare)
     );
   end
 
   for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_sf
     cnm_collar #(
-        .TYPE(ARR_SF),
-        .ID  (SF_ID + s)
+        .TYPE      (ARR_SF),
+        .ID        (SF_ID + s),
+        .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_func_ce    (sf_func_ce[s]),
-        .i_func_we    (sf_func_we[s]),
-        .i_test_mode  (test_mode),
-        .i_test_ce    (test_sf_ce),
-        .i_test_we    (op_q.write),
-        .i_row        (sf_row[s]),
-        .i_wdata      (sf_wdata),
-        .o_rdata      (sf_rdata[s]),
-        .i_exp        (expected[SF_PHYS_BITS-1:0]),
-        .i_cmp        (cmp_sf),
-        .o_rpt        (sf_rpt[s]),
-        .i_act_clear  (i_act.clear),
-        .i_act_set    (act_sf[s]),
-        .o_spare      (sf_spare[s]),
-        .o_col        (sf_col[s]),
-        .i_chain_shift(i_chain_shift),
-        .i_chain_si   (sf_chain[s]),
-        .o_chain_so   (sf_chain[s+1])
+        .i_clk             (i_clk),
+        .i_rst_n           (collar_rst_n_q),
+        .i_func_ce         (sf_func_ce[s]),
+        .i_func_we         (sf_func_we[s]),
+        .i_test_mode       (test_mode),
+        .i_test_ce         (test_sf_ce),
+        .i_test_we         (op_q.write),
+        .i_row             (sf_row[s]),
+        .i_wdata           (sf_wdata),
+        .o_rdata           (sf_rdata[s]),
+        .i_act_clear       (i_act.clear),
+        .i_act_set         (act_sf[s]),
+        .o_act             (sf_active[s]),
+        .o_spare           (sf_spare[s]),
+        .o_col             (sf_col[s]),
+        .i_chain_shift     (i_chain_shift),
+        .i_chain_si        (sf_chain[s]),
+        .o_chain_so        (sf_chain[s+1]),
+        .i_load            (1'b0),
+        .i_load_spare      (load_spare),
+        .i_load_row        (load_row),
+        .i_load_clear      (load_clear),
+        .i_load_clear_spare(load_clear_spare)
     );
   end
 
-  // Slot reports, registered at the bank. Only collars of the session's type
-  // can report, so the three types are ORed per slot.
-  fail_rpt_t [SLOTS_PER_BANK-1:0] slot_rpt;
+  // Slot words. Tag and snoop-filter words join only in a test read of their
+  // type, because their macros hold the last read word.
+  logic tag_in_slot;
+  logic sf_in_slot;
+  logic [SLOTS_PER_BANK-1:0][MAX_PHYS_BITS-1:0] slot_word;
+  logic [SLOTS_PER_BANK-1:0] slot_busy;
+
+  assign tag_in_slot = test_rd_q & (cmp_type_q == ARR_TAG);
+  assign sf_in_slot  = test_rd_q & (cmp_type_q == ARR_SF);
 
   always_comb begin
-    for (int s = 0; s < SLOTS_PER_BANK; s++) begin
-      slot_rpt[s] = dat_rpt[s];
-      if (s < TAGS_PER_BANK) begin
-        slot_rpt[s] |= tag_rpt[s];
+    for (int k = 0; k < SLOTS_PER_BANK; k++) begin
+      logic dat_busy;
+      dat_busy = 1'b0;
+      for (int w = k; w < NUM_WAYS; w += SLOTS_PER_BANK) begin
+        dat_busy |= dat_active[w];
       end
-      if (s < SFS_PER_BANK) begin
-        slot_rpt[s] |= sf_rpt[s];
+      slot_word[k] = MAX_PHYS_BITS'(dat_slot_word[k]);
+      slot_busy[k] = dat_busy & (cmp_type_q == ARR_DAT);
+      if (k < TAGS_PER_BANK) begin
+        slot_word[k] |= MAX_PHYS_BITS'(tag_rdata[k]) & {MAX_PHYS_BITS{tag_in_slot}};
+        slot_busy[k] |= tag_active[k] & (cmp_type_q == ARR_TAG);
+      end
+      if (k < SFS_PER_BANK) begin
+        slot_word[k] |= MAX_PHYS_BITS'(sf_rdata[k]) & {MAX_PHYS_BITS{sf_in_slot}};
+        slot_busy[k] |= sf_active[k] & (cmp_type_q == ARR_SF);
       end
     end
   end
 
+  // Compare slots, two stages each. Stage 1 reduces the difference in byte
+  // groups and keeps the lowest failing group. Stage 2 encodes the report.
+  localparam int unsigned GROUP_BITS = 8;
+  localparam int unsigned NUM_GROUPS = DAT_BITS / GROUP_BITS;
+  localparam int unsigned BIT_SEL_W = $clog2(GROUP_BITS);
+  localparam int unsigned GROUP_IDX_W = BIT_IDX_W - BIT_SEL_W;
+
+  fail_rpt_t [SLOTS_PER_BANK-1:0] slot_rpt;
+
+  for (genvar k = 0; k < SLOTS_PER_BANK; k++) begin : g_slot
+    logic [MAX_PHYS_BITS-1:0] diff;
+    logic [DAT_BITS-1:0] main_diff;
+    logic spio_diff;
+    logic group_any;
+    logic group_multi;
+    logic [GROUP_IDX_W-1:0] group_idx;
+    logic [GROUP_BITS-1:0] first_bits;
+    logic s1_valid_q;
+    logic s1_any_q;
+    logic s1_multi_q;
+    logic [GROUP_IDX_W-1:0] s1_group_q;
+    logic [GROUP_BITS-1:0] s1_first_q;
+    logic s1_spio_q;
+    fail_rpt_t rpt;
+    fail_rpt_t s2_rpt_q;
+
+    assign diff = slot_word[k] ^ exp_word;
+
+    // The spare I/O of a tag or snoop-filter word lies among the main bits of
+    // a data word
+    always_comb begin
+      main_diff = diff[DAT_BITS-1:0];
+      case (cmp_type_q)
+        ARR_DAT: begin
+          spio_diff = diff[DAT_BITS];
+        end
+        ARR_TAG: begin
+          spio_diff = diff[TAG_BITS];
+          main_diff[TAG_BITS] = 1'b0;
+        end
+        default: begin
+          spio_diff = diff[SF_BITS];
+          main_diff[SF_BITS] = 1'b0;
+        end
+      endcase
+    end
+
+    // Stage 1
+    always_comb begin
+      logic group_fail;
+      logic first;
+      group_any   = 1'b0;
+      group_multi = 1'b0;
+      group_idx   = '0;
+      first_bits  = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_fail = |main_diff[g*GROUP_BITS+:GROUP_BITS];
+        first = group_fail & ~group_any;
+        group_idx |= first ? GROUP_IDX_W'(g) : '0;
+        first_bits |= first ? main_diff[g*GROUP_BITS+:GROUP_BITS] : '0;
+        group_multi |= group_fail & group_any;
+        group_any |= group_fail;
+      end
+    end
+
+    // Reads of words not yet written in the run come without compare enable,
+    // and only the valid bit keeps their X out of the report.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        s1_valid_q <= 1'b0;
+      end else begin
+        s1_valid_q <= cmp_q & slot_busy[k];
+      end
+      s1_any_q   <= group_any;
+      s1_multi_q <= group_multi;
+      s1_group_q <= group_idx;
+      s1_first_q <= first_bits;
+      s1_spio_q  <= spio_diff;
+    end
+
+    // Stage 2
+    always_comb begin
+      logic bit_any;
+      logic bit_multi;
+      logic [BIT_SEL_W-1:0] bit_idx;
+
+      bit_any   = 1'b0;
+      bit_multi = 1'b0;
+      bit_idx   = '0;
+      for (int j = GROUP_BITS - 1; j >= 0; j--) begin
+        if (s1_first_q[j]) begin
+          bit_idx = BIT_SEL_W'(j);
+        end
+      end
+      for (int j = 0; j < GROUP_BITS; j++) begin
+        bit_multi |= bit_any & s1_first_q[j];
+        bit_any |= s1_first_q[j];
+      end
+
+      rpt.fail  = s1_any_q;
+      rpt.multi = s1_multi_q | bit_multi;
+      rpt.idx   = {s1_group_q, bit_idx};
+      rpt.spio  = s1_spio_q;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        s2_rpt_q <= '0;
+      end else begin
+        s2_rpt_q <= s1_valid_q ? rpt : '0;
+      end
+    end
+
+    assign slot_rpt[k] = s2_rpt_q;
+  end
+
+  // Lane registers of the bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rpt <= '0;
     end else begin
-      o_rpt <= cmp_stage2_q ? slot_rpt : '0;
+      o_rpt <= slot_rpt;
     end
   end
 
@@ -526,8 +745,66 @@ module cnm_bank_port
   else $error("bank %0d: act clear together with an id", BANK);
 
   a_rpt_after_cmp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt != '0 |-> $past(cmp_stage2_q))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt != '0 |-> $past(cmp_q, 3))
   else $error("bank %0d: report without a compared read", BANK);
+
+  for (genvar k = 0; k < SLOTS_PER_BANK; k++) begin : g_slot_checks
+    localparam int unsigned NUM_DAT_MEMBERS = NUM_WAYS / SLOTS_PER_BANK;
+
+    logic [NUM_DAT_MEMBERS+1:0] members;
+
+    for (genvar n = 0; n < NUM_DAT_MEMBERS; n++) begin : g_dat_member
+      assign members[n] = dat_active[k+n*SLOTS_PER_BANK];
+    end
+
+    if (k < TAGS_PER_BANK) begin : g_tag_member
+      assign members[NUM_DAT_MEMBERS] = tag_active[k];
+    end else begin : g_no_tag_member
+      assign members[NUM_DAT_MEMBERS] = 1'b0;
+    end
+
+    if (k < SFS_PER_BANK) begin : g_sf_member
+      assign members[NUM_DAT_MEMBERS+1] = sf_active[k];
+    end else begin : g_no_sf_member
+      assign members[NUM_DAT_MEMBERS+1] = 1'b0;
+    end
+
+    a_slot_one_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(members))
+    else $error("bank %0d: more than one active array in slot %0d", BANK, k);
+  end
+
+  if (ENTRY_LOAD) begin : g_load_checks
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat_stable
+      a_load_other_collar :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+          i_entry_load.valid
+      ) && !load_sel[w] && !i_chain_shift && collar_rst_n_q |=> $stable(
+          dat_spare[w]
+      ) && $stable(
+          dat_col[w]
+      ))
+      else $error("bank %0d: entry load changed the repair register of way %0d", BANK, w);
+    end
+
+    a_load_narrow_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_entry_load.valid
+    ) && !i_chain_shift && collar_rst_n_q |=> $stable(
+        tag_spare
+    ) && $stable(
+        tag_col
+    ) && $stable(
+        sf_spare
+    ) && $stable(
+        sf_col
+    ))
+    else $error("bank %0d: entry load changed a tag or snoop-filter repair register", BANK);
+
+    a_load_one_way :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load_sel))
+    else $error("bank %0d: entry load decoded to several ways", BANK);
+  end
 
   a_rpt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rpt))

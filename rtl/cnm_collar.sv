@@ -1,13 +1,15 @@
 // Collar of one array. It drives the physical array with the functional or
-// test access chosen by the bank port, which also does the row remap from the
-// spare entries exported here, and compares test reads against the broadcast
-// expected word in two stages. Its only state is the repair register (a
-// segment of the serial repair chain), the active bit and the compare pipeline.
+// test access chosen by the bank port and holds what cannot be shared: the
+// active bit and the repair register. The repair register is a segment of the
+// serial chain and runs on its own gated clock, so its flops need no hold path.
+// In the field build a data collar can also take a one-cycle entry load, which
+// gates each spare entry separately and leaves the column entry alone.
 module cnm_collar
   import cnm_pkg::*;
 #(
     parameter arr_type_e TYPE = ARR_DAT,
     parameter int unsigned ID = 0,
+    parameter bit ENTRY_LOAD = 1'b0,
     localparam int unsigned LROWS = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
     localparam int unsigned LROW_W = $clog2(LROWS),
     localparam int unsigned PROWS = phys_rows(TYPE),
@@ -29,52 +31,127 @@ module cnm_collar
     input  logic [PBITS-1:0] i_wdata,
     output logic [PBITS-1:0] o_rdata,
 
-    // Compare, expected word valid with the macro read data
-    input  logic      [PBITS-1:0] i_exp,
-    input  logic                  i_cmp,
-    output fail_rpt_t             o_rpt,
-
     // Session activation
-    input logic i_act_clear,
-    input logic i_act_set,
+    input  logic i_act_clear,
+    input  logic i_act_set,
+    output logic o_act,
 
     // Repair register
     output spare_entry_t [NUM_SPARE_ROWS-1:0] o_spare,
     output col_entry_t                        o_col,
     input  logic                              i_chain_shift,
     input  logic                              i_chain_si,
-    output logic                              o_chain_so
+    output logic                              o_chain_so,
+
+    // Entry load, registered and decoded by the bank port (field build)
+    input logic               i_load,
+    input logic [SPARE_W-1:0] i_load_spare,
+    input logic [  ROW_W-1:0] i_load_row,
+    input logic               i_load_clear,
+    input logic [SPARE_W-1:0] i_load_clear_spare
 );
 
   localparam int unsigned ENTRY_W = 2 + LROW_W;
   localparam int unsigned COL_W = $bits(col_entry_t);
   localparam int unsigned CHAIN_W = NUM_SPARE_ROWS * ENTRY_W + COL_W;
-  localparam int unsigned MAIN_BITS = PBITS - 1;
-  localparam int unsigned GROUP_BITS = 8;
-  localparam int unsigned NUM_GROUPS = (MAIN_BITS + GROUP_BITS - 1) / GROUP_BITS;
-  localparam int unsigned BIT_SEL_W = $clog2(GROUP_BITS);
-  localparam int unsigned GROUP_IDX_W = BIT_IDX_W - BIT_SEL_W;
+  localparam bit HAS_LOAD = ENTRY_LOAD && (TYPE == ARR_DAT);
 
-  // Repair register, same field order as repair_reg_t
-  logic [CHAIN_W-1:0] repair_q;
+  // Repair register, same field order as repair_reg_t. Bit 0 leaves the
+  // collar first and the chain input enters at the top.
+  logic [CHAIN_W-1:0] repair;
+  logic [CHAIN_W-1:0] shifted;
   logic [NUM_SPARE_ROWS-1:0] spare_valid;
   logic [NUM_SPARE_ROWS-1:0] spare_retired;
   logic [NUM_SPARE_ROWS-1:0][LROW_W-1:0] spare_row;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-        repair_q[COL_W+i*ENTRY_W+ENTRY_W-1] <= 1'b0;
+  assign shifted = {i_chain_si, repair[CHAIN_W-1:1]};
+
+  // The gates are enabled in reset too, which is how the synchronous reset
+  // reaches the valid bits. Without an enable the flops keep their value.
+  if (HAS_LOAD) begin : g_load
+    logic col_clk;
+    logic [COL_W-1:0] col_q;
+
+    cnm_clock_gate u_col_gate (
+        .i_clk (i_clk),
+        .i_en  (i_chain_shift | ~i_rst_n),
+        .o_gclk(col_clk)
+    );
+
+    always_ff @(posedge col_clk) begin
+      col_q <= shifted[COL_W-1:0];
+      if (!i_rst_n) begin
+        col_q[COL_W-1] <= 1'b0;
       end
-      repair_q[COL_W-1] <= 1'b0;
-    end else if (i_chain_shift) begin
-      repair_q <= {i_chain_si, repair_q[CHAIN_W-1:1]};
     end
+
+    assign repair[COL_W-1:0] = col_q;
+
+    // One gate per spare entry, so that a load writes two entries and holds
+    // the other two without multiplexers
+    for (genvar i = 0; i < NUM_SPARE_ROWS; i++) begin : g_entry
+      localparam int unsigned BASE = COL_W + i * ENTRY_W;
+
+      logic entry_set;
+      logic entry_clear;
+      logic entry_clk;
+      logic [ENTRY_W-1:0] entry_q;
+
+      assign entry_set   = i_load & (i_load_spare == SPARE_W'(i));
+      assign entry_clear = i_load & i_load_clear & (i_load_clear_spare == SPARE_W'(i));
+
+      cnm_clock_gate u_entry_gate (
+          .i_clk (i_clk),
+          .i_en  (i_chain_shift | ~i_rst_n | entry_set | entry_clear),
+          .o_gclk(entry_clk)
+      );
+
+      always_ff @(posedge entry_clk) begin
+        if (i_chain_shift || !i_rst_n) begin
+          entry_q <= shifted[BASE+:ENTRY_W];
+        end else begin
+          entry_q <= {entry_set, 1'b0, i_load_row[LROW_W-1:0]};
+        end
+        if (!i_rst_n) begin
+          entry_q[ENTRY_W-1] <= 1'b0;
+        end
+      end
+
+      assign repair[BASE+:ENTRY_W] = entry_q;
+    end
+
+  end else begin : g_shift
+    logic repair_clk;
+    logic [CHAIN_W-1:0] repair_q;
+
+    cnm_clock_gate u_gate (
+        .i_clk (i_clk),
+        .i_en  (i_chain_shift | ~i_rst_n),
+        .o_gclk(repair_clk)
+    );
+
+    always_ff @(posedge repair_clk) begin
+      repair_q <= shifted;
+      if (!i_rst_n) begin
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          repair_q[COL_W+i*ENTRY_W+ENTRY_W-1] <= 1'b0;
+        end
+        repair_q[COL_W-1] <= 1'b0;
+      end
+    end
+
+    assign repair = repair_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only data collars of the field build take an entry load
+    logic unused_load;
+    assign unused_load = ^{i_load, i_load_spare, i_load_row, i_load_clear, i_load_clear_spare};
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   always_comb begin
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      {spare_valid[i], spare_retired[i], spare_row[i]} = repair_q[COL_W+i*ENTRY_W+:ENTRY_W];
+      {spare_valid[i], spare_retired[i], spare_row[i]} = repair[COL_W+i*ENTRY_W+:ENTRY_W];
     end
   end
 
@@ -86,8 +163,8 @@ module cnm_collar
     end
   end
 
-  assign o_col = repair_q[COL_W-1:0];
-  assign o_chain_so = repair_q[0];
+  assign o_col = repair[COL_W-1:0];
+  assign o_chain_so = repair[0];
 
   // Active bit
   logic act_q;
@@ -99,6 +176,8 @@ module cnm_collar
       act_q <= i_act_set | (act_q & ~i_act_clear);
     end
   end
+
+  assign o_act = act_q;
 
   // Access
   logic test_access;
@@ -119,85 +198,6 @@ module cnm_collar
       .i_wdata(i_wdata),
       .o_rdata(o_rdata)
   );
-
-  // Compare stage 1: byte groups, the lowest failing group and its bits.
-  // Gating with the compare enable keeps an unwritten word's X out of the
-  // pipeline.
-  logic cmp_en;
-  logic [PBITS-1:0] diff;
-  logic [NUM_GROUPS*GROUP_BITS-1:0] main_diff;
-  logic group_any;
-  logic group_multi;
-  logic [GROUP_IDX_W-1:0] group_idx;
-  logic [GROUP_BITS-1:0] first_bits;
-  logic s1_any_q;
-  logic s1_multi_q;
-  logic [GROUP_IDX_W-1:0] s1_group_q;
-  logic [GROUP_BITS-1:0] s1_first_q;
-  logic s1_spio_q;
-
-  assign cmp_en = i_cmp & act_q;
-  assign diff = o_rdata ^ i_exp;
-  assign main_diff = (NUM_GROUPS * GROUP_BITS)'(diff[MAIN_BITS-1:0]);
-
-  always_comb begin
-    logic group_fail;
-    logic first;
-    group_any   = 1'b0;
-    group_multi = 1'b0;
-    group_idx   = '0;
-    first_bits  = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_fail = |main_diff[g*GROUP_BITS+:GROUP_BITS];
-      first = group_fail & ~group_any;
-      group_idx |= first ? GROUP_IDX_W'(g) : '0;
-      first_bits |= first ? main_diff[g*GROUP_BITS+:GROUP_BITS] : '0;
-      group_multi |= group_fail & group_any;
-      group_any |= group_fail;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s1_any_q   <= group_any & cmp_en;
-    s1_multi_q <= group_multi & cmp_en;
-    s1_group_q <= group_idx & {GROUP_IDX_W{cmp_en}};
-    s1_first_q <= first_bits & {GROUP_BITS{cmp_en}};
-    s1_spio_q  <= diff[MAIN_BITS] & cmp_en;
-  end
-
-  // Compare stage 2: the fail report
-  fail_rpt_t rpt;
-  fail_rpt_t s2_rpt_q;
-
-  always_comb begin
-    logic bit_any;
-    logic bit_multi;
-    logic [BIT_SEL_W-1:0] bit_idx;
-
-    bit_any   = 1'b0;
-    bit_multi = 1'b0;
-    bit_idx   = '0;
-    for (int j = GROUP_BITS - 1; j >= 0; j--) begin
-      if (s1_first_q[j]) begin
-        bit_idx = BIT_SEL_W'(j);
-      end
-    end
-    for (int j = 0; j < GROUP_BITS; j++) begin
-      bit_multi |= bit_any & s1_first_q[j];
-      bit_any |= s1_first_q[j];
-    end
-
-    rpt.fail  = s1_any_q;
-    rpt.multi = s1_multi_q | bit_multi;
-    rpt.idx   = {s1_group_q, bit_idx};
-    rpt.spio  = s1_spio_q;
-  end
-
-  always_ff @(posedge i_clk) begin
-    s2_rpt_q <= rpt;
-  end
-
-  assign o_rpt = s2_rpt_q;
 
   // Assertions
   logic rows_unique;
@@ -232,10 +232,6 @@ module cnm_collar
     ram_we |-> (i_func_we && !i_test_mode) || (test_access && i_test_we && i_test_mode))
   else $error("collar %0d: macro write outside a functional or test write", ID);
 
-  a_rpt_blocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(cmp_en, 2) |-> o_rpt == '0)
-  else $error("collar %0d: report without an active compare", ID);
-
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       ram_ce
@@ -251,5 +247,50 @@ module cnm_collar
   a_act_bus :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_act_set && i_act_clear))
   else $error("collar %0d: act clear and set together", ID);
+
+  a_repair_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && !i_chain_shift && !(HAS_LOAD && i_load) |=> $stable(
+      repair
+  ))
+  else $error("collar %0d: repair register changed without a shift or a load", ID);
+
+  a_reset_clears :
+  assert property (@(posedge i_clk) !i_rst_n |=> spare_valid == '0 && !o_col.valid)
+  else $error("collar %0d: reset left a valid repair entry", ID);
+
+  if (HAS_LOAD) begin : g_load_checks
+    a_load_not_shift :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_chain_shift))
+    else $error("collar %0d: entry load during a chain shift", ID);
+
+    a_load_result :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> spare_valid[$past(
+        i_load_spare
+    )] && !spare_retired[$past(
+        i_load_spare
+    )] && spare_row[$past(
+        i_load_spare
+    )] == $past(
+        i_load_row[LROW_W-1:0]
+    ))
+    else $error("collar %0d: entry load did not set its entry", ID);
+
+    a_load_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load && i_load_clear && i_load_clear_spare != i_load_spare
+      |=> !spare_valid[$past(
+        i_load_clear_spare
+    )])
+    else $error("collar %0d: entry load did not clear its entry", ID);
+
+    a_load_col_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> $stable(o_col))
+    else $error("collar %0d: entry load changed the column entry", ID);
+
+    a_load_rows_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> rows_unique)
+    else $error("collar %0d: entry load left two valid entries on one row", ID);
+  end
 
 endmodule

@@ -62,3 +62,12 @@ module fakeregfile_32x46 (
   input  logic [45:0] wmask_in
 );
 endmodule
+
+// Integrated clock gate of the standard cell library, used by syn/cnm_clock_gate.sv
+module ICGx1_ASAP7_75t_R (
+  input  logic CLK,
+  input  logic ENA,
+  input  logic SE,
+  output logic GCLK
+);
+endmodule

@@ -4,9 +4,11 @@ dv/models/fakeram_256x128.sv
 dv/models/fakeram_256x64.sv
 dv/models/fakeram_512x8.sv
 dv/models/fakeram_32x46.sv
+rtl/cnm_clock_gate.sv
 rtl/cnm_io_shift.sv
 rtl/cnm_ram_repairable.sv
 rtl/cnm_collar.sv
 rtl/cnm_strobe_port.sv
 rtl/cnm_bank_port.sv
 dv/array/tb_bank_port.sv
+dv/array/tb_bank_port_load.sv

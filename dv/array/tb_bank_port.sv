@@ -1,5 +1,7 @@
 // Unit testbench of one bank port with its collars and the plain macro models
-module tb_bank_port;
+module tb_bank_port #(
+    parameter bit ENTRY_LOAD = 1'b0
+);
   import cnm_pkg::*;
 
   localparam int unsigned BANK = 5;
@@ -14,7 +16,7 @@ module tb_bank_port;
   logic clk;
   int unsigned cyc;
   int unsigned errors;
-  string test_name = "bank_port";
+  string test_name = ENTRY_LOAD ? "bank_port_load" : "bank_port";
 
   initial begin
     clk = 1'b0;
@@ -45,9 +47,11 @@ module tb_bank_port;
   logic chain_tag_out;
   logic chain_sf_in;
   logic chain_sf_out;
+  entry_load_t entry_load;
 
   cnm_bank_port #(
-      .BANK(BANK)
+      .BANK      (BANK),
+      .ENTRY_LOAD(ENTRY_LOAD)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -72,7 +76,8 @@ module tb_bank_port;
       .i_chain_tag  (chain_tag_in),
       .o_chain_tag  (chain_tag_out),
       .i_chain_sf   (chain_sf_in),
-      .o_chain_sf   (chain_sf_out)
+      .o_chain_sf   (chain_sf_out),
+      .i_entry_load (entry_load)
   );
 
   // Local array numbering: data ways 0-15, tags 16-19, snoop filters 20-21
@@ -83,7 +88,7 @@ module tb_bank_port;
   endfunction
 
   function automatic int slot_of(int a);
-    if (a < FIRST_TAG) return a;
+    if (a < FIRST_TAG) return a % SLOTS_PER_BANK;
     if (a < FIRST_SF) return a - FIRST_TAG;
     return a - FIRST_SF;
   endfunction
@@ -238,6 +243,8 @@ module tb_bank_port;
   logic [DAT_BITS-1:0] lmem[NUM_LOCAL][DAT_ROWS];
   bit lwritten[NUM_LOCAL][DAT_ROWS];
 
+  int pool[NUM_LOCAL][8];
+
   task automatic clear_lmem();
     for (int a = 0; a < NUM_LOCAL; a++) begin
       for (int r = 0; r < DAT_ROWS; r++) lwritten[a][r] = 1'b0;
@@ -373,6 +380,35 @@ module tb_bank_port;
   int unsigned fail_reports;
   fail_rpt_t exp_rpt[16][SLOTS_PER_BANK];
 
+  // Entry load model. The set wins where the clear names the same entry. A
+  // row whose mapping changes holds an unknown word until it is written.
+  bit load_pending;
+  entry_load_t load_taken;
+  int unsigned loads_applied;
+
+  task automatic unmap_entry(input int a, input int i);
+    if (sp_valid[a][i] && !sp_retired[a][i]) lwritten[a][sp_row[a][i]] = 1'b0;
+  endtask
+
+  task automatic apply_load(input entry_load_t l);
+    int a;
+    if (l.bank != BANK) return;
+    a = l.way;
+    if (l.clear && l.clear_spare != l.spare) begin
+      unmap_entry(a, l.clear_spare);
+      sp_valid[a][l.clear_spare]   = 1'b0;
+      sp_retired[a][l.clear_spare] = 1'b0;
+      sp_row[a][l.clear_spare]     = l.row;
+    end
+    unmap_entry(a, l.spare);
+    sp_valid[a][l.spare]   = 1'b1;
+    sp_retired[a][l.spare] = 1'b0;
+    sp_row[a][l.spare]     = l.row;
+    lwritten[a][l.row]     = 1'b0;
+    pool[a][l.spare]       = l.row;
+    loads_applied++;
+  endtask
+
   function automatic bit multi_strobe(input logic [3:0] strobe);
     return $countones(strobe) > 1;
   endfunction
@@ -478,6 +514,15 @@ module tb_bank_port;
       end
     end
 
+    // An entry load taken at the previous edge changes the mapping at this
+    // one, after the requests of this edge
+    if (load_pending) apply_load(load_taken);
+    load_pending = 1'b0;
+    if (entry_load.valid && rst_n === 1'b1) begin
+      load_pending = 1'b1;
+      load_taken   = entry_load;
+    end
+
     // Reset clears the repair valid bits, so the logical contents move
     if (rst_n !== 1'b1) begin
       clear_repair_valid();
@@ -511,7 +556,6 @@ module tb_bank_port;
   //--------------------------------------------------------------------------
   // Functional traffic
   //--------------------------------------------------------------------------
-  int pool[NUM_LOCAL][8];
 
   // Rows used often: the spare entries' rows and a few random ones
   task automatic make_pools();
@@ -553,10 +597,43 @@ module tb_bank_port;
     sf_req.wdata = {$urandom, $urandom};
   endtask
 
+  // An entry load for a data collar of this bank or another one. A row held
+  // by another valid entry of the collar is cleared from it in the same load.
+  int unsigned load_percent;
+  int unsigned load_gap;
+
+  task automatic drive_entry_load();
+    int a;
+    entry_load = '0;
+    if (load_gap > 0) begin
+      load_gap--;
+      return;
+    end
+    if (($urandom % 100) >= load_percent) return;
+    entry_load.valid = 1'b1;
+    entry_load.bank = ($urandom % 4 == 0) ? 3'(BANK + 1 + $urandom % (NUM_BANKS - 1)) : 3'(BANK);
+    entry_load.way = WAY_W'($urandom % NUM_WAYS);
+    entry_load.spare = SPARE_W'($urandom % NUM_SPARE_ROWS);
+    a = entry_load.way;
+    entry_load.row = ROW_W'(($urandom % 2) ? pool[a][$urandom%8] : $urandom % DAT_ROWS);
+    entry_load.clear = $urandom % 2;
+    entry_load.clear_spare = SPARE_W'($urandom % NUM_SPARE_ROWS);
+    if (entry_load.bank == BANK) begin
+      for (int j = 0; j < NUM_SPARE_ROWS; j++) begin
+        if (j != entry_load.spare && sp_valid[a][j] && sp_row[a][j] == entry_load.row) begin
+          entry_load.clear = 1'b1;
+          entry_load.clear_spare = SPARE_W'(j);
+        end
+      end
+    end
+    load_gap = 2;
+  endtask
+
   // One cycle of traffic, driven at the falling edge; a request is held
   // until it is taken
   task automatic traffic_cycle(input bit toggle_en);
     @(negedge clk);
+    if (ENTRY_LOAD) drive_entry_load();
     if (toggle_en) begin
       if (func_en && ($urandom % 100) < 6) func_en = 1'b0;
       else if (!func_en && ($urandom % 100) < 30) func_en = 1'b1;
@@ -568,15 +645,16 @@ module tb_bank_port;
 
   task automatic idle_ports();
     @(negedge clk);
+    entry_load = '0;
     dat_req = '0;
     tag_req = '0;
-    sf_req  = '0;
+    sf_req = '0;
   endtask
 
   //--------------------------------------------------------------------------
   // Repair chain load and check, all three segments at once
   //--------------------------------------------------------------------------
-  task automatic chain_load();
+  task automatic chain_load(input bit load = 1'b1);
     bit dat_stream[$];
     bit tag_stream[$];
     bit sf_stream [$];
@@ -599,7 +677,7 @@ module tb_bank_port;
     len = dat_stream.size();
 
     // Load, then shift the same streams again and compare what comes out
-    for (int pass = 0; pass < 2; pass++) begin
+    for (int pass = load ? 0 : 1; pass < 2; pass++) begin
       for (int n = 0; n < len; n++) begin
         int tag_n;
         int sf_n;
@@ -716,8 +794,16 @@ module tb_bank_port;
     act = '0;
     act.clear = 1'b1;
     for (int a = 0; a < NUM_LOCAL; a++) active[a] = 1'b0;
-    for (int a = 0; a < NUM_LOCAL; a++) begin
-      if (type_of(a) == t && ($urandom % 100) < density) begin
+
+    // At most one array per slot, as the scheduler forms sessions
+    for (int k = 0; k < SLOTS_PER_BANK; k++) begin
+      int members[$];
+      for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
+        if (slot_of(a) == k) members.push_back(a);
+      end
+      if (members.size() > 0 && ($urandom % 100) < density) begin
+        int a;
+        a = members[$urandom%members.size()];
         @(negedge clk);
         act = '0;
         act.valid = 1'b1;
@@ -928,6 +1014,11 @@ module tb_bank_port;
     chain_dat_in = 1'b0;
     chain_tag_in = 1'b0;
     chain_sf_in = 1'b0;
+    entry_load = '0;
+    load_pending = 1'b0;
+    load_percent = 0;
+    load_gap = 0;
+    loads_applied = 0;
     cyc = 0;
     errors = 0;
     prev_enabled = 1'b0;
@@ -1019,6 +1110,28 @@ module tb_bank_port;
     idle_ports();
     check_physical();
 
+    // Entry loads under traffic, then the whole repair register of every
+    // collar is shifted out and compared with the model
+    if (ENTRY_LOAD) begin
+      $display("phase: entry load under traffic");
+      for (int round = 0; round < 3; round++) begin
+        reload_repair();
+        func_en = 1'b1;
+        load_percent = 30;
+        repeat (3000) traffic_cycle(1'b1);
+        load_percent = 0;
+        func_en = 1'b1;
+        repeat (20) traffic_cycle(1'b0);
+        idle_ports();
+        repeat (2) @(negedge clk);
+        check_physical();
+        func_en = 1'b0;
+        repeat (2) @(negedge clk);
+        chain_load(1'b0);
+      end
+      $display("entry loads applied to this bank: %0d", loads_applied);
+    end
+
     // Test path
     $display("phase: test path");
     func_en = 1'b0;
@@ -1045,7 +1158,8 @@ module tb_bank_port;
     $display(
         "checked: %0d reads, %0d writes, %0d port errors, %0d cycles of reports, %0d fail reports",
         reads_checked, writes_taken, port_errs_seen, reports_checked, fail_reports);
-    if (reads_checked < 1000 || fail_reports < 50 || port_errs_seen < 10) begin
+    if (reads_checked < 1000 || fail_reports < 50 || port_errs_seen < 10
+        || (ENTRY_LOAD && loads_applied < 100)) begin
       fail("too little checked");
     end
     if (errors == 0) begin

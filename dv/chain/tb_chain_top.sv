@@ -1,11 +1,11 @@
-// Full-size repair chain: load and check through every collar, then a stuck chain net
+// Full-size repair chain: load and check through every collar, a stuck chain net and a random image
 module tb_chain_top;
   import cnm_pkg::*;
 
   timeunit 1ns;
   timeprecision 1ps;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned WATCHDOG_CYCLES = 300_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -93,6 +93,77 @@ module tb_chain_top;
     repeat (count) @(posedge clk);
   endtask
 
+  // Repair registers of every collar, by array id
+  repair_reg_t collar_reg[NUM_ARRAYS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat
+      assign collar_reg[b*NUM_WAYS+w] = {
+        dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.o_spare,
+        dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.o_col
+      };
+    end
+    for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag
+      assign collar_reg[TAG_ID_BASE+b*TAGS_PER_BANK+t] = {
+        dut.u_core.g_bank[b].u_bank_port.g_tag[t].u_collar.o_spare,
+        dut.u_core.g_bank[b].u_bank_port.g_tag[t].u_collar.o_col
+      };
+    end
+    for (genvar f = 0; f < SFS_PER_BANK; f++) begin : g_sf
+      assign collar_reg[SF_ID_BASE+b*SFS_PER_BANK+f] = {
+        dut.u_core.g_bank[b].u_bank_port.g_sf[f].u_collar.o_spare,
+        dut.u_core.g_bank[b].u_bank_port.g_sf[f].u_collar.o_col
+      };
+    end
+  end
+
+  // Random image written behind the repair distribution's back, and the
+  // collar contents that the interface specification gives for it
+  img_entry_t image[NUM_ARRAYS];
+
+  task automatic deposit_image();
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      int rows;
+      int base;
+      rows = (id < TAG_ID_BASE) ? DAT_ROWS : TAG_ROWS;
+      base = $urandom % rows;
+      image[id] = '0;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        image[id].spare[i].valid = ($urandom % 3) != 0;
+        image[id].spare[i].row = ROW_W'((base + i * 37) % rows);
+        image[id].spare[i].fused = $urandom % 2;
+        image[id].retired[i] = ($urandom % 5) == 0;
+      end
+      image[id].col.valid = $urandom % 2;
+      image[id].col.idx = BIT_IDX_W'($urandom % ((id < TAG_ID_BASE) ? DAT_BITS :
+                                                (id < SF_ID_BASE) ? TAG_BITS : SF_BITS));
+      image[id].spio_retired = ($urandom % 8) == 0;
+      dut.u_core.u_repair_dist.u_ram.g_tile[0].g_256x64.u_macro.mem[id] = image[id];
+    end
+  endtask
+
+  task automatic check_collars();
+    int bad;
+    bad = 0;
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      repair_reg_t want;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        want.spare[i].valid = image[id].spare[i].valid && !image[id].retired[i];
+        want.spare[i].retired = image[id].retired[i];
+        want.spare[i].row = image[id].spare[i].row;
+      end
+      want.col.valid = image[id].col.valid && !image[id].spio_retired;
+      want.col.idx = image[id].col.idx;
+      if (collar_reg[id] !== want) begin
+        bad++;
+        if (bad <= 5) begin
+          check(1'b0, $sformatf("collar %0d holds %h, image gives %h", id, collar_reg[id], want));
+        end
+      end
+    end
+    check(bad == 0, $sformatf("%0d collars differ from the image", bad));
+  endtask
+
   logic [31:0] status;
   logic [31:0] poweron;
   int unsigned start;
@@ -129,6 +200,15 @@ module tb_chain_top;
     u_tap.reg_poll(REG_STATUS, 32'h1 << ST_BUSY, 32'h0, 100, status);
     check(status[ST_CHAIN_ERR] == 1'b0, $sformatf("chain error after the net was repaired, STATUS %h", status));
     check(func_ready == 1'b1, "func_ready low after a good reload");
+
+    // A random image reaches every collar and reads back clean
+    deposit_image();
+    u_tap.reg_write(REG_CTRL, 32'h1 << CTRL_RELOAD);
+    wait_cycles(4 * CHAIN_LEN);
+    u_tap.reg_poll(REG_STATUS, 32'h1 << ST_BUSY, 32'h0, 100, status);
+    check(status[ST_CHAIN_ERR] == 1'b0, $sformatf("chain error with a random image, STATUS %h", status));
+    check(func_ready == 1'b1, "func_ready low after a random image");
+    check_collars();
 
     errors += u_tap.error_count;
     if (errors == 0) begin
