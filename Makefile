@@ -12,9 +12,11 @@ TEST_JOBS ?= $(NPROC)
 TESTS ?= dv/*/tests.txt
 
 # Shipped builds: top module and file list of each
-BUILDS := factory
+BUILDS := factory field
 factory_TOP := cnm_mbist_factory
 factory_FILES := rtl/factory.f
+field_TOP := cnm_mbist_field
+field_FILES := rtl/field.f
 
 MACRO_DECLS := syn/cnm_macros.sv
 VLT_WAIVERS := rtl/lint/verilator.vlt
@@ -78,12 +80,15 @@ repair-maps:
 	python3 scripts/run_tests.py --tests 'dv/ra/tests.txt' --build $(BUILD_DIR)/repair-maps \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --only ra_random_full
 
-# Full-size synthesis of the factory build at the slow corner
+# Full-size synthesis of one build at the slow corner (BUILD=factory or field)
+BUILD ?= factory
+SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out factory,$(BUILD)),-$(BUILD))
+
 synth:
-	@mkdir -p $(BUILD_DIR)/synth
-	$(call SYNTH_CMD,$(factory_TOP),$(factory_FILES),syn/$(factory_TOP).sdc,$(BUILD_DIR)/synth) \
-	  2>&1 | tee $(BUILD_DIR)/synth/synth.log
-	python3 scripts/synth_summary.py $(BUILD_DIR)/synth
+	@mkdir -p $(SYNTH_DIR)
+	$(call SYNTH_CMD,$($(BUILD)_TOP),$($(BUILD)_FILES),syn/$($(BUILD)_TOP).sdc,$(SYNTH_DIR)) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
+	python3 scripts/synth_summary.py $(SYNTH_DIR)
 
 # Mutants: each row of the table applied to a copy of rtl/ and run against its test
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
@@ -123,3 +128,15 @@ model:
 	    || { echo "FAIL $$name, see $$out.log"; failed=1; }; \
 	done; \
 	exit $$failed
+
+# Largest number of cycles that online test adds to a snoop, from the
+# top-level test that fails above the limit
+.PHONY: snoop-latency
+
+snoop-latency:
+	@python3 scripts/run_tests.py --tests 'dv/field/tests.txt' --build $(BUILD_DIR)/snoop-latency \
+	  --jobs 1 --seed $(SEED) --timeout $(TEST_TIMEOUT) --sims sim --only online_snoop_latency; \
+	status=$$?; \
+	grep -h '^snoop-latency:' $(BUILD_DIR)/snoop-latency/online_snoop_latency/sim.log \
+	  || echo "snoop-latency: no figure, the test did not get that far"; \
+	exit $$status

@@ -33,12 +33,34 @@ module cnm_mbist_core
 
   // eFuse
   output efuse_req_t o_efuse,
-  input  efuse_rsp_t i_efuse
+  input  efuse_rsp_t i_efuse,
+
+  // Field build only: APB4 slave, interrupt, way lock and coherence events
+  input  apb_req_t                  i_apb_req,
+  output apb_rsp_t                  o_apb_rsp,
+  output logic                      o_irq,
+  output lock_req_t [NUM_BANKS-1:0] o_lock_req,
+  input  logic      [NUM_BANKS-1:0] i_lock_gnt,
+  input  coh_evt_t  [NUM_BANKS-1:0] i_coh_evt
 );
+
+  localparam bit FIELD = (BUILD == BUILD_FIELD);
 
   // Register bus and configuration
   reg_req_t reg_req;
   reg_rsp_t reg_rsp;
+  reg_req_t tap_reg_req;
+  reg_rsp_t tap_reg_rsp;
+
+  // Field units on the register bus, interrupt sources
+  reg_req_t onl_reg_req;
+  reg_rsp_t onl_reg_rsp;
+  reg_req_t rec_reg_req;
+  reg_rsp_t rec_reg_rsp;
+  logic onl_irq_repair;
+  logic onl_irq_error;
+  logic rec_irq_trigger;
+  logic rec_irq_frozen;
 
   logic tap_logic_reset;
   logic tap_acc_valid;
@@ -114,6 +136,8 @@ module cnm_mbist_core
   img_rsp_t fuse_img_rsp;
   img_req_t reg_img_req;
   img_rsp_t reg_img_rsp;
+  img_req_t onl_img_req;
+  img_rsp_t onl_img_rsp;
   res_wr_t res_wr;
   res_rd_t res_rd;
   logic [RESULT_W-1:0] res_rdata;
@@ -166,11 +190,46 @@ module cnm_mbist_core
     .o_acc_rdata   (tap_acc_rdata),
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .o_reg_req     (reg_req),
-    .i_reg_rsp     (reg_rsp)
+    .o_reg_req     (tap_reg_req),
+    .i_reg_rsp     (tap_reg_rsp)
   );
 
-  cnm_regs u_regs (
+  // APB4 slave and the register bus arbiter, TAP first
+  if (FIELD) begin : g_apb
+    reg_req_t apb_reg_req;
+    reg_rsp_t apb_reg_rsp;
+
+    cnm_apb u_apb (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_apb     (i_apb_req),
+      .o_apb     (o_apb_rsp),
+      .o_reg_req (apb_reg_req),
+      .i_reg_rsp (apb_reg_rsp)
+    );
+
+    cnm_reg_arb #(
+      .NUM_REQ (2)
+    ) u_reg_arb (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   ({apb_reg_req, tap_reg_req}),
+      .o_rsp   ({apb_reg_rsp, tap_reg_rsp}),
+      .o_req   (reg_req),
+      .i_rsp   (reg_rsp)
+    );
+  end else begin : g_no_apb
+    logic unused_apb;
+
+    assign unused_apb  = ^i_apb_req;
+    assign o_apb_rsp   = '0;
+    assign reg_req     = tap_reg_req;
+    assign tap_reg_rsp = reg_rsp;
+  end
+
+  cnm_regs #(
+    .BUILD (BUILD)
+  ) u_regs (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_reg_req        (reg_req),
@@ -206,7 +265,16 @@ module cnm_mbist_core
     .i_res_rdata      (res_rdata),
     .i_res_rvalid     (res_rvalid),
     .o_img_req        (reg_img_req),
-    .i_img_rsp        (reg_img_rsp)
+    .i_img_rsp        (reg_img_rsp),
+    .o_onl_req        (onl_reg_req),
+    .i_onl_rsp        (onl_reg_rsp),
+    .o_rec_req        (rec_reg_req),
+    .i_rec_rsp        (rec_reg_rsp),
+    .i_onl_irq_repair (onl_irq_repair),
+    .i_onl_irq_error  (onl_irq_error),
+    .i_rec_irq_trigger(rec_irq_trigger),
+    .i_rec_irq_frozen (rec_irq_frozen),
+    .o_irq            (o_irq)
   );
 
   cnm_result_file u_result_file (
@@ -284,17 +352,24 @@ module cnm_mbist_core
     .o_done       (march_done)
   );
 
-  // Bank ports, collars and arrays
+  // Bank ports, collars and arrays. In the field build the data request path
+  // passes the bank's online port on its way to the bank port.
+  dat_req_t   [NUM_BANKS-1:0] bp_dat_req;
+  logic       [NUM_BANKS-1:0] bp_dat_ready;
+  dat_rdata_t [NUM_BANKS-1:0] bp_dat_rdata;
+  entry_load_t entry_load;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     cnm_bank_port #(
-      .BANK (b)
+      .BANK       (b),
+      .ENTRY_LOAD (FIELD)
     ) u_bank_port (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_func_en     (func_en),
-      .i_dat_req     (i_dat_req[b]),
-      .o_dat_ready   (o_dat_ready[b]),
-      .o_dat_rdata   (o_dat_rdata[b]),
+      .i_dat_req     (bp_dat_req[b]),
+      .o_dat_ready   (bp_dat_ready[b]),
+      .o_dat_rdata   (bp_dat_rdata[b]),
       .i_tag_req     (i_tag_req[b]),
       .o_tag_ready   (o_tag_ready[b]),
       .o_tag_rdata   (o_tag_rdata[b]),
@@ -312,7 +387,8 @@ module cnm_mbist_core
       .i_chain_tag   (chain_tag_in[b]),
       .o_chain_tag   (chain_tag_out[b]),
       .i_chain_sf    (chain_sf_in[b]),
-      .o_chain_sf    (chain_sf_out[b])
+      .o_chain_sf    (chain_sf_out[b]),
+      .i_entry_load  (entry_load)
     );
   end
 
@@ -385,6 +461,8 @@ module cnm_mbist_core
     .o_ra_img_rsp   (ra_img_rsp),
     .i_reg_img_req  (reg_img_req),
     .o_reg_img_rsp  (reg_img_rsp),
+    .i_onl_img_req  (onl_img_req),
+    .o_onl_img_rsp  (onl_img_rsp),
     .i_load         (chain_load),
     .o_load_done    (chain_done),
     .o_load_err     (chain_err),
@@ -410,6 +488,74 @@ module cnm_mbist_core
     .o_img_req    (fuse_img_req),
     .i_img_rsp    (fuse_img_rsp)
   );
+
+  // Online engine with the online port of each bank, and the recorder
+  if (FIELD) begin : g_field
+    cnm_online_pkg::onl_cmd_t onl_cmd;
+    cnm_online_pkg::onl_rsp_t [NUM_BANKS-1:0] onl_rsp;
+
+    cnm_online u_online (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_func_en      (func_en),
+      .i_poweron_done (poweron_done),
+      .i_fuse_busy    (fuse_prog_busy),
+      .i_reg_req      (onl_reg_req),
+      .o_reg_rsp      (onl_reg_rsp),
+      .o_cmd          (onl_cmd),
+      .i_rsp          (onl_rsp),
+      .o_lock_req     (o_lock_req),
+      .i_lock_gnt     (i_lock_gnt),
+      .o_entry_load   (entry_load),
+      .o_img_req      (onl_img_req),
+      .i_img_rsp      (onl_img_rsp),
+      .o_irq_repair   (onl_irq_repair),
+      .o_irq_error    (onl_irq_error)
+    );
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_port
+      cnm_online_port #(
+        .BANK (b)
+      ) u_online_port (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_dat_req   (i_dat_req[b]),
+        .o_dat_ready (o_dat_ready[b]),
+        .o_dat_rdata (o_dat_rdata[b]),
+        .o_bp_req    (bp_dat_req[b]),
+        .i_bp_ready  (bp_dat_ready[b]),
+        .i_bp_rdata  (bp_dat_rdata[b]),
+        .i_cmd       (onl_cmd),
+        .o_rsp       (onl_rsp[b])
+      );
+    end
+
+    cnm_recorder u_recorder (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_evt         (i_coh_evt),
+      .i_reg_req     (rec_reg_req),
+      .o_reg_rsp     (rec_reg_rsp),
+      .o_irq_trigger (rec_irq_trigger),
+      .o_irq_frozen  (rec_irq_frozen)
+    );
+  end else begin : g_factory
+    logic unused_field_in;
+
+    assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp};
+    assign bp_dat_req      = i_dat_req;
+    assign o_dat_ready     = bp_dat_ready;
+    assign o_dat_rdata     = bp_dat_rdata;
+    assign entry_load      = '0;
+    assign onl_img_req     = '0;
+    assign onl_reg_rsp     = '0;
+    assign rec_reg_rsp     = '0;
+    assign onl_irq_repair  = 1'b0;
+    assign onl_irq_error   = 1'b0;
+    assign rec_irq_trigger = 1'b0;
+    assign rec_irq_frozen  = 1'b0;
+    assign o_lock_req      = '0;
+  end
 
   // Func ready follows the bank ports' ready exactly: one cycle after
   // func_en rises, and low at once when func_en falls or reset arrives

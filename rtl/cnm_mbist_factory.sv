@@ -32,6 +32,11 @@ module cnm_mbist_factory
   input  efuse_rsp_t i_efuse
 );
 
+  // The core's field-build outputs stay open in this build
+  apb_rsp_t unused_apb_rsp;
+  logic unused_irq;
+  lock_req_t [NUM_BANKS-1:0] unused_lock_req;
+
   cnm_mbist_core #(
     .BUILD (BUILD_FACTORY)
   ) u_core (
@@ -55,7 +60,13 @@ module cnm_mbist_factory
     .o_sf_ready      (o_sf_ready),
     .o_sf_rdata      (o_sf_rdata),
     .o_efuse         (o_efuse),
-    .i_efuse         (i_efuse)
+    .i_efuse         (i_efuse),
+    .i_apb_req       ('0),
+    .o_apb_rsp       (unused_apb_rsp),
+    .o_irq           (unused_irq),
+    .o_lock_req      (unused_lock_req),
+    .i_lock_gnt      ('0),
+    .i_coh_evt       ('0)
   );
 
 endmodule

@@ -429,6 +429,18 @@ package cnm_pkg;
   localparam int unsigned ST_PORT_ERR = 11;  // sticky
   localparam int unsigned ST_CMD_ERR = 12;  // sticky
 
+  // Fields of BUDGET, ALGO, RANGE and FUSE
+  localparam int unsigned BUDGET_FIELD_W = 6;
+  localparam int unsigned BUDGET_LIMIT = 32;
+  localparam int unsigned ALGO_ALG_LSB = 0;
+  localparam int unsigned ALGO_ROW_FAST_BIT = 3;
+  localparam int unsigned ALGO_NUM_ELEMS_LSB = 4;
+  localparam int unsigned ALGO_NUM_ELEMS_W = 5;
+  localparam int unsigned RANGE_FIRST_LSB = 0;
+  localparam int unsigned RANGE_LAST_LSB = 8;
+  localparam int unsigned FUSE_USED_LSB = 0;
+  localparam int unsigned FUSE_BAD_LSB = 8;
+
   // TAP
   localparam int unsigned IR_W = 4;
   localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;

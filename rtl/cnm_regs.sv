@@ -1,53 +1,68 @@
 // Control and status registers on the register bus. Direct registers answer
-// one cycle after the request; RESULT and IMAGE_LO/HI read the result file or
-// the repair image entry of SEL first and answer when its data returns. One
-// access is served at a time, and the requester holds valid until the ack.
+// one cycle after the request. RESULT and IMAGE_LO/HI read the result file or
+// the repair image entry of SEL first, and in the field build the online and
+// recorder blocks are passed on to their units, so those answer when the data
+// returns. One access is served at a time and the requester holds valid until
+// the ack.
 module cnm_regs
   import cnm_pkg::*;
-(
-  input logic i_clk,
-  input logic i_rst_n,
+#(
+    parameter int unsigned BUILD = BUILD_FACTORY
+) (
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  reg_req_t i_reg_req,
-  output reg_rsp_t o_reg_rsp,
+    input  reg_req_t i_reg_req,
+    output reg_rsp_t o_reg_rsp,
 
-  // Configuration and commands
-  output logic        [           5:0] o_budget,
-  output march_alg_e                   o_alg,
-  output logic                         o_row_fast,
-  output logic        [    NUM_BG-1:0] o_bg_mask,
-  output logic        [ARRAY_ID_W-1:0] o_range_first,
-  output logic        [ARRAY_ID_W-1:0] o_range_last,
-  output march_elem_t [ MAX_ELEMS-1:0] o_elems,
-  output logic        [           4:0] o_num_elems,
-  output logic                         o_cmd_run,
-  output logic                         o_cmd_fuse_prog,
-  output logic                         o_cmd_reload,
+    // Configuration and commands
+    output logic        [           5:0] o_budget,
+    output march_alg_e                   o_alg,
+    output logic                         o_row_fast,
+    output logic        [    NUM_BG-1:0] o_bg_mask,
+    output logic        [ARRAY_ID_W-1:0] o_range_first,
+    output logic        [ARRAY_ID_W-1:0] o_range_last,
+    output march_elem_t [ MAX_ELEMS-1:0] o_elems,
+    output logic        [           4:0] o_num_elems,
+    output logic                         o_cmd_run,
+    output logic                         o_cmd_fuse_prog,
+    output logic                         o_cmd_reload,
 
-  // Status sources
-  input logic        i_busy,
-  input logic        i_func_ready,
-  input logic        i_poweron_done,
-  input logic [31:0] i_poweron_cycles,
-  input logic        i_run_done,
-  input logic        i_unrep,
-  input logic        i_transient,
-  input logic        i_chain_err,
-  input logic        i_fuse_busy,
-  input logic        i_fuse_done,
-  input logic        i_fuse_err,
-  input logic        i_fuse_full,
-  input logic [ 7:0] i_fuse_used,
-  input logic [ 7:0] i_fuse_bad,
-  input logic        i_port_err,
-  input logic        i_cmd_err,
+    // Status sources
+    input logic        i_busy,
+    input logic        i_func_ready,
+    input logic        i_poweron_done,
+    input logic [31:0] i_poweron_cycles,
+    input logic        i_run_done,
+    input logic        i_unrep,
+    input logic        i_transient,
+    input logic        i_chain_err,
+    input logic        i_fuse_busy,
+    input logic        i_fuse_done,
+    input logic        i_fuse_err,
+    input logic        i_fuse_full,
+    input logic [ 7:0] i_fuse_used,
+    input logic [ 7:0] i_fuse_bad,
+    input logic        i_port_err,
+    input logic        i_cmd_err,
 
-  // Result file and repair image reads
-  output res_rd_t                 o_res_rd,
-  input  logic     [RESULT_W-1:0] i_res_rdata,
-  input  logic                    i_res_rvalid,
-  output img_req_t                o_img_req,
-  input  img_rsp_t                i_img_rsp
+    // Result file and repair image reads
+    output res_rd_t                 o_res_rd,
+    input  logic     [RESULT_W-1:0] i_res_rdata,
+    input  logic                    i_res_rvalid,
+    output img_req_t                o_img_req,
+    input  img_rsp_t                i_img_rsp,
+
+    // Field build: unit register blocks and interrupt
+    output reg_req_t o_onl_req,
+    input  reg_rsp_t i_onl_rsp,
+    output reg_req_t o_rec_req,
+    input  reg_rsp_t i_rec_rsp,
+    input  logic     i_onl_irq_repair,
+    input  logic     i_onl_irq_error,
+    input  logic     i_rec_irq_trigger,
+    input  logic     i_rec_irq_frozen,
+    output logic     o_irq
 );
 
   typedef enum logic [2:0] {
@@ -55,19 +70,18 @@ module cnm_regs
     BUS_RESP     = 3'd1,
     BUS_RES_WAIT = 3'd2,
     BUS_IMG_REQ  = 3'd3,
-    BUS_IMG_WAIT = 3'd4
+    BUS_IMG_WAIT = 3'd4,
+    BUS_UNIT     = 3'd5
   } bus_state_e;
 
+  localparam bit FIELD = (BUILD == BUILD_FIELD);
+  localparam int unsigned BLOCK_W = REG_ADDR_W - UNIT_REG_W;
+
   localparam logic [5:0] BUDGET_RESET = 6'd16;
-  localparam logic [5:0] BUDGET_MAX = 6'd32;
+  localparam logic [5:0] BUDGET_MAX = 6'(BUDGET_LIMIT);
   localparam logic [4:0] ELEMS_MAX = 5'd16;
   localparam logic [ARRAY_ID_W-1:0] RANGE_LAST_RESET = ARRAY_ID_W'(NUM_ARRAYS - 1);
   localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS);
-
-  // ALGO fields
-  localparam int unsigned ALGO_ALG_LSB = 0;
-  localparam int unsigned ALGO_ROW_FAST_BIT = 3;
-  localparam int unsigned ALGO_NUM_ELEMS_LSB = 4;
 
   // Sticky STATUS bits and their sources
   localparam logic [31:0] STICKY_MASK = (32'd1 << ST_RUN_DONE) | (32'd1 << ST_UNREPAIRABLE) |
@@ -96,6 +110,12 @@ module cnm_regs
   logic cmd_fuse_prog_r;
   logic cmd_reload_r;
   logic fuse_prog_refused_r;
+  logic [4:0] num_elems_run_r;
+  logic unit_rec_r;
+  logic poweron_done_r;
+  logic [NUM_IRQ-1:0] irq_status_r;
+  logic [NUM_IRQ-1:0] irq_enable_r;
+  logic irq_r;
 
   logic take;
   logic take_write;
@@ -109,12 +129,31 @@ module cnm_regs
   logic [4:0] num_elems_wr;
   logic fuse_prog_wr;
   logic fuse_prog_ok;
+  logic table_locked;
+  logic elem_refused;
+  logic is_irq;
+  logic is_onl;
+  logic is_rec;
+  logic unit_ack;
+  reg_req_t unit_req;
+  reg_rsp_t unit_rsp;
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] irq_status_nxt;
+  logic [NUM_IRQ-1:0] irq_enable_nxt;
 
   // Decode
-  assign take       = i_reg_req.valid && (state_r == BUS_IDLE);
+  assign take = i_reg_req.valid && (state_r == BUS_IDLE);
   assign take_write = take && i_reg_req.write;
-  assign is_elem    = (i_reg_req.addr[REG_ADDR_W-1:ELEM_IDX_W] == REG_ELEM0[REG_ADDR_W-1:ELEM_IDX_W]);
-  assign elem_idx   = i_reg_req.addr[ELEM_IDX_W-1:0];
+  assign is_elem = (i_reg_req.addr[REG_ADDR_W-1:ELEM_IDX_W] == REG_ELEM0[REG_ADDR_W-1:ELEM_IDX_W]);
+  assign elem_idx = i_reg_req.addr[ELEM_IDX_W-1:0];
+  assign is_irq = FIELD && (i_reg_req.addr == REG_IRQ_STATUS || i_reg_req.addr == REG_IRQ_ENABLE);
+  assign is_onl     = FIELD && (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_ONL_BASE[REG_ADDR_W-1:UNIT_REG_W]);
+  assign is_rec     = FIELD && (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_REC_BASE[REG_ADDR_W-1:UNIT_REG_W]);
+
+  // A RUN and its retests use the element table as it was at the start, so
+  // the table is locked from the command pulse on, before BUSY rises
+  assign table_locked = i_busy || cmd_run_r || cmd_reload_r;
+  assign elem_refused = is_elem && i_reg_req.write && table_locked;
 
   // Fuse programming only while no offline operation runs, so the fuse
   // controller's read-modify-write of the image never meets the analysis
@@ -127,7 +166,7 @@ module cnm_regs
       REG_ID, REG_CTRL, REG_STATUS, REG_BUDGET, REG_ALGO, REG_BGSEL, REG_RANGE, REG_POWERON,
       REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI:
       is_known = 1'b1;
-      default: is_known = is_elem;
+      default: is_known = is_elem || is_irq || is_onl || is_rec;
     endcase
   end
 
@@ -166,6 +205,12 @@ module cnm_regs
       REG_POWERON: direct_rdata = i_poweron_cycles;
       REG_FUSE:    direct_rdata[15:0] = {i_fuse_bad, i_fuse_used};
       REG_SEL:     direct_rdata[ARRAY_ID_W-1:0] = sel_r;
+      REG_IRQ_STATUS: begin
+        if (FIELD) direct_rdata[NUM_IRQ-1:0] = irq_status_r;
+      end
+      REG_IRQ_ENABLE: begin
+        if (FIELD) direct_rdata[NUM_IRQ-1:0] = irq_enable_r;
+      end
       default: begin
         if (is_elem) begin
           direct_rdata = elems_r[elem_idx];
@@ -212,6 +257,8 @@ module cnm_regs
                          (i_reg_req.addr == REG_IMAGE_LO || i_reg_req.addr == REG_IMAGE_HI)) begin
               o_img_req.valid <= 1'b1;
               state_r         <= BUS_IMG_REQ;
+            end else if (is_onl || is_rec) begin
+              state_r <= BUS_UNIT;
             end else begin
               state_r <= BUS_RESP;
             end
@@ -236,6 +283,11 @@ module cnm_regs
             state_r <= BUS_RESP;
           end
         end
+        BUS_UNIT: begin
+          if (unit_ack) begin
+            state_r <= BUS_RESP;
+          end
+        end
         default:  state_r <= BUS_IDLE;
       endcase
     end
@@ -253,11 +305,37 @@ module cnm_regs
   assign o_img_req.write = 1'b0;
   assign o_img_req.wdata = '0;
 
+  // Unit blocks, passed on with the word offset in the low address bits. The
+  // requester holds its access until our ack, so only the block is registered.
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      unit_rec_r <= is_rec;
+    end
+  end
+
+  always_comb begin
+    unit_req       = i_reg_req;
+    unit_req.valid = FIELD && (state_r == BUS_UNIT);
+    unit_req.addr  = {{BLOCK_W{1'b0}}, i_reg_req.addr[UNIT_REG_W-1:0]};
+  end
+
+  assign unit_rsp = unit_rec_r ? i_rec_rsp : i_onl_rsp;
+  assign unit_ack = FIELD && (state_r == BUS_UNIT) && unit_rsp.ack;
+  always_comb begin
+    o_onl_req       = unit_req;
+    o_onl_req.valid = unit_req.valid && !unit_rec_r;
+    o_rec_req       = unit_req;
+    o_rec_req.valid = unit_req.valid && unit_rec_r;
+  end
+
   // Response
   always_ff @(posedge i_clk) begin
     if (take) begin
-      rsp_err_r   <= !is_known;
+      rsp_err_r   <= !is_known || elem_refused;
       rsp_rdata_r <= direct_rdata;
+    end else if (unit_ack) begin
+      rsp_err_r   <= unit_rsp.err;
+      rsp_rdata_r <= unit_rsp.rdata;
     end else if (state_r == BUS_RES_WAIT && i_res_rvalid) begin
       rsp_rdata_r <= i_res_rdata;
     end else if (state_r == BUS_IMG_WAIT && i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1]) begin
@@ -291,12 +369,12 @@ module cnm_regs
         end
         REG_BGSEL:  bg_mask_r <= i_reg_req.wdata[NUM_BG-1:0];
         REG_RANGE: begin
-          range_first_r <= i_reg_req.wdata[0+:ARRAY_ID_W];
-          range_last_r  <= i_reg_req.wdata[8+:ARRAY_ID_W];
+          range_first_r <= i_reg_req.wdata[RANGE_FIRST_LSB+:ARRAY_ID_W];
+          range_last_r  <= i_reg_req.wdata[RANGE_LAST_LSB+:ARRAY_ID_W];
         end
         REG_SEL:    sel_r <= i_reg_req.wdata[ARRAY_ID_W-1:0];
         default: begin
-          if (is_elem) begin
+          if (is_elem && !table_locked) begin
             elems_r[elem_idx] <= i_reg_req.wdata;
           end
         end
@@ -315,18 +393,71 @@ module cnm_regs
     end
   end
 
+  // Element count of the running table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      num_elems_run_r <= '0;
+    end else if (!table_locked) begin
+      num_elems_run_r <= num_elems_r;
+    end
+  end
+
+  // Interrupt status, enable and line
+  always_comb begin
+    irq_set                   = '0;
+    irq_set[IRQ_POWERON_DONE] = i_poweron_done && !poweron_done_r;
+    irq_set[IRQ_RUN_DONE]     = i_run_done;
+    irq_set[IRQ_UNREPAIRABLE] = i_unrep;
+    irq_set[IRQ_CHAIN_ERR]    = i_chain_err;
+    irq_set[IRQ_FUSE_DONE]    = i_fuse_done;
+    irq_set[IRQ_FUSE_ERR]     = i_fuse_err;
+    irq_set[IRQ_PORT_ERR]     = i_port_err;
+    irq_set[IRQ_CMD_ERR]      = i_cmd_err || fuse_prog_refused_r;
+    irq_set[IRQ_ONL_REPAIR]   = i_onl_irq_repair;
+    irq_set[IRQ_ONL_ERROR]    = i_onl_irq_error;
+    irq_set[IRQ_REC_TRIGGER]  = i_rec_irq_trigger;
+    irq_set[IRQ_REC_FROZEN]   = i_rec_irq_frozen;
+  end
+
+  always_comb begin
+    irq_status_nxt = irq_status_r | irq_set;
+    irq_enable_nxt = irq_enable_r;
+    if (take_write && i_reg_req.addr == REG_IRQ_STATUS) begin
+      irq_status_nxt = (irq_status_r & ~i_reg_req.wdata[NUM_IRQ-1:0]) | irq_set;
+    end
+    if (take_write && i_reg_req.addr == REG_IRQ_ENABLE) begin
+      irq_enable_nxt = i_reg_req.wdata[NUM_IRQ-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !FIELD) begin
+      poweron_done_r <= 1'b0;
+      irq_status_r   <= '0;
+      irq_enable_r   <= '0;
+      irq_r          <= 1'b0;
+    end else begin
+      poweron_done_r <= i_poweron_done;
+      irq_status_r   <= irq_status_nxt;
+      irq_enable_r   <= irq_enable_nxt;
+      irq_r          <= |(irq_status_nxt & irq_enable_nxt);
+    end
+  end
+
+  assign o_irq = irq_r;
+
   // Command pulses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_run_r       <= 1'b0;
-      cmd_fuse_prog_r <= 1'b0;
-      cmd_reload_r    <= 1'b0;
+      cmd_run_r           <= 1'b0;
+      cmd_fuse_prog_r     <= 1'b0;
+      cmd_reload_r        <= 1'b0;
       fuse_prog_refused_r <= 1'b0;
     end else begin
-      cmd_run_r       <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RUN];
+      cmd_run_r <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RUN];
       cmd_fuse_prog_r <= fuse_prog_ok;
       fuse_prog_refused_r <= fuse_prog_wr && !fuse_prog_ok;
-      cmd_reload_r    <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RELOAD];
+      cmd_reload_r <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RELOAD];
     end
   end
 
@@ -337,7 +468,7 @@ module cnm_regs
   assign o_range_first   = range_first_r;
   assign o_range_last    = range_last_r;
   assign o_elems         = elems_r;
-  assign o_num_elems     = num_elems_r;
+  assign o_num_elems     = num_elems_run_r;
   assign o_cmd_run       = cmd_run_r;
   assign o_cmd_fuse_prog = cmd_fuse_prog_r;
   assign o_cmd_reload    = cmd_reload_r;
@@ -357,7 +488,7 @@ module cnm_regs
 
   property p_res_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_res_rd.valid && !i_res_rvalid |=> o_res_rd.valid && $stable(
-      o_res_rd.id
+        o_res_rd.id
     );
   endproperty
   a_res_held :
@@ -365,7 +496,7 @@ module cnm_regs
 
   property p_img_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_img_req.valid && !i_img_rsp.gnt |=> o_img_req.valid && $stable(
-      o_img_req.id
+        o_img_req.id
     );
   endproperty
   a_img_held :
@@ -377,9 +508,37 @@ module cnm_regs
   a_one_indirect :
   assert property (p_one_indirect);
 
+  property p_unit_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_onl_req.valid || o_rec_req.valid) && !unit_ack |=> $stable(
+        {o_onl_req, o_rec_req}
+    );
+  endproperty
+  a_unit_held :
+  assert property (p_unit_held);
+
+  property p_one_unit;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_onl_req.valid && o_rec_req.valid);
+  endproperty
+  a_one_unit :
+  assert property (p_one_unit);
+
+  property p_irq_level;
+    @(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r);
+  endproperty
+  a_irq_level :
+  assert property (p_irq_level);
+
+  property p_table_frozen;
+    @(posedge i_clk) disable iff (!i_rst_n) table_locked |=> $stable(
+        elems_r
+    );
+  endproperty
+  a_table_frozen :
+  assert property (p_table_frozen);
+
   property p_req_held;
     @(posedge i_clk) disable iff (!i_rst_n) i_reg_req.valid && !o_reg_rsp.ack |=> i_reg_req.valid && $stable(
-      i_reg_req
+        i_reg_req
     );
   endproperty
   a_req_held :

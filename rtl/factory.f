@@ -1,5 +1,6 @@
 rtl/cnm_pkg.sv
 rtl/cnm_ra_pkg.sv
+rtl/cnm_online_pkg.sv
 rtl/cnm_sync.sv
 rtl/cnm_ram_sp.sv
 rtl/cnm_ram_1r1w.sv
@@ -12,10 +13,12 @@ rtl/cnm_result_file.sv
 rtl/cnm_sched.sv
 rtl/cnm_march_rom.sv
 rtl/cnm_march.sv
+rtl/cnm_clock_gate.sv
 rtl/cnm_ram_repairable.sv
 rtl/cnm_collar.sv
 rtl/cnm_io_shift.sv
 rtl/cnm_strobe_port.sv
+rtl/cnm_compare_slot.sv
 rtl/cnm_bank_port.sv
 rtl/cnm_fail_lanes.sv
 rtl/cnm_ra_update.sv

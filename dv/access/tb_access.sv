@@ -285,6 +285,7 @@ module tb_access;
   logic [2:0] m_alg;
   logic m_row_fast;
   logic [4:0] m_num_elems;
+  logic [4:0] m_run_elems;
   logic [12:0] m_bgsel;
   logic [7:0] m_first;
   logic [7:0] m_last;
@@ -300,6 +301,7 @@ module tb_access;
     m_alg       = 3'd2;
     m_row_fast  = 1'b0;
     m_num_elems = 5'd0;
+    m_run_elems = 5'd0;
     m_bgsel     = 13'd1;
     m_first     = 8'd0;
     m_last      = 8'd175;
@@ -310,6 +312,11 @@ module tb_access;
 
   function automatic bit model_known(input logic [REG_ADDR_W-1:0] addr);
     return (addr <= 12'h00C) || (addr >= 12'h010 && addr <= 12'h01F);
+  endfunction
+
+  // The element table is locked while BUSY: such a write is refused with err
+  function automatic bit model_refused(input bit write, input logic [REG_ADDR_W-1:0] addr);
+    return !model_known(addr) || (write && addr >= 12'h010 && addr <= 12'h01F && src_busy);
   endfunction
 
   function automatic void model_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
@@ -333,6 +340,7 @@ module tb_access;
         m_alg       = data[2:0];
         m_row_fast  = data[3];
         m_num_elems = (data[8:4] > 16) ? 5'd16 : data[8:4];
+        if (!src_busy) m_run_elems = m_num_elems;
       end
       12'h005: m_bgsel = data[12:0];
       12'h006: begin
@@ -341,7 +349,7 @@ module tb_access;
       end
       12'h009: m_sel = data[7:0];
       default: begin
-        if (addr >= 12'h010 && addr <= 12'h01F) m_elem[addr-12'h010] = data;
+        if (addr >= 12'h010 && addr <= 12'h01F && !src_busy) m_elem[addr-12'h010] = data;
       end
     endcase
   endfunction
@@ -369,10 +377,11 @@ module tb_access;
 
   // Configuration outputs against the model
   task automatic check_outputs(input string where);
+    if (!src_busy) m_run_elems = m_num_elems;
     check(budget == m_budget, $sformatf("%s: o_budget %0d, model %0d", where, budget, m_budget));
     check(alg == march_alg_e'(m_alg), $sformatf("%s: o_alg %0d, model %0d", where, alg, m_alg));
     check(row_fast == m_row_fast, $sformatf("%s: o_row_fast", where));
-    check(num_elems == m_num_elems, $sformatf("%s: o_num_elems %0d, model %0d", where, num_elems, m_num_elems));
+    check(num_elems == m_run_elems, $sformatf("%s: o_num_elems %0d, model %0d", where, num_elems, m_run_elems));
     check(bg_mask == m_bgsel, $sformatf("%s: o_bg_mask %h, model %h", where, bg_mask, m_bgsel));
     check(range_first == m_first && range_last == m_last, $sformatf("%s: o_range", where));
     for (int i = 0; i < NUM_ELEM_REGS; i++) begin
@@ -398,7 +407,7 @@ module tb_access;
   endtask
 
   task automatic write_model(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
-    u_bfm.reg_write(addr, data);
+    u_bfm.reg_write(addr, data, model_refused(1'b1, addr));
     model_write(addr, data);
   endtask
 
@@ -413,6 +422,7 @@ module tb_access;
 
   task automatic randomize_sources();
     @(negedge clk);
+    if (!src_busy) m_run_elems = m_num_elems;
     src_busy           = 1'($urandom);
     src_func_ready     = 1'($urandom);
     src_poweron_done   = 1'($urandom);
@@ -776,7 +786,10 @@ module tb_access;
     check(issue_count == issues, "in reset: access issued");
     read_check(12'h015, "in reset");
 
-    // Update around the end of the reset
+    // Update around the end of the reset. BUSY is held low because these
+    // updates write the element table.
+    @(negedge clk);
+    src_busy = 1'b0;
     u_bfm.select_ir(IR_REGACC);
     for (int offset = 0; offset < 40; offset++) begin
       wait_crossing_idle("reset edge");
@@ -1010,7 +1023,7 @@ module tb_access;
       if (kind < 8) begin
         collect(status, rdata, where);
         if (now_count == 1) begin
-          check(status[TAP_ST_ERR] == !model_known(addr),
+          check(status[TAP_ST_ERR] == model_refused(write, addr),
                 $sformatf("%s: err %0b for address 0x%03h", where, status[TAP_ST_ERR], addr));
           if (!write && model_known(addr)) begin
             check(rdata == expected, $sformatf("%s: read 0x%03h = %h, model %h", where, addr, rdata, expected));

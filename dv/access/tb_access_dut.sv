@@ -120,7 +120,16 @@ module tb_access_dut
     .i_res_rdata      (res_rdata),
     .i_res_rvalid     (res_rvalid),
     .o_img_req        (img_req),
-    .i_img_rsp        (img_rsp)
+    .i_img_rsp        (img_rsp),
+    .o_onl_req        (),
+    .i_onl_rsp        ('0),
+    .o_rec_req        (),
+    .i_rec_rsp        ('0),
+    .i_onl_irq_repair (1'b0),
+    .i_onl_irq_error  (1'b0),
+    .i_rec_irq_trigger(1'b0),
+    .i_rec_irq_frozen (1'b0),
+    .o_irq            ()
   );
 
 endmodule

@@ -5,8 +5,8 @@ lint_off -rule UNDRIVEN -file "*syn/cnm_macros.sv"
 lint_off -rule UNUSEDSIGNAL -file "*syn/cnm_macros.sv"
 lint_off -rule DECLFILENAME -file "*syn/cnm_macros.sv"
 
-// Shared package constants: each unit and build uses only some of them
+// Package constants: each unit and build uses only some of them, and the
+// factory build reads the online package only for the core's field-only types
 lint_off -rule UNUSEDPARAM -file "*rtl/cnm_pkg.sv"
-
-// BUILD selects the field-only units, which the core does not hold yet
-lint_off -rule UNUSEDPARAM -file "*rtl/cnm_mbist_core.sv" -match "*'BUILD'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/cnm_online_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/cnm_rec_pkg.sv"

@@ -1,0 +1,119 @@
+// APB4 slave, register bus arbiter and field register file under test
+module tb_regs_dut
+  import cnm_pkg::*;
+(
+  input  logic     clk,
+  input  logic     rst_n,
+  input  apb_req_t apb_req,
+  output apb_rsp_t apb_rsp,
+  input  reg_req_t tap_req,
+  output reg_rsp_t tap_rsp,
+
+  // Register bus after the arbiter, observed by the testbench
+  output reg_req_t bus_req,
+  output reg_rsp_t bus_rsp,
+
+  output logic [           5:0] budget,
+  output march_elem_t [MAX_ELEMS-1:0] elems,
+  output logic [           4:0] num_elems,
+  output logic                  cmd_run,
+  output logic                  cmd_reload,
+
+  input logic        src_busy,
+  input logic        src_poweron_done,
+  input logic [31:0] src_event,
+
+  output res_rd_t             res_rd,
+  input  logic [RESULT_W-1:0] res_rdata,
+  input  logic                res_rvalid,
+  output img_req_t            img_req,
+  input  img_rsp_t            img_rsp,
+
+  output reg_req_t onl_req,
+  input  reg_rsp_t onl_rsp,
+  output reg_req_t rec_req,
+  input  reg_rsp_t rec_rsp,
+  output logic     irq
+);
+
+  reg_req_t apb_reg_req;
+  reg_rsp_t apb_reg_rsp;
+
+  march_alg_e alg;
+  logic row_fast;
+  logic [NUM_BG-1:0] bg_mask;
+  logic [ARRAY_ID_W-1:0] range_first;
+  logic [ARRAY_ID_W-1:0] range_last;
+  logic cmd_fuse_prog;
+
+  cnm_apb u_apb (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_apb     (apb_req),
+    .o_apb     (apb_rsp),
+    .o_reg_req (apb_reg_req),
+    .i_reg_rsp (apb_reg_rsp)
+  );
+
+  cnm_reg_arb #(
+    .NUM_REQ (2)
+  ) u_reg_arb (
+    .i_clk   (clk),
+    .i_rst_n (rst_n),
+    .i_req   ({apb_reg_req, tap_req}),
+    .o_rsp   ({apb_reg_rsp, tap_rsp}),
+    .o_req   (bus_req),
+    .i_rsp   (bus_rsp)
+  );
+
+  cnm_regs #(
+    .BUILD (BUILD_FIELD)
+  ) u_regs (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_reg_req         (bus_req),
+    .o_reg_rsp         (bus_rsp),
+    .o_budget          (budget),
+    .o_alg             (alg),
+    .o_row_fast        (row_fast),
+    .o_bg_mask         (bg_mask),
+    .o_range_first     (range_first),
+    .o_range_last      (range_last),
+    .o_elems           (elems),
+    .o_num_elems       (num_elems),
+    .o_cmd_run         (cmd_run),
+    .o_cmd_fuse_prog   (cmd_fuse_prog),
+    .o_cmd_reload      (cmd_reload),
+    .i_busy            (src_busy),
+    .i_func_ready      (1'b1),
+    .i_poweron_done    (src_poweron_done),
+    .i_poweron_cycles  (32'd0),
+    .i_run_done        (src_event[ST_RUN_DONE]),
+    .i_unrep           (src_event[ST_UNREPAIRABLE]),
+    .i_transient       (src_event[ST_TRANSIENT]),
+    .i_chain_err       (src_event[ST_CHAIN_ERR]),
+    .i_fuse_busy       (1'b0),
+    .i_fuse_done       (src_event[ST_FUSE_DONE]),
+    .i_fuse_err        (src_event[ST_FUSE_ERR]),
+    .i_fuse_full       (src_event[ST_FUSE_FULL]),
+    .i_fuse_used       (8'd0),
+    .i_fuse_bad        (8'd0),
+    .i_port_err        (src_event[ST_PORT_ERR]),
+    .i_cmd_err         (src_event[ST_CMD_ERR]),
+    .o_res_rd          (res_rd),
+    .i_res_rdata       (res_rdata),
+    .i_res_rvalid      (res_rvalid),
+    .o_img_req         (img_req),
+    .i_img_rsp         (img_rsp),
+    .o_onl_req         (onl_req),
+    .i_onl_rsp         (onl_rsp),
+    .o_rec_req         (rec_req),
+    .i_rec_rsp         (rec_rsp),
+    .i_onl_irq_repair  (src_event[16]),
+    .i_onl_irq_error   (src_event[17]),
+    .i_rec_irq_trigger (src_event[18]),
+    .i_rec_irq_frozen  (src_event[19]),
+    .o_irq             (irq)
+  );
+
+endmodule

@@ -1,0 +1,362 @@
+// Software register header against the package
+module tb_regs_header;
+  import cnm_pkg::*;
+  import cnm_online_pkg::*;
+  import cnm_rec_pkg::*;
+
+  import "DPI-C" function int cnm_header_count();
+  import "DPI-C" function string cnm_header_name(input int index);
+  import "DPI-C" function int unsigned cnm_header_value(input int index);
+
+  localparam int unsigned WATCHDOG_CYCLES = 1000;
+
+  int errors = 0;
+  int checked = 0;
+
+  // Cycle watchdog
+  logic clk = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL regs_header: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+      $error("watchdog expired");
+      $finish;
+    end
+  end
+
+  function automatic int unsigned bit_of(input int unsigned position);
+    return 32'd1 << position;
+  endfunction
+
+  // Lowest set bit of a field mask
+  function automatic int unsigned lsb_of(input logic [63:0] mask);
+    for (int i = 0; i < 64; i++) begin
+      if (mask[i]) return i;
+    end
+    return 64;
+  endfunction
+
+  // Fields of the packed register and entry layouts, located by setting them
+  function automatic logic [31:0] elem_mask(input string field);
+    march_elem_t elem;
+    elem = '0;
+    case (field)
+      "num_ops":   elem.num_ops = '1;
+      "dir":       elem.dir = march_dir_e'('1);
+      "pause":     elem.pause = 1'b1;
+      "ops":       elem.ops = '1;
+      "pause_len": elem.pause_len = '1;
+      default:     ;
+    endcase
+    return 32'(elem);
+  endfunction
+
+  function automatic logic [31:0] result_mask(input string field);
+    result_t result;
+    result = '0;
+    case (field)
+      "tested":       result.tested = 1'b1;
+      "failed":       result.failed = 1'b1;
+      "unrepairable": result.unrepairable = 1'b1;
+      "transient":    result.transient = 1'b1;
+      "overflow":     result.overflow = 1'b1;
+      "repaired":     result.repaired = 1'b1;
+      "rows_used":    result.rows_used = '1;
+      "spio_used":    result.spio_used = 1'b1;
+      "spare_bad":    result.spare_bad = '1;
+      "spio_bad":     result.spio_bad = 1'b1;
+      "hard":         result.hard = 1'b1;
+      "fail_count":   result.fail_count = '1;
+      default:        ;
+    endcase
+    return 32'(result);
+  endfunction
+
+  function automatic logic [63:0] record_mask(input string field);
+    rec_record_t record;
+    record = '0;
+    case (field)
+      "seq":   record.seq = '1;
+      "delta": record.delta = '1;
+      "count": record.count = '1;
+      "evt":   record.evt = '1;
+      "loss":  record.loss = 1'b1;
+      default: ;
+    endcase
+    return 64'(record);
+  endfunction
+
+  function automatic logic [31:0] event_mask(input string field);
+    rec_evt_t evt;
+    evt = '0;
+    case (field)
+      "own":  evt.own = '1;
+      "way":  evt.way = '1;
+      "set":  evt.set = '1;
+      "kind": evt.kind = '1;
+      "bank": evt.bank = '1;
+      default: ;
+    endcase
+    return 32'(evt);
+  endfunction
+
+  function automatic int unsigned online_reg(input logic [UNIT_REG_W-1:0] offset);
+    return 4 * (REG_ONL_BASE + offset);
+  endfunction
+
+  function automatic int unsigned recorder_reg(input logic [UNIT_REG_W-1:0] offset);
+    return 4 * (REG_REC_BASE + offset);
+  endfunction
+
+  function automatic logic [63:0] image_mask(input string field, input int spare);
+    img_entry_t entry;
+    entry = '0;
+    case (field)
+      "spare":        entry.spare[spare] = '1;
+      "spare_row":    entry.spare[spare].row = '1;
+      "spare_fused":  entry.spare[spare].fused = 1'b1;
+      "spare_cand":   entry.spare[spare].cand = 1'b1;
+      "spare_valid":  entry.spare[spare].valid = 1'b1;
+      "col_valid":    entry.col.valid = 1'b1;
+      "col_idx":      entry.col.idx = '1;
+      "col_fused":    entry.col.fused = 1'b1;
+      "col_cand":     entry.col.cand = 1'b1;
+      "retired":      entry.retired = '1;
+      "spio_retired": entry.spio_retired = 1'b1;
+      default:        ;
+    endcase
+    return 64'(entry);
+  endfunction
+
+  // Value the package gives for a header name; found is 0 for an unknown name
+  function automatic int unsigned expected(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "CNM_REG_ID":                        return 4 * REG_ID;
+      "CNM_REG_CTRL":                      return 4 * REG_CTRL;
+      "CNM_REG_STATUS":                    return 4 * REG_STATUS;
+      "CNM_REG_BUDGET":                    return 4 * REG_BUDGET;
+      "CNM_REG_ALGO":                      return 4 * REG_ALGO;
+      "CNM_REG_BGSEL":                     return 4 * REG_BGSEL;
+      "CNM_REG_RANGE":                     return 4 * REG_RANGE;
+      "CNM_REG_POWERON":                   return 4 * REG_POWERON;
+      "CNM_REG_FUSE":                      return 4 * REG_FUSE;
+      "CNM_REG_SEL":                       return 4 * REG_SEL;
+      "CNM_REG_RESULT":                    return 4 * REG_RESULT;
+      "CNM_REG_IMAGE_LO":                  return 4 * REG_IMAGE_LO;
+      "CNM_REG_IMAGE_HI":                  return 4 * REG_IMAGE_HI;
+      "CNM_REG_ELEM(0)":                   return 4 * REG_ELEM0;
+      "CNM_REG_ELEM(15)":                  return 4 * (REG_ELEM0 + MAX_ELEMS - 1);
+      "CNM_NUM_ELEMS":                     return MAX_ELEMS;
+      "CNM_REG_IRQ_STATUS":                return 4 * REG_IRQ_STATUS;
+      "CNM_REG_IRQ_ENABLE":                return 4 * REG_IRQ_ENABLE;
+      "CNM_REG_ONL_BASE":                  return 4 * REG_ONL_BASE;
+      "CNM_REG_REC_BASE":                  return 4 * REG_REC_BASE;
+      "CNM_UNIT_BLOCK_SIZE":               return 4 * (1 << UNIT_REG_W);
+      "CNM_REG_WORD(CNM_REG_IRQ_ENABLE)":  return REG_IRQ_ENABLE;
+      "CNM_ID_VALUE":                      return REG_ID_VALUE;
+      "CNM_CTRL_RUN":                      return bit_of(CTRL_RUN);
+      "CNM_CTRL_FUSE_PROG":                return bit_of(CTRL_FUSE_PROG);
+      "CNM_CTRL_RELOAD":                   return bit_of(CTRL_RELOAD);
+      "CNM_ST_BUSY":                       return bit_of(ST_BUSY);
+      "CNM_ST_FUNC_READY":                 return bit_of(ST_FUNC_READY);
+      "CNM_ST_POWERON_DONE":               return bit_of(ST_POWERON_DONE);
+      "CNM_ST_RUN_DONE":                   return bit_of(ST_RUN_DONE);
+      "CNM_ST_UNREPAIRABLE":               return bit_of(ST_UNREPAIRABLE);
+      "CNM_ST_TRANSIENT":                  return bit_of(ST_TRANSIENT);
+      "CNM_ST_CHAIN_ERR":                  return bit_of(ST_CHAIN_ERR);
+      "CNM_ST_FUSE_BUSY":                  return bit_of(ST_FUSE_BUSY);
+      "CNM_ST_FUSE_DONE":                  return bit_of(ST_FUSE_DONE);
+      "CNM_ST_FUSE_ERR":                   return bit_of(ST_FUSE_ERR);
+      "CNM_ST_FUSE_FULL":                  return bit_of(ST_FUSE_FULL);
+      "CNM_ST_PORT_ERR":                   return bit_of(ST_PORT_ERR);
+      "CNM_ST_CMD_ERR":                    return bit_of(ST_CMD_ERR);
+      "CNM_IRQ_POWERON_DONE":              return bit_of(IRQ_POWERON_DONE);
+      "CNM_IRQ_RUN_DONE":                  return bit_of(IRQ_RUN_DONE);
+      "CNM_IRQ_UNREPAIRABLE":              return bit_of(IRQ_UNREPAIRABLE);
+      "CNM_IRQ_CHAIN_ERR":                 return bit_of(IRQ_CHAIN_ERR);
+      "CNM_IRQ_FUSE_DONE":                 return bit_of(IRQ_FUSE_DONE);
+      "CNM_IRQ_FUSE_ERR":                  return bit_of(IRQ_FUSE_ERR);
+      "CNM_IRQ_PORT_ERR":                  return bit_of(IRQ_PORT_ERR);
+      "CNM_IRQ_CMD_ERR":                   return bit_of(IRQ_CMD_ERR);
+      "CNM_IRQ_ONL_REPAIR":                return bit_of(IRQ_ONL_REPAIR);
+      "CNM_IRQ_ONL_ERROR":                 return bit_of(IRQ_ONL_ERROR);
+      "CNM_IRQ_REC_TRIGGER":               return bit_of(IRQ_REC_TRIGGER);
+      "CNM_IRQ_REC_FROZEN":                return bit_of(IRQ_REC_FROZEN);
+      "CNM_NUM_IRQ":                       return NUM_IRQ;
+      "CNM_BUDGET_MASK":                   return (1 << BUDGET_FIELD_W) - 1;
+      "CNM_BUDGET_MAX":                    return BUDGET_LIMIT;
+      "CNM_ALGO_ALG_MASK":                 return ((1 << $bits(march_alg_e)) - 1) << ALGO_ALG_LSB;
+      "CNM_ALGO_ROW_FAST":                 return bit_of(ALGO_ROW_FAST_BIT);
+      "CNM_ALGO_NUM_ELEMS_LSB":            return ALGO_NUM_ELEMS_LSB;
+      "CNM_ALGO_NUM_ELEMS_MASK":           return ((1 << ALGO_NUM_ELEMS_W) - 1) << ALGO_NUM_ELEMS_LSB;
+      "CNM_ALG_MATS_PLUS":                 return ALG_MATS_PLUS;
+      "CNM_ALG_MARCH_X":                   return ALG_MARCH_X;
+      "CNM_ALG_MARCH_CM":                  return ALG_MARCH_CM;
+      "CNM_ALG_MARCH_B":                   return ALG_MARCH_B;
+      "CNM_ALG_INIT":                      return ALG_INIT;
+      "CNM_ALG_TABLE":                     return ALG_TABLE;
+      "CNM_BG_SOLID":                      return BG_SOLID;
+      "CNM_BG_CHECKER":                    return BG_CHECKER;
+      "CNM_BG_ROW_STRIPE":                 return BG_ROW_STRIPE;
+      "CNM_BG_COL_STRIPE":                 return BG_COL_STRIPE;
+      "CNM_BG_INTRA":                      return BG_INTRA;
+      "CNM_NUM_BG":                        return NUM_BG;
+      "CNM_RANGE_FIRST_LSB":               return RANGE_FIRST_LSB;
+      "CNM_RANGE_LAST_LSB":                return RANGE_LAST_LSB;
+      "CNM_NUM_ARRAYS":                    return NUM_ARRAYS;
+      "CNM_FUSE_USED_LSB":                 return FUSE_USED_LSB;
+      "CNM_FUSE_BAD_LSB":                  return FUSE_BAD_LSB;
+      "CNM_ELEM_NUM_OPS_MASK":             return elem_mask("num_ops");
+      "CNM_ELEM_DIR_LSB":                  return lsb_of(64'(elem_mask("dir")));
+      "CNM_ELEM_DIR_UP":                   return DIR_UP;
+      "CNM_ELEM_DIR_DOWN":                 return DIR_DOWN;
+      "CNM_ELEM_DIR_EITHER":               return DIR_EITHER;
+      "CNM_ELEM_PAUSE":                    return elem_mask("pause");
+      "CNM_ELEM_OPS_LSB":                  return lsb_of(64'(elem_mask("ops")));
+      "CNM_ELEM_OP_R0":                    return OP_R0;
+      "CNM_ELEM_OP_R1":                    return OP_R1;
+      "CNM_ELEM_OP_W0":                    return OP_W0;
+      "CNM_ELEM_OP_W1":                    return OP_W1;
+      "CNM_ELEM_PAUSE_LEN_LSB":            return lsb_of(64'(elem_mask("pause_len")));
+      "CNM_RES_TESTED":                    return result_mask("tested");
+      "CNM_RES_FAILED":                    return result_mask("failed");
+      "CNM_RES_UNREPAIRABLE":              return result_mask("unrepairable");
+      "CNM_RES_TRANSIENT":                 return result_mask("transient");
+      "CNM_RES_OVERFLOW":                  return result_mask("overflow");
+      "CNM_RES_REPAIRED":                  return result_mask("repaired");
+      "CNM_RES_ROWS_USED_LSB":             return lsb_of(64'(result_mask("rows_used")));
+      "CNM_RES_SPIO_USED":                 return result_mask("spio_used");
+      "CNM_RES_SPARE_BAD_LSB":             return lsb_of(64'(result_mask("spare_bad")));
+      "CNM_RES_SPIO_BAD":                  return result_mask("spio_bad");
+      "CNM_RES_HARD":                      return result_mask("hard");
+      "CNM_RES_FAIL_COUNT_LSB":            return lsb_of(64'(result_mask("fail_count")));
+      "CNM_IMG_SPARE_LSB(0)":              return lsb_of(image_mask("spare", 0));
+      "CNM_IMG_SPARE_LSB(3)":              return lsb_of(image_mask("spare", 3));
+      "CNM_IMG_SPARE_ROW_LSB(0)":          return lsb_of(image_mask("spare_row", 0));
+      "CNM_IMG_SPARE_ROW_LSB(3)":          return lsb_of(image_mask("spare_row", 3));
+      "CNM_IMG_SPARE_FUSED(0)":            return lsb_of(image_mask("spare_fused", 0));
+      "CNM_IMG_SPARE_FUSED(3)":            return lsb_of(image_mask("spare_fused", 3));
+      "CNM_IMG_SPARE_CAND(0)":             return lsb_of(image_mask("spare_cand", 0));
+      "CNM_IMG_SPARE_CAND(3)":             return lsb_of(image_mask("spare_cand", 3));
+      "CNM_IMG_SPARE_VALID(0)":            return lsb_of(image_mask("spare_valid", 0));
+      "CNM_IMG_SPARE_VALID(3)":            return lsb_of(image_mask("spare_valid", 3));
+      "CNM_IMG_COL_VALID":                 return lsb_of(image_mask("col_valid", 0));
+      "CNM_IMG_COL_IDX_LSB":               return lsb_of(image_mask("col_idx", 0));
+      "CNM_IMG_COL_FUSED":                 return lsb_of(image_mask("col_fused", 0));
+      "CNM_IMG_COL_CAND":                  return lsb_of(image_mask("col_cand", 0));
+      "CNM_IMG_RETIRED_LSB":               return lsb_of(image_mask("retired", 0));
+      "CNM_IMG_SPIO_RETIRED":              return lsb_of(image_mask("spio_retired", 0));
+      "CNM_ONL_CTRL":                      return online_reg(ONL_CTRL);
+      "CNM_ONL_MASK(0)":                   return online_reg(ONL_MASK0);
+      "CNM_ONL_MASK(3)":                   return online_reg(ONL_MASK0 + 5'd3);
+      "CNM_ONL_INTERVAL":                  return online_reg(ONL_INTERVAL);
+      "CNM_ONL_STARVE":                    return online_reg(ONL_STARVE);
+      "CNM_ONL_RETRY":                     return online_reg(ONL_RETRY);
+      "CNM_ONL_TIMEOUT":                   return online_reg(ONL_TIMEOUT);
+      "CNM_ONL_STATUS":                    return online_reg(ONL_STATUS);
+      "CNM_ONL_SLICES":                    return online_reg(ONL_SLICES);
+      "CNM_ONL_COUNTS":                    return online_reg(ONL_COUNTS);
+      "CNM_ONL_LOG_STATUS":                return online_reg(ONL_LOG_STATUS);
+      "CNM_ONL_LOG":                       return online_reg(ONL_LOG);
+      "CNM_ONL_INIT(0)":                   return online_reg(ONL_INIT0);
+      "CNM_ONL_INIT(3)":                   return online_reg(ONL_INIT0 + 5'd3);
+      "CNM_REC_CTRL":                      return recorder_reg(REC_CTRL);
+      "CNM_REC_STATUS":                    return recorder_reg(REC_STATUS);
+      "CNM_REC_FILTER":                    return recorder_reg(REC_FILTER);
+      "CNM_REC_SET":                       return recorder_reg(REC_SET);
+      "CNM_REC_TRIG_VAL":                  return recorder_reg(REC_TRIG_VAL);
+      "CNM_REC_TRIG_MSK":                  return recorder_reg(REC_TRIG_MSK);
+      "CNM_REC_PRE":                       return recorder_reg(REC_PRE);
+      "CNM_REC_POST":                      return recorder_reg(REC_POST);
+      "CNM_REC_COUNT":                     return recorder_reg(REC_COUNT);
+      "CNM_REC_LOSS":                      return recorder_reg(REC_LOSS);
+      "CNM_REC_SEQ":                       return recorder_reg(REC_SEQ);
+      "CNM_REC_MISR":                      return recorder_reg(REC_MISR);
+      "CNM_REC_RD_INDEX":                  return recorder_reg(REC_RD_INDEX);
+      "CNM_REC_RD_LO":                     return recorder_reg(REC_RD_LO);
+      "CNM_REC_RD_HI":                     return recorder_reg(REC_RD_HI);
+      "CNM_REC_CTRL_ENABLE":               return bit_of(REC_CTRL_ENABLE);
+      "CNM_REC_CTRL_TRIG_EN":              return bit_of(REC_CTRL_TRIG_EN);
+      "CNM_REC_CTRL_TRIGGER":              return bit_of(REC_CTRL_TRIGGER);
+      "CNM_REC_CTRL_FREEZE":               return bit_of(REC_CTRL_FREEZE);
+      "CNM_REC_CTRL_RESTART":              return bit_of(REC_CTRL_RESTART);
+      "CNM_REC_ST_FROZEN":                 return bit_of(REC_ST_FROZEN);
+      "CNM_REC_ST_TRIGGERED":              return bit_of(REC_ST_TRIGGERED);
+      "CNM_REC_ST_WRAPPED":                return bit_of(REC_ST_WRAPPED);
+      "CNM_REC_ST_LOSS":                   return bit_of(REC_ST_LOSS);
+      "CNM_REC_ST_WR_PTR_LSB":             return REC_ST_WR_PTR;
+      "CNM_RECORD_SEQ_LSB":                return lsb_of(record_mask("seq"));
+      "CNM_RECORD_DELTA_LSB":              return lsb_of(record_mask("delta"));
+      "CNM_RECORD_COUNT_LSB":              return lsb_of(record_mask("count"));
+      "CNM_RECORD_EVT_LSB":                return lsb_of(record_mask("evt"));
+      "CNM_RECORD_LOSS":                   return lsb_of(record_mask("loss"));
+      "CNM_EVT_OWN_LSB":                   return lsb_of(64'(event_mask("own")));
+      "CNM_EVT_WAY_LSB":                   return lsb_of(64'(event_mask("way")));
+      "CNM_EVT_SET_LSB":                   return lsb_of(64'(event_mask("set")));
+      "CNM_EVT_KIND_LSB":                  return lsb_of(64'(event_mask("kind")));
+      "CNM_EVT_BANK_LSB":                  return lsb_of(64'(event_mask("bank")));
+      default: begin
+        found = 1'b0;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  // Names the header must hold, so that a macro dropped from it is caught
+  string required[$] = '{
+    "CNM_REG_ID", "CNM_REG_CTRL", "CNM_REG_STATUS", "CNM_REG_BUDGET", "CNM_REG_ALGO",
+    "CNM_REG_BGSEL", "CNM_REG_RANGE", "CNM_REG_POWERON", "CNM_REG_FUSE", "CNM_REG_SEL",
+    "CNM_REG_RESULT", "CNM_REG_IMAGE_LO", "CNM_REG_IMAGE_HI", "CNM_REG_ELEM(0)",
+    "CNM_REG_IRQ_STATUS", "CNM_REG_IRQ_ENABLE", "CNM_REG_ONL_BASE", "CNM_REG_REC_BASE",
+    "CNM_ST_CMD_ERR", "CNM_IRQ_REC_FROZEN", "CNM_NUM_IRQ", "CNM_ELEM_PAUSE_LEN_LSB",
+    "CNM_RES_FAIL_COUNT_LSB", "CNM_IMG_SPIO_RETIRED", "CNM_ONL_CTRL", "CNM_ONL_LOG",
+    "CNM_REC_CTRL", "CNM_REC_RD_HI", "CNM_RECORD_LOSS", "CNM_EVT_BANK_LSB"
+  };
+
+  initial begin
+    string name;
+    int unsigned value;
+    int unsigned want;
+    bit found;
+    bit seen[string];
+
+    for (int i = 0; i < cnm_header_count(); i++) begin
+      name  = cnm_header_name(i);
+      value = cnm_header_value(i);
+      want  = expected(name, found);
+      seen[name] = 1'b1;
+      if (!found) begin
+        $display("FAIL header name %s has no package value to compare", name);
+        errors++;
+      end else if (value != want) begin
+        $display("FAIL %s is 0x%0h in the header, 0x%0h in the package", name, value, want);
+        errors++;
+      end
+      checked++;
+    end
+
+    foreach (required[i]) begin
+      if (!seen.exists(required[i])) begin
+        $display("FAIL %s missing from the header", required[i]);
+        errors++;
+      end
+    end
+
+    if (checked < 100) begin
+      $display("FAIL only %0d header values compared", checked);
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display("%0d header values equal to the package", checked);
+      $display("PASS regs_header");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,201 @@
+/* Cornettin-MBIST register map for software on the APB4 slave */
+#ifndef CNM_MBIST_REGS_H
+#define CNM_MBIST_REGS_H
+
+/*
+ * Offsets are byte offsets from the block's APB base. The TAP register
+ * access instruction takes word addresses, which CNM_REG_WORD gives.
+ */
+#define CNM_REG_WORD(offset) ((offset) >> 2)
+
+/* Registers */
+#define CNM_REG_ID          0x000u
+#define CNM_REG_CTRL        0x004u
+#define CNM_REG_STATUS      0x008u
+#define CNM_REG_BUDGET      0x00Cu
+#define CNM_REG_ALGO        0x010u
+#define CNM_REG_BGSEL       0x014u
+#define CNM_REG_RANGE       0x018u
+#define CNM_REG_POWERON     0x01Cu
+#define CNM_REG_FUSE        0x020u
+#define CNM_REG_SEL         0x024u
+#define CNM_REG_RESULT      0x028u
+#define CNM_REG_IMAGE_LO    0x02Cu
+#define CNM_REG_IMAGE_HI    0x030u
+#define CNM_REG_ELEM(e)     (0x040u + 4u * (e))
+#define CNM_NUM_ELEMS       16u
+#define CNM_REG_IRQ_STATUS  0x080u
+#define CNM_REG_IRQ_ENABLE  0x084u
+#define CNM_REG_ONL_BASE    0x100u
+#define CNM_REG_REC_BASE    0x180u
+#define CNM_UNIT_BLOCK_SIZE 0x080u
+
+#define CNM_ID_VALUE        0xC0A70100u
+
+/* CTRL commands, self-clearing */
+#define CNM_CTRL_RUN        (1u << 0)
+#define CNM_CTRL_FUSE_PROG  (1u << 1)
+#define CNM_CTRL_RELOAD     (1u << 2)
+
+/* STATUS, sticky bits are cleared by writing 1 */
+#define CNM_ST_BUSY          (1u << 0)
+#define CNM_ST_FUNC_READY    (1u << 1)
+#define CNM_ST_POWERON_DONE  (1u << 2)
+#define CNM_ST_RUN_DONE      (1u << 3)
+#define CNM_ST_UNREPAIRABLE  (1u << 4)
+#define CNM_ST_TRANSIENT     (1u << 5)
+#define CNM_ST_CHAIN_ERR     (1u << 6)
+#define CNM_ST_FUSE_BUSY     (1u << 7)
+#define CNM_ST_FUSE_DONE     (1u << 8)
+#define CNM_ST_FUSE_ERR      (1u << 9)
+#define CNM_ST_FUSE_FULL     (1u << 10)
+#define CNM_ST_PORT_ERR      (1u << 11)
+#define CNM_ST_CMD_ERR       (1u << 12)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define CNM_IRQ_POWERON_DONE (1u << 0)
+#define CNM_IRQ_RUN_DONE     (1u << 1)
+#define CNM_IRQ_UNREPAIRABLE (1u << 2)
+#define CNM_IRQ_CHAIN_ERR    (1u << 3)
+#define CNM_IRQ_FUSE_DONE    (1u << 4)
+#define CNM_IRQ_FUSE_ERR     (1u << 5)
+#define CNM_IRQ_PORT_ERR     (1u << 6)
+#define CNM_IRQ_CMD_ERR      (1u << 7)
+#define CNM_IRQ_ONL_REPAIR   (1u << 8)
+#define CNM_IRQ_ONL_ERROR    (1u << 9)
+#define CNM_IRQ_REC_TRIGGER  (1u << 10)
+#define CNM_IRQ_REC_FROZEN   (1u << 11)
+#define CNM_NUM_IRQ          12u
+
+/* BUDGET */
+#define CNM_BUDGET_MASK      0x3Fu
+#define CNM_BUDGET_MAX       32u
+
+/* ALGO */
+#define CNM_ALGO_ALG_MASK       0x7u
+#define CNM_ALGO_ROW_FAST       (1u << 3)
+#define CNM_ALGO_NUM_ELEMS_LSB  4u
+#define CNM_ALGO_NUM_ELEMS_MASK (0x1Fu << 4)
+#define CNM_ALG_MATS_PLUS       0u
+#define CNM_ALG_MARCH_X         1u
+#define CNM_ALG_MARCH_CM        2u
+#define CNM_ALG_MARCH_B         3u
+#define CNM_ALG_INIT            4u
+#define CNM_ALG_TABLE           7u
+
+/* BGSEL, one bit per background code */
+#define CNM_BG_SOLID       0u
+#define CNM_BG_CHECKER     1u
+#define CNM_BG_ROW_STRIPE  2u
+#define CNM_BG_COL_STRIPE  3u
+#define CNM_BG_INTRA       4u
+#define CNM_NUM_BG         13u
+
+/* RANGE */
+#define CNM_RANGE_FIRST_LSB 0u
+#define CNM_RANGE_LAST_LSB  8u
+#define CNM_NUM_ARRAYS      176u
+
+/* FUSE */
+#define CNM_FUSE_USED_LSB   0u
+#define CNM_FUSE_BAD_LSB    8u
+
+/* ELEMn */
+#define CNM_ELEM_NUM_OPS_MASK  0x7u
+#define CNM_ELEM_DIR_LSB       3u
+#define CNM_ELEM_DIR_UP        0u
+#define CNM_ELEM_DIR_DOWN      1u
+#define CNM_ELEM_DIR_EITHER    2u
+#define CNM_ELEM_PAUSE         (1u << 5)
+#define CNM_ELEM_OPS_LSB       6u
+#define CNM_ELEM_OP_R0         0u
+#define CNM_ELEM_OP_R1         1u
+#define CNM_ELEM_OP_W0         2u
+#define CNM_ELEM_OP_W1         3u
+#define CNM_ELEM_PAUSE_LEN_LSB 18u
+
+/* RESULT entry */
+#define CNM_RES_TESTED         (1u << 0)
+#define CNM_RES_FAILED         (1u << 1)
+#define CNM_RES_UNREPAIRABLE   (1u << 2)
+#define CNM_RES_TRANSIENT      (1u << 3)
+#define CNM_RES_OVERFLOW       (1u << 4)
+#define CNM_RES_REPAIRED       (1u << 5)
+#define CNM_RES_ROWS_USED_LSB  6u
+#define CNM_RES_SPIO_USED      (1u << 9)
+#define CNM_RES_SPARE_BAD_LSB  10u
+#define CNM_RES_SPIO_BAD       (1u << 14)
+#define CNM_RES_HARD           (1u << 15)
+#define CNM_RES_FAIL_COUNT_LSB 16u
+
+/* Repair image entry, bit positions in the 64-bit entry (IMAGE_HI holds 63:32) */
+#define CNM_IMG_SPARE_LSB(i)      (12u * (i))
+#define CNM_IMG_SPARE_CAND(i)     (12u * (i))
+#define CNM_IMG_SPARE_FUSED(i)    (12u * (i) + 1u)
+#define CNM_IMG_SPARE_ROW_LSB(i)  (12u * (i) + 2u)
+#define CNM_IMG_SPARE_VALID(i)    (12u * (i) + 11u)
+#define CNM_IMG_COL_CAND          48u
+#define CNM_IMG_COL_FUSED         49u
+#define CNM_IMG_COL_IDX_LSB       50u
+#define CNM_IMG_COL_VALID         57u
+#define CNM_IMG_RETIRED_LSB       58u
+#define CNM_IMG_SPIO_RETIRED      62u
+
+/* Online engine block */
+#define CNM_ONL_CTRL        0x100u
+#define CNM_ONL_MASK(i)     (0x104u + 4u * (i))
+#define CNM_ONL_INTERVAL    0x114u
+#define CNM_ONL_STARVE      0x118u
+#define CNM_ONL_RETRY       0x11Cu
+#define CNM_ONL_TIMEOUT     0x120u
+#define CNM_ONL_STATUS      0x124u
+#define CNM_ONL_SLICES      0x128u
+#define CNM_ONL_COUNTS      0x12Cu
+#define CNM_ONL_LOG_STATUS  0x130u
+#define CNM_ONL_LOG         0x134u
+#define CNM_ONL_INIT(i)     (0x140u + 4u * (i))
+
+/* Recorder block */
+#define CNM_REC_CTRL        0x180u
+#define CNM_REC_STATUS      0x184u
+#define CNM_REC_FILTER      0x188u
+#define CNM_REC_SET         0x18Cu
+#define CNM_REC_TRIG_VAL    0x190u
+#define CNM_REC_TRIG_MSK    0x194u
+#define CNM_REC_PRE         0x198u
+#define CNM_REC_POST        0x19Cu
+#define CNM_REC_COUNT       0x1A0u
+#define CNM_REC_LOSS        0x1A4u
+#define CNM_REC_SEQ         0x1A8u
+#define CNM_REC_MISR        0x1ACu
+#define CNM_REC_RD_INDEX    0x1B0u
+#define CNM_REC_RD_LO       0x1B4u
+#define CNM_REC_RD_HI       0x1B8u
+
+#define CNM_REC_CTRL_ENABLE   (1u << 0)
+#define CNM_REC_CTRL_TRIG_EN  (1u << 1)
+#define CNM_REC_CTRL_TRIGGER  (1u << 4)
+#define CNM_REC_CTRL_FREEZE   (1u << 5)
+#define CNM_REC_CTRL_RESTART  (1u << 6)
+
+#define CNM_REC_ST_FROZEN     (1u << 0)
+#define CNM_REC_ST_TRIGGERED  (1u << 1)
+#define CNM_REC_ST_WRAPPED    (1u << 2)
+#define CNM_REC_ST_LOSS       (1u << 3)
+#define CNM_REC_ST_WR_PTR_LSB 16u
+
+/* Recorder record, bit positions in the 64-bit record (RD_HI holds 63:32) */
+#define CNM_RECORD_SEQ_LSB    0u
+#define CNM_RECORD_DELTA_LSB  16u
+#define CNM_RECORD_COUNT_LSB  32u
+#define CNM_RECORD_EVT_LSB    44u
+#define CNM_RECORD_LOSS       63u
+
+/* Event fields, bit positions within the record's event field */
+#define CNM_EVT_OWN_LSB       0u
+#define CNM_EVT_WAY_LSB       2u
+#define CNM_EVT_SET_LSB       6u
+#define CNM_EVT_KIND_LSB      13u
+#define CNM_EVT_BANK_LSB      16u
+
+#endif

@@ -1,0 +1,51 @@
+# Constraints of the field build (times in ps, loads in fF)
+
+# Clocks
+create_clock -name clk -period 2500 [get_ports i_clk]
+create_clock -name tck -period 20000 [get_ports i_tck]
+
+# The TAP reaches the clk domain only through the request/acknowledge
+# handshake of the TCK crossing. Its request and acknowledge pass two-flop
+# synchronizers and the access word is held stable while the request is up,
+# so no path between the two clocks is timed.
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+
+# Each domain sees the reset of the other only through a two-flop synchronizer
+# of its in-reset flag, so the reset ports are not timed into the other clock.
+set_false_path -from [get_ports i_trst_n] -to [get_clocks clk]
+set_false_path -from [get_ports i_rst_n] -to [get_clocks tck]
+
+# Port groups
+set clk_inputs [get_ports {i_rst_n i_bist_on_reset i_dat_req* i_tag_req* i_sf_req* i_efuse* i_apb_req* i_lock_gnt* i_coh_evt*}]
+set clk_outputs [get_ports {o_func_ready o_dat_ready* o_dat_rdata* o_tag_ready* o_tag_rdata* o_sf_ready* o_sf_rdata* o_efuse* o_apb_rsp* o_irq o_lock_req*}]
+set tck_inputs [get_ports {i_trst_n i_tms i_tdi}]
+set tck_outputs [get_ports {o_tdo o_tdo_oe}]
+
+# The cache controller (data, tag and snoop-filter ports, way lock and
+# coherence events), the eFuse interface, the board's APB master and the
+# interrupt controller launch from their own registers and capture in their
+# own registers. We give each side a fifth of the period for its
+# clock-to-output or setup time and its share of the wire. The minimum delays
+# are the clock-to-output of a fast flop, for hold after layout.
+set_input_delay -clock clk -max 500 $clk_inputs
+set_input_delay -clock clk -min 40 $clk_inputs
+set_output_delay -clock clk -max 500 $clk_outputs
+set_output_delay -clock clk -min 0 $clk_outputs
+
+# The board's JTAG controller drives TMS and TDI on the falling edge of TCK and
+# samples TDO on the rising edge. We allow it a fifth of the TCK period on the
+# board traces each way, counted from the edge on which it acts.
+set_input_delay -clock tck -clock_fall -max 4000 $tck_inputs
+set_input_delay -clock tck -clock_fall -min 1000 $tck_inputs
+set_output_delay -clock tck -max 4000 $tck_outputs
+set_output_delay -clock tck -min 0 $tck_outputs
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $clk_inputs $tck_inputs]
+set_load 2 [concat $clk_outputs $tck_outputs]
+
+# Limits on fan-out and transition make synthesis buffer the broadcasts to the
+# collars as layout would, so its area and timing include those buffers. The
+# transition limit is that of the macro inputs.
+set_max_fanout 24 [current_design]
+set_max_transition 227 [current_design]
