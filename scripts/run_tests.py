@@ -272,6 +272,37 @@ class Runner:
         return test, sim, kind, reason, time.time() - start
 
 
+def build_name(key):
+    return f"{key[1]}:{key[0]}"
+
+
+def timed(function, *args):
+    """Seconds that a call took."""
+    start = time.time()
+    function(*args)
+    return time.time() - start
+
+
+def load_times(path):
+    """Seconds of each build and test in the previous run, by (kind, name, sim)."""
+    times = {}
+    try:
+        with open(path) as handle:
+            for line in handle:
+                words = line.rstrip("\n").split("\t")
+                if len(words) == 4:
+                    times[tuple(words[:3])] = float(words[3])
+    except (OSError, ValueError):
+        return {}
+    return times
+
+
+def save_times(path, times):
+    with open(path, "w") as handle:
+        for key in sorted(times):
+            handle.write("\t".join(key) + f"\t{times[key]:.1f}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".")
@@ -295,37 +326,81 @@ def main():
     for name in sorted({name for name in names if names.count(name) > 1}):
         errors.append(f"test name {name} is listed twice")
 
-    # Verilator runs first, since their builds take longest
-    jobs = []
-    for sim in ("verilator", "sim"):
-        for test in tests:
+    # Each Verilator model is built once, and the tests that use it start when
+    # it is ready. A free worker takes the build or test expected to take
+    # longest, from the times of the previous run in the same folder.
+    times_path = os.path.join(runner.build, "times.tsv")
+    history = load_times(times_path)
+    builds = {}
+    runs = []
+    for test in tests:
+        for sim in SIMS:
             if sim in test.sims and args.sims in ("both", sim):
-                jobs.append((test, sim))
+                runs.append((test, sim))
+                if sim == "verilator" and os.path.isfile(os.path.join(runner.root, test.filelist)):
+                    builds.setdefault((test.filelist, test.top), test)
+
+    def expected(kind, name, sim):
+        return history.get((kind, name, sim), 600.0 if kind == "build" else 60.0)
+
+    ready = [("build", key, test) for key, test in builds.items()]
+    waiting = {key: [] for key in builds}
+    for test, sim in runs:
+        key = (test.filelist, test.top)
+        if sim == "verilator" and key in waiting:
+            waiting[key].append(("run", test, sim))
+        else:
+            ready.append(("run", test, sim))
+
+    def priority(job):
+        if job[0] == "build":
+            return expected("build", build_name(job[1]), "verilator")
+        return expected("run", job[1].name, job[2])
 
     passed = failed = 0
     known = []
     rows = []
+    new_times = {}
     for error in errors:
         print(f"FAIL  {error}")
         failed += 1
     os.makedirs(runner.build, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = [pool.submit(runner.run_one, test, sim) for test, sim in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            test, sim, kind, reason, seconds = future.result()
-            rows.append((test.name, sim, kind, reason))
-            verdict = "PASS" if kind == "pass" else "FAIL"
-            if test.known:
-                known.append(f"{test.name} ({sim}, {verdict.lower()}s)")
-                verdict = "KNOWN"
-            elif kind == "pass":
-                passed += 1
-            else:
-                failed += 1
-            detail = f"  {reason}" if reason else ""
-            print(f"{verdict:5} {sim:9} {test.name:32} {seconds:7.1f} s{detail}",
-                  flush=True)
+    workers = max(args.jobs, 1)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        active = {}
+        while ready or active:
+            ready.sort(key=priority, reverse=True)
+            while ready and len(active) < workers:
+                job = ready.pop(0)
+                if job[0] == "build":
+                    future = pool.submit(timed, runner.verilator_build, job[2])
+                else:
+                    future = pool.submit(runner.run_one, job[1], job[2])
+                active[future] = job
+            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                job = active.pop(future)
+                if job[0] == "build":
+                    new_times[("build", build_name(job[1]), "verilator")] = future.result()
+                    ready.extend(waiting.pop(job[1]))
+                    continue
+                test, sim, kind, reason, seconds = future.result()
+                new_times[("run", test.name, sim)] = seconds
+                rows.append((test.name, sim, kind, reason))
+                verdict = "PASS" if kind == "pass" else "FAIL"
+                if test.known:
+                    known.append(f"{test.name} ({sim}, {verdict.lower()}s)")
+                    verdict = "KNOWN"
+                elif kind == "pass":
+                    passed += 1
+                else:
+                    failed += 1
+                detail = f"  {reason}" if reason else ""
+                print(f"{verdict:5} {sim:9} {test.name:32} {seconds:7.1f} s{detail}",
+                      flush=True)
 
+    history.update(new_times)
+    save_times(times_path, history)
     if args.results:
         with open(args.results, "w") as handle:
             for row in sorted(rows):

@@ -45,6 +45,14 @@ package cnm_fault_pkg;
   //
   // Cycles count rising edges of the macro clock, so a retention fault keeps
   // time only while the clock runs.
+  //
+  // A fault with a write window (live_until != 0) acts only while its row
+  // has taken at least live_from and fewer than live_until writes since the
+  // fault was added. That makes a fault that shows in one run only: a March
+  // C- run writes every row five times, so a stuck-at with window [0, 6)
+  // fails in the first run of an array and is gone in its retest, and one
+  // with window [6, 11) fails in the retest only. A transition fault checks
+  // the window against the writes before the one it would spoil.
 
   typedef logic [MAX_PHYS_BITS-1:0] word_t;
 
@@ -74,6 +82,9 @@ package cnm_fault_pkg;
     longint unsigned cycles;  // retention time
     longint unsigned stamp;  // retention: cycle of the last write of the cell
     int unsigned link;  // linked pair number, 0 when unlinked
+    int unsigned live_from;  // write window, see above
+    int unsigned live_until;
+    int unsigned row_writes;
   } fault_t;
 
   typedef fault_t fault_q_t[$];
@@ -133,9 +144,13 @@ package cnm_fault_pkg;
 
   // Semantics on a behavioural array
 
+  function automatic bit live(input fault_t f);
+    return f.live_until == 0 || (f.row_writes >= f.live_from && f.row_writes < f.live_until);
+  endfunction
+
   function automatic int unsigned decode_row(ref fault_q_t flist, input int unsigned row);
     foreach (flist[i]) begin
-      if (flist[i].kind == FLT_AF_MAP && flist[i].row == row) return flist[i].aggr_row;
+      if (flist[i].kind == FLT_AF_MAP && flist[i].row == row && live(flist[i])) return flist[i].aggr_row;
     end
     return row;
   endfunction
@@ -143,18 +158,21 @@ package cnm_fault_pkg;
   function automatic void settle(ref word_t mem[], ref fault_q_t flist, input int unsigned row,
                                  input longint unsigned cycle);
     foreach (flist[i]) begin
+      if (!live(flist[i])) continue;
       if (flist[i].kind == FLT_RETENTION && flist[i].row == row &&
           cycle >= flist[i].stamp + flist[i].cycles) begin
         mem[row][flist[i].col] = flist[i].value;
       end
     end
     foreach (flist[i]) begin
+      if (!live(flist[i])) continue;
       if (flist[i].kind == FLT_CF_ST && flist[i].row == row &&
           mem[flist[i].aggr_row][flist[i].aggr_col] === flist[i].state) begin
         mem[row][flist[i].col] = flist[i].value;
       end
     end
     foreach (flist[i]) begin
+      if (!live(flist[i])) continue;
       if (flist[i].kind == FLT_STUCK_AT && (flist[i].whole_column || flist[i].row == row)) begin
         mem[row][flist[i].col] = flist[i].value;
       end
@@ -182,7 +200,7 @@ package cnm_fault_pkg;
     // Decoder
     written.push_back(decode_row(flist, row));
     foreach (flist[i]) begin
-      if (flist[i].kind == FLT_AF_MULTI && flist[i].row == row) begin
+      if (flist[i].kind == FLT_AF_MULTI && flist[i].row == row && live(flist[i])) begin
         found = written.find_first_index(x) with (x == flist[i].aggr_row);
         if (found.size() == 0) written.push_back(flist[i].aggr_row);
       end
@@ -197,7 +215,7 @@ package cnm_fault_pkg;
       word = (old_words[w] & ~mask) | (data & mask);
       foreach (flist[i]) begin
         if (flist[i].row != written[w] || !mask[flist[i].col]) continue;
-        if (flist[i].kind == FLT_TRANSITION) begin
+        if (flist[i].kind == FLT_TRANSITION && live(flist[i])) begin
           if (flist[i].up && word[flist[i].col] === 1'b1 && old_words[w][flist[i].col] === 1'b0)
             word[flist[i].col] = 1'b0;
           if (!flist[i].up && word[flist[i].col] === 1'b0 && old_words[w][flist[i].col] === 1'b1)
@@ -208,10 +226,14 @@ package cnm_fault_pkg;
       mem[written[w]] = word;
       new_words.push_back(word);
     end
+    foreach (flist[i]) begin
+      found = written.find_first_index(x) with (x == flist[i].row);
+      if (found.size() != 0) flist[i].row_writes++;
+    end
 
     // Coupling
     foreach (flist[i]) begin
-      if (!is_coupling(flist[i].kind) || !mask[flist[i].aggr_col]) continue;
+      if (!is_coupling(flist[i].kind) || !mask[flist[i].aggr_col] || !live(flist[i])) continue;
       found = written.find_first_index(x) with (x == flist[i].aggr_row);
       if (found.size() == 0) continue;
       k = found[0];
@@ -245,6 +267,12 @@ package cnm_fault_pkg;
   // Fault list
 
   function automatic string fault_string(input fault_t f);
+    if (f.live_until == 0) return plain_fault_string(f);
+    return $sformatf("%s while row writes in [%0d, %0d)", plain_fault_string(f), f.live_from,
+                     f.live_until);
+  endfunction
+
+  function automatic string plain_fault_string(input fault_t f);
     case (f.kind)
       FLT_STUCK_AT:
         if (f.whole_column) return $sformatf("SA%0d column %0d", f.value, f.col);
@@ -287,6 +315,9 @@ package cnm_fault_pkg;
     f.cycles = 0;
     f.stamp = 0;
     f.link = 0;
+    f.live_from = 0;
+    f.live_until = 0;
+    f.row_writes = 0;
     return f;
   endfunction
 
@@ -306,11 +337,13 @@ package cnm_fault_pkg;
     end
     if (is_decoder(f.kind)) ok &= f.aggr_row != f.row;
     if (f.kind == FLT_RETENTION) ok &= f.cycles != 0;
+    if (f.live_until != 0) ok &= f.live_from < f.live_until && !f.whole_column;
     if (!ok) begin
       $error("cnm_fault_pkg: array %0d cannot hold %s", id, fault_string(f));
       return 0;
     end
     f.stamp = last_cycle;
+    f.row_writes = 0;
     faults[id].push_back(f);
     array_faulty[id] = 1'b1;
     return 1;
@@ -417,6 +450,20 @@ package cnm_fault_pkg;
     f.col = col;
     f.value = value;
     f.cycles = cycles;
+    return add_fault(id, f);
+  endfunction
+
+  // A stuck-at that acts only within a window of writes of its row
+  function automatic bit add_windowed_stuck_at(input int unsigned id, input int unsigned row,
+                                               input int unsigned col, input logic value,
+                                               input int unsigned live_from,
+                                               input int unsigned live_until);
+    fault_t f = new_fault(FLT_STUCK_AT);
+    f.row = row;
+    f.col = col;
+    f.value = value;
+    f.live_from = live_from;
+    f.live_until = live_until;
     return add_fault(id, f);
   endfunction
 
@@ -603,6 +650,43 @@ package cnm_fault_pkg;
     return count;
   endfunction
 
+  // Arrays accessed together, as seen at the macros: runs of active cycles
+  // with the same set of arrays, kept while activity_on is set. A session of
+  // a March run shows as one run whose length is its operation count. Idle
+  // cycles between two runs with the same set do not split them.
+  typedef bit [NUM_ARRAYS-1:0] id_set_t;
+
+  typedef struct {
+    id_set_t ids;
+    longint unsigned cycles;
+  } activity_t;
+
+  activity_t activity[$];
+  bit activity_on = 1'b0;
+  id_set_t cycle_set = '0;
+  realtime cycle_time = 0;
+
+  function automatic void activity_close_cycle();
+    if (cycle_set == '0) return;
+    if (activity.size() != 0 && activity[$].ids == cycle_set) activity[$].cycles++;
+    else activity.push_back('{cycle_set, 1});
+    cycle_set = '0;
+  endfunction
+
+  function automatic void activity_start();
+    activity.delete();
+    cycle_set = '0;
+    activity_on = 1'b1;
+  endfunction
+
+  // Accesses at `cutoff` or later are left out, so that functional traffic
+  // right after a flow does not join its last session
+  function automatic void activity_stop(input realtime cutoff);
+    if (cycle_time < cutoff) activity_close_cycle();
+    cycle_set = '0;
+    activity_on = 1'b0;
+  endfunction
+
   // Entry points of the macro models. They sit in a class so that a
   // simulator that copies functions into every caller builds them once.
   class macro_port;
@@ -669,6 +753,16 @@ package cnm_fault_pkg;
         result[c] = cells[map.id][map.row_base+addr][map.col_base+c];
       end
       return result;
+    endfunction
+
+    // Any access of a macro of an array at a rising edge
+    static function void note(input macro_map_t map);
+      if (!activity_on || !map.mapped) return;
+      if ($realtime != cycle_time) begin
+        activity_close_cycle();
+        cycle_time = $realtime;
+      end
+      cycle_set[map.id] = 1'b1;
     endfunction
 
     // Applies the writes of the last clock edge, merged per row

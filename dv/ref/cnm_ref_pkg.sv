@@ -23,8 +23,242 @@ package cnm_ref_pkg;
     return phys_bits(array_type(ARRAY_ID_W'(id)));
   endfunction
 
+  // Compare slots. Slot k of bank b is lane b*4 + k and serves data ways k,
+  // k+4, k+8 and k+12, tag array k and snoop-filter array k of the bank.
+  function automatic int kind_of(input int id);
+    if (id < TAG_ID_BASE) return ARR_DAT;
+    if (id < SF_ID_BASE) return ARR_TAG;
+    return ARR_SF;
+  endfunction
+
   function automatic int lane_of(input int id);
-    return id % NUM_LANES;
+    case (kind_of(id))
+      ARR_DAT: return (id / NUM_WAYS) * SLOTS_PER_BANK + (id % NUM_WAYS) % SLOTS_PER_BANK;
+      ARR_TAG: return id - TAG_ID_BASE;
+      default: return ((id - SF_ID_BASE) / SFS_PER_BANK) * SLOTS_PER_BANK + (id - SF_ID_BASE) % SFS_PER_BANK;
+    endcase
+  endfunction
+
+  // Session order. Data position p holds bank (p mod 32)/4, way
+  // 4*(p/32) + p mod 4, so 32 consecutive positions cover 32 lanes. Tag and
+  // snoop-filter positions follow the ids.
+  function automatic int array_at(input int kind, input int position);
+    case (kind)
+      ARR_DAT: return ((position % 32) / 4) * NUM_WAYS + 4 * (position / 32) + position % 4;
+      ARR_TAG: return TAG_ID_BASE + position;
+      default: return SF_ID_BASE + position;
+    endcase
+  endfunction
+
+  function automatic int position_of(input int id);
+    int bank;
+    int way;
+    case (kind_of(id))
+      ARR_DAT: begin
+        bank = id / NUM_WAYS;
+        way = id % NUM_WAYS;
+        return 32 * (way / 4) + 4 * bank + way % 4;
+      end
+      ARR_TAG: return id - TAG_ID_BASE;
+      default: return id - SF_ID_BASE;
+    endcase
+  endfunction
+
+  function automatic int arrays_of_kind(input int kind);
+    case (kind)
+      ARR_DAT: return NUM_DAT_ARRAYS;
+      ARR_TAG: return NUM_TAG_ARRAYS;
+      default: return NUM_SF_ARRAYS;
+    endcase
+  endfunction
+
+  // Session plan of a run. First-run sessions take the arrays of the range
+  // type by type (data, tag, snoop filter) in session order: a session
+  // starts at the first array not yet run and takes the following arrays of
+  // the range while it holds fewer than `budget` and they lie within 32
+  // positions of its first. The retest session of a first-run session
+  // follows it at once and holds its arrays that need a retest, less those
+  // that overflowed. Overflowed arrays run again after the pass, type by
+  // type in session order, two at a time where the second has another lane,
+  // and each such rerun is followed at once by its own retest. The arrays of
+  // `pair_overflowed` overflow again in their rerun pair, and each then runs
+  // alone, with its retest, before the next pair.
+  typedef enum int {
+    SESSION_FIRST,
+    SESSION_RETEST,
+    SESSION_RERUN
+  } session_kind_e;
+
+  typedef bit [NUM_ARRAYS-1:0] id_set_t;
+
+  typedef struct {
+    session_kind_e kind;
+    id_set_t ids;
+  } session_t;
+
+  session_t plan[$];
+
+  function automatic int set_size(input id_set_t ids);
+    return $countones(ids);
+  endfunction
+
+  function automatic string set_string(input id_set_t ids);
+    string text;
+    text = "";
+    for (int id = 0; id < NUM_ARRAYS; id++)
+      if (ids[id]) text = {text, (text == "") ? "" : " ", $sformatf("%0d", id)};
+    return {"{", text, "}"};
+  endfunction
+
+  function automatic void plan_run(input int first, input int last, input int budget,
+                                   input id_set_t needs_retest, input id_set_t overflowed,
+                                   input id_set_t pair_overflowed = '0);
+    id_set_t current;
+    id_set_t retest;
+    id_set_t left;
+    int start;
+    int count;
+    int id;
+    int pair;
+    plan.delete();
+    for (int kind = ARR_DAT; kind <= ARR_SF; kind++) begin
+      current = '0;
+      count = 0;
+      start = 0;
+      for (int p = 0; p < arrays_of_kind(kind); p++) begin
+        id = array_at(kind, p);
+        if (id < first || id > last) continue;
+        if (count != 0 && (count == budget || p - start >= 32)) begin
+          add_session_pair(SESSION_FIRST, current, needs_retest & ~overflowed);
+          current = '0;
+          count = 0;
+        end
+        if (count == 0) start = p;
+        current[id] = 1'b1;
+        count++;
+      end
+      if (count != 0) add_session_pair(SESSION_FIRST, current, needs_retest & ~overflowed);
+    end
+
+    for (int kind = ARR_DAT; kind <= ARR_SF; kind++) begin
+      left = '0;
+      for (int p = 0; p < arrays_of_kind(kind); p++) begin
+        id = array_at(kind, p);
+        if (overflowed[id] && id >= first && id <= last) left[id] = 1'b1;
+      end
+      for (int p = 0; p < arrays_of_kind(kind); p++) begin
+        id = array_at(kind, p);
+        if (!left[id]) continue;
+        current = '0;
+        current[id] = 1'b1;
+        left[id] = 1'b0;
+        if (budget > 1) begin
+          for (int q = p + 1; q < arrays_of_kind(kind); q++) begin
+            pair = array_at(kind, q);
+            if (left[pair] && lane_of(pair) != lane_of(id)) begin
+              current[pair] = 1'b1;
+              left[pair] = 1'b0;
+              break;
+            end
+          end
+        end
+        if (set_size(current) == 1) begin
+          add_session_pair(SESSION_RERUN, current, needs_retest);
+          continue;
+        end
+        add_session_pair(SESSION_RERUN, current, needs_retest & ~pair_overflowed);
+        for (int q = p; q < arrays_of_kind(kind); q++) begin
+          pair = array_at(kind, q);
+          if (current[pair] && pair_overflowed[pair])
+            add_session_pair(SESSION_RERUN, id_set_t'(1) << pair, needs_retest);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void add_session_pair(input session_kind_e kind, input id_set_t ids,
+                                           input id_set_t needs_retest);
+    id_set_t retest;
+    plan.push_back('{kind, ids});
+    retest = ids & needs_retest;
+    if (retest != '0) plan.push_back('{SESSION_RETEST, retest});
+  endfunction
+
+  // Operations of one array in one session of a March run (pauses excluded)
+  function automatic longint unsigned session_ops(input int id, input int alg,
+                                                  input bit [NUM_BG-1:0] bgsel,
+                                                  input march_elem_t table_elems[MAX_ELEMS],
+                                                  input int table_len);
+    march_elem_t elems[MAX_ELEMS];
+    int num_elems;
+    int codes;
+    num_elems = algorithm(alg, table_elems, table_len, elems);
+    codes = 0;
+    for (int code = 0; code < NUM_BG; code++) if (bgsel[code] && code < num_backgrounds(id)) codes++;
+    if (codes == 0) codes = 1;
+    return longint'(codes) * longint'(march_ops(id, elems, num_elems));
+  endfunction
+
+  // Compares the sessions seen at the macros (runs of cycles with one set of
+  // arrays, cnm_fault_pkg::activity) with the plan. Two planned sessions in a
+  // row with the same arrays show as one run of twice the length. Returns ""
+  // when they agree.
+  function automatic string check_sessions(input cnm_fault_pkg::activity_t seen[$], input int alg,
+                                           input bit [NUM_BG-1:0] bgsel,
+                                           input march_elem_t table_elems[MAX_ELEMS],
+                                           input int table_len);
+    int next;
+    longint unsigned ops;
+    longint unsigned want;
+    id_set_t ids;
+    int first_id;
+    next = 0;
+    foreach (seen[i]) begin
+      if (next >= plan.size())
+        return $sformatf("session %0d %s beyond the %0d planned", i, set_string(seen[i].ids),
+                         plan.size());
+      ids = plan[next].ids;
+      if (seen[i].ids != ids)
+        return $sformatf("session %0d runs %s, planned %s (%s)", i, set_string(seen[i].ids),
+                         set_string(ids), plan[next].kind.name());
+      first_id = 0;
+      while (!ids[first_id]) first_id++;
+      ops = session_ops(first_id, alg, bgsel, table_elems, table_len);
+      want = 0;
+      while (next < plan.size() && plan[next].ids == ids) begin
+        want += ops;
+        next++;
+      end
+      if (seen[i].cycles != want)
+        return $sformatf("session %0d %s ran %0d operations, planned %0d", i,
+                         set_string(seen[i].ids), seen[i].cycles, want);
+    end
+    if (next != plan.size())
+      return $sformatf("%0d sessions seen, %0d planned, next %s", seen.size(), plan.size(),
+                       set_string(plan[next].ids));
+    return "";
+  endfunction
+
+  // Arrays that ran more often than the plan without overflow allows: one
+  // run, plus one when a retest is needed. One further run is an overflow
+  // rerun, and `extra` = 2 or more marks an array whose rerun pair
+  // overflowed again.
+  function automatic id_set_t overflowed_arrays(input cnm_fault_pkg::activity_t seen[$],
+                                                input int alg, input bit [NUM_BG-1:0] bgsel,
+                                                input march_elem_t table_elems[MAX_ELEMS],
+                                                input int table_len, input id_set_t needs_retest,
+                                                input int extra = 1);
+    longint unsigned ops[NUM_ARRAYS];
+    id_set_t result;
+    for (int id = 0; id < NUM_ARRAYS; id++) ops[id] = 0;
+    foreach (seen[i])
+      for (int id = 0; id < NUM_ARRAYS; id++) if (seen[i].ids[id]) ops[id] += seen[i].cycles;
+    result = '0;
+    for (int id = 0; id < NUM_ARRAYS; id++)
+      if (ops[id] >= (extra + (needs_retest[id] ? 2 : 1)) *
+          session_ops(id, alg, bgsel, table_elems, table_len))
+        result[id] = 1'b1;
+    return result;
   endfunction
 
   function automatic int dat_id(input int bank, input int way);

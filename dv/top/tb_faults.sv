@@ -31,16 +31,16 @@ module tb_faults;
   // Results are read for the faulty arrays and these fault-free ones
   localparam int unsigned CONTROL_IDS[3] = '{147, 159, 175};
 
-  logic clk;
-  logic rst_n;
-  logic tck;
-  logic trst_n;
-  logic tms;
-  logic tdi;
-  logic tdo;
-  logic tdo_oe;
-  logic bist_on_reset;
-  logic func_ready;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       tck;
+  logic                       trst_n;
+  logic                       tms;
+  logic                       tdi;
+  logic                       tdo;
+  logic                       tdo_oe;
+  logic                       bist_on_reset;
+  logic                       func_ready;
 
   dat_req_t   [NUM_BANKS-1:0] dat_req;
   logic       [NUM_BANKS-1:0] dat_ready;
@@ -52,62 +52,66 @@ module tb_faults;
   logic       [NUM_BANKS-1:0] sf_ready;
   sf_rdata_t  [NUM_BANKS-1:0] sf_rdata;
 
-  efuse_req_t efuse_req;
-  efuse_rsp_t efuse_rsp;
+  efuse_req_t                 efuse_req;
+  efuse_rsp_t                 efuse_rsp;
 
   cnm_mbist_factory u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_tck          (tck),
-    .i_trst_n       (trst_n),
-    .i_tms          (tms),
-    .i_tdi          (tdi),
-    .o_tdo          (tdo),
-    .o_tdo_oe       (tdo_oe),
-    .i_bist_on_reset(bist_on_reset),
-    .o_func_ready   (func_ready),
-    .i_dat_req      (dat_req),
-    .o_dat_ready    (dat_ready),
-    .o_dat_rdata    (dat_rdata),
-    .i_tag_req      (tag_req),
-    .o_tag_ready    (tag_ready),
-    .o_tag_rdata    (tag_rdata),
-    .i_sf_req       (sf_req),
-    .o_sf_ready     (sf_ready),
-    .o_sf_rdata     (sf_rdata),
-    .o_efuse        (efuse_req),
-    .i_efuse        (efuse_rsp)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tck          (tck),
+      .i_trst_n       (trst_n),
+      .i_tms          (tms),
+      .i_tdi          (tdi),
+      .o_tdo          (tdo),
+      .o_tdo_oe       (tdo_oe),
+      .i_bist_on_reset(bist_on_reset),
+      .o_func_ready   (func_ready),
+      .i_dat_req      (dat_req),
+      .o_dat_ready    (dat_ready),
+      .o_dat_rdata    (dat_rdata),
+      .i_tag_req      (tag_req),
+      .o_tag_ready    (tag_ready),
+      .o_tag_rdata    (tag_rdata),
+      .i_sf_req       (sf_req),
+      .o_sf_ready     (sf_ready),
+      .o_sf_rdata     (sf_rdata),
+      .o_efuse        (efuse_req),
+      .i_efuse        (efuse_rsp)
   );
 
   cnm_tap_bfm u_tap (
-    .o_tck   (tck),
-    .o_trst_n(trst_n),
-    .o_tms   (tms),
-    .o_tdi   (tdi),
-    .i_tdo   (tdo),
-    .i_tdo_oe(tdo_oe)
+      .o_tck   (tck),
+      .o_trst_n(trst_n),
+      .o_tms   (tms),
+      .o_tdi   (tdi),
+      .i_tdo   (tdo),
+      .i_tdo_oe(tdo_oe)
   );
 
   cnm_efuse_model u_efuse (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_req  (efuse_req),
-    .o_rsp  (efuse_rsp)
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_req  (efuse_req),
+      .o_rsp  (efuse_rsp)
   );
 
   // The ports stay idle; the BFM checks that none is ready in reset
+  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] write_busy;
+
   cnm_cache_bfm u_bfm (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .o_dat_req  (dat_req),
-    .i_dat_ready(dat_ready),
-    .i_dat_rdata(dat_rdata),
-    .o_tag_req  (tag_req),
-    .i_tag_ready(tag_ready),
-    .i_tag_rdata(tag_rdata),
-    .o_sf_req   (sf_req),
-    .i_sf_ready (sf_ready),
-    .i_sf_rdata (sf_rdata)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .o_dat_req   (dat_req),
+      .i_dat_ready (dat_ready),
+      .i_dat_rdata (dat_rdata),
+      .o_tag_req   (tag_req),
+      .i_tag_ready (tag_ready),
+      .i_tag_rdata (tag_rdata),
+      .o_sf_req    (sf_req),
+      .i_sf_ready  (sf_ready),
+      .i_sf_rdata  (sf_rdata),
+      .i_write_hold('0),
+      .o_write_busy(write_busy)
   );
 
   // Clock and watchdog
@@ -212,16 +216,45 @@ module tb_faults;
     endcase
     if (!ok) fail($sformatf("array %0d could not take case %s", id, c.name()));
     level_of[id] = case_level(c);
-    case_of[id] = c;
+    case_of[id]  = c;
   endfunction
 
   function automatic void place_all();
-    case_e data_cases[$] = '{C_SA0, C_SA1, C_AF_MAP, C_AF_MULTI, C_TF_UP, C_TF_DOWN, C_CFIN_UP,
-                             C_CFIN_DOWN, C_CFID_UP0, C_CFID_UP1, C_CFID_DOWN0, C_CFID_DOWN1,
-                             C_CFST_01, C_CFST_10, C_LINKED, C_DRF0};
-    case_e sf_cases[$] = '{C_SA0, C_SA1, C_AF_MAP, C_AF_MULTI, C_TF_UP, C_TF_DOWN, C_CFIN_UP,
-                           C_CFIN_DOWN, C_CFID_UP0, C_CFID_UP1, C_CFID_DOWN0, C_CFID_DOWN1,
-                           C_CFST_00, C_CFST_11, C_LINKED};
+    case_e data_cases[$] = '{
+        C_SA0,
+        C_SA1,
+        C_AF_MAP,
+        C_AF_MULTI,
+        C_TF_UP,
+        C_TF_DOWN,
+        C_CFIN_UP,
+        C_CFIN_DOWN,
+        C_CFID_UP0,
+        C_CFID_UP1,
+        C_CFID_DOWN0,
+        C_CFID_DOWN1,
+        C_CFST_01,
+        C_CFST_10,
+        C_LINKED,
+        C_DRF0
+    };
+    case_e sf_cases[$] = '{
+        C_SA0,
+        C_SA1,
+        C_AF_MAP,
+        C_AF_MULTI,
+        C_TF_UP,
+        C_TF_DOWN,
+        C_CFIN_UP,
+        C_CFIN_DOWN,
+        C_CFID_UP0,
+        C_CFID_UP1,
+        C_CFID_DOWN0,
+        C_CFID_DOWN1,
+        C_CFST_00,
+        C_CFST_11,
+        C_LINKED
+    };
     clear_all_faults();
     foreach (data_cases[i]) place(FIRST_ID + i, data_cases[i]);
     place(TAG_ID_BASE, C_DRF1);
@@ -270,17 +303,19 @@ module tb_faults;
     int issued;
     int next;
     issued = -1;
-    next = 0;
+    next   = 0;
     rdata.delete();
     u_tap.select_ir(IR_REGACC);
     foreach (addrs[i]) rdata.push_back('0);
     while (next <= addrs.size()) begin
-      if (next < addrs.size()) u_tap.regacc_scan(writes[next], addrs[next], wdata[next], status, captured);
+      if (next < addrs.size())
+        u_tap.regacc_scan(writes[next], addrs[next], wdata[next], status, captured);
       else u_tap.regacc_scan(1'b0, REG_ID, '0, status, captured);
       u_tap.idle(u_tap.IDLE_TCKS);
       if (status[TAP_ST_BUSY] === 1'b1) continue;
       if (issued >= 0) begin
-        if (status !== 3'b001) fail($sformatf("register 0x%03h access status %03b", addrs[issued], status));
+        if (status !== 3'b001)
+          fail($sformatf("register 0x%03h access status %03b", addrs[issued], status));
         rdata[issued] = captured;
       end
       issued = next;
@@ -367,10 +402,16 @@ module tb_faults;
       int unsigned id = ids[i];
       if (!results[id].tested) fail($sformatf("%s: array %0d not tested", label, id));
       if (results[id].failed !== predicted[id]) begin
-        fail($sformatf("%s: array %0d %s, expected %s (%s)", label, id,
-                       results[id].failed ? "failed" : "passed",
-                       predicted[id] ? "a fail" : "a pass",
-                       case_of.exists(id) ? case_of[id].name() : "no fault"));
+        fail($sformatf(
+             "%s: array %0d %s, expected %s (%s)",
+             label,
+             id,
+             results[id].failed ? "failed" : "passed",
+             predicted[id] ? "a fail" : "a pass",
+             case_of.exists(
+                 id
+             ) ? case_of[id].name() : "no fault"
+             ));
       end
       failing += results[id].failed;
     end
@@ -409,7 +450,8 @@ module tb_faults;
     while (func_ready !== 1'b1 && cycle - start < POWERON_TIMEOUT) @(posedge clk);
     if (func_ready !== 1'b1) fail("func_ready not raised");
     if (arrays_registered() != NUM_ARRAYS) begin
-      fail($sformatf("%0d of %0d arrays found by the SRAM models", arrays_registered(), NUM_ARRAYS));
+      fail($sformatf("%0d of %0d arrays found by the SRAM models", arrays_registered(), NUM_ARRAYS
+           ));
     end
     u_tap.reg_read(REG_ID, id_value);
     if (id_value !== REG_ID_VALUE) fail($sformatf("ID register reads %08h", id_value));
@@ -421,8 +463,9 @@ module tb_faults;
       check_run(algs[a], rom_table(algs[a]), FIRST_ID, LAST_ID, algs[a].name(), predicted);
       foreach (level_of[id]) begin
         if (level_of[id] <= a && !predicted[id]) begin
-          fail($sformatf("%s: the March model misses %s in array %0d", algs[a].name(),
-                         case_of[id].name(), id));
+          fail($sformatf(
+               "%s: the March model misses %s in array %0d", algs[a].name(), case_of[id].name(), id
+               ));
         end
         if (level_of[id] == LEVEL_RETENTION && predicted[id]) begin
           fail($sformatf("%s: the March model finds retention in array %0d", algs[a].name(), id));
@@ -431,13 +474,17 @@ module tb_faults;
     end
 
     // Retention: found with pause elements, not without
-    with_pause = parse_table($sformatf("E(w0) P(%0d) E(r0,w1) P(%0d) E(r1)", PAUSE_CYCLES, PAUSE_CYCLES));
+    with_pause =
+        parse_table($sformatf("E(w0) P(%0d) E(r0,w1) P(%0d) E(r1)", PAUSE_CYCLES, PAUSE_CYCLES));
     without_pause = parse_table("E(w0) E(r0,w1) E(r1)");
     check_run(ALG_TABLE, without_pause, RETENTION_FIRST, RETENTION_LAST, "table without pause",
               predicted);
-    foreach (predicted[id]) if (predicted[id]) fail($sformatf("table without pause finds array %0d", id));
-    check_run(ALG_TABLE, with_pause, RETENTION_FIRST, RETENTION_LAST, "table with pause", predicted);
-    foreach (predicted[id]) if (!predicted[id]) fail($sformatf("table with pause misses array %0d", id));
+    foreach (predicted[id])
+    if (predicted[id]) fail($sformatf("table without pause finds array %0d", id));
+    check_run(ALG_TABLE, with_pause, RETENTION_FIRST, RETENTION_LAST, "table with pause",
+              predicted);
+    foreach (predicted[id])
+    if (!predicted[id]) fail($sformatf("table with pause misses array %0d", id));
 
     errors += u_tap.error_count + u_bfm.violations;
     if (errors == 0) $display("PASS %s", test_name);

@@ -13,6 +13,32 @@ module tb_ref_check;
     $error("ref_check: %s", msg);
   endfunction
 
+  // Every planned session: one type, within the budget and the range, one
+  // array per lane, and every array of the range exactly once
+  function automatic void check_plan(input int budget, input int first, input int last);
+    id_set_t all;
+    bit lane_used[NUM_LANES];
+    int kind;
+    all = '0;
+    foreach (plan[n]) begin
+      if (set_size(plan[n].ids) == 0 || set_size(plan[n].ids) > budget)
+        fail($sformatf("budget %0d: session %0d holds %0d arrays", budget, n,
+                       set_size(plan[n].ids)));
+      foreach (lane_used[l]) lane_used[l] = 0;
+      kind = -1;
+      for (int id = 0; id < NUM_ARRAYS; id++) begin
+        if (!plan[n].ids[id]) continue;
+        if (kind >= 0 && kind_of(id) != kind) fail($sformatf("budget %0d: session %0d mixes types", budget, n));
+        kind = kind_of(id);
+        if (lane_used[lane_of(id)]) fail($sformatf("budget %0d: session %0d shares lane %0d", budget, n, lane_of(id)));
+        lane_used[lane_of(id)] = 1;
+        if (id < first || id > last || all[id]) fail($sformatf("budget %0d: array %0d planned wrongly", budget, id));
+        all[id] = 1;
+      end
+    end
+    for (int id = first; id <= last; id++) if (!all[id]) fail($sformatf("budget %0d: array %0d not planned", budget, id));
+  endfunction
+
   initial begin
     logic [31:0] slots[NUM_FUSE_RECORDS];
     logic [31:0] rec;
@@ -76,6 +102,130 @@ module tb_ref_check;
     if (img[23] != '0 || fuse_bad != 1 || fuse_used != 6)
       fail($sformatf("unsealed record: image %016h bad %0d used %0d", img[23], fuse_bad, fuse_used));
     if (!img[24].retired[2]) fail("spare row retire not applied");
+
+    // Lanes and session order
+    begin
+      bit lane_used[NUM_LANES];
+      for (int id = 0; id < NUM_ARRAYS; id++) begin
+        if (array_at(kind_of(id), position_of(id)) != id)
+          fail($sformatf("array %0d: position %0d maps back to %0d", id, position_of(id),
+                         array_at(kind_of(id), position_of(id))));
+        if (lane_of(id) != int'(cnm_pkg::array_lane(ARRAY_ID_W'(id))))
+          fail($sformatf("array %0d: lane %0d, package says %0d", id, lane_of(id),
+                         cnm_pkg::array_lane(ARRAY_ID_W'(id))));
+        if (kind_of(id) == ARR_DAT && lane_of(id) != position_of(id) % NUM_LANES)
+          fail($sformatf("data array %0d: lane %0d at position %0d", id, lane_of(id),
+                         position_of(id)));
+      end
+      for (int kind = ARR_DAT; kind <= ARR_SF; kind++) begin
+        for (int p = 0; p < arrays_of_kind(kind); p++)
+          if (array_at(kind, p) != int'(cnm_pkg::session_array(arr_type_e'(kind), ARRAY_ID_W'(p))))
+            fail($sformatf("type %0d position %0d: array %0d, package says %0d", kind, p,
+                           array_at(kind, p), cnm_pkg::session_array(arr_type_e'(kind), ARRAY_ID_W'(p))));
+        for (int p = 0; p + 32 <= arrays_of_kind(kind); p++) begin
+          foreach (lane_used[l]) lane_used[l] = 0;
+          for (int q = p; q < p + 32; q++) begin
+            if (lane_used[lane_of(array_at(kind, q))])
+              fail($sformatf("type %0d positions %0d to %0d repeat lane %0d", kind, p, p + 31,
+                             lane_of(array_at(kind, q))));
+            lane_used[lane_of(array_at(kind, q))] = 1;
+          end
+        end
+      end
+      if (array_at(ARR_DAT, 33) != 5 || array_at(ARR_DAT, 64) != 8 || lane_of(5) != 1 ||
+          lane_of(8) != 0)
+        fail("positions 33 and 64 are not bank 0 ways 5 and 8 on lanes 1 and 0");
+    end
+
+    // Session plans: budget 16 over all arrays gives 8 data, 2 tag and 1
+    // snoop-filter sessions, the first holding ways 0 to 3 of banks 0 to 3
+    begin
+      id_set_t expected;
+      id_set_t needs;
+      id_set_t overflowed;
+      plan_run(0, NUM_ARRAYS - 1, 16, '0, '0);
+      expected = '0;
+      for (int b = 0; b < 4; b++) for (int w = 0; w < 4; w++) expected[b*NUM_WAYS+w] = 1;
+      if (plan.size() != 11 || plan[0].ids != expected || set_size(plan[8].ids) != 16 ||
+          set_size(plan[10].ids) != 16 || !plan[10].ids[SF_ID_BASE])
+        fail($sformatf("budget 16: %0d sessions, first %s", plan.size(), set_string(plan[0].ids)));
+      for (int budget = 1; budget <= 32; budget++) begin
+        plan_run(3, 170, budget, '0, '0);
+        check_plan(budget, 3, 170);
+      end
+      // the specification's example: RANGE 0 to 19 at budget 16 takes four
+      // sessions, because ids 0, 4, 8 and 12 are all on lane 0
+      plan_run(0, 19, 16, '0, '0);
+      if (plan.size() != 4 || plan[0].ids != id_set_t'(32'h000F_000F) ||
+          plan[1].ids != id_set_t'(32'h0000_00F0) || plan[3].ids != id_set_t'(32'h0000_F000))
+        fail($sformatf("RANGE 0 to 19: %0d sessions, first %s", plan.size(), set_string(plan[0].ids)));
+      // and overflows at positions 0, 64 and 65: 0 pairs with 9, then 8 alone
+      overflowed = '0;
+      overflowed[0] = 1;
+      overflowed[8] = 1;
+      overflowed[9] = 1;
+      plan_run(0, NUM_ARRAYS - 1, 16, '0, overflowed);
+      if (plan.size() != 13 || plan[11].ids != id_set_t'(32'h0201) ||
+          plan[12].ids != id_set_t'(32'h0100))
+        fail($sformatf("overflow of 0, 8 and 9: reruns %s %s", set_string(plan[11].ids),
+                       set_string(plan[12].ids)));
+      // a pair that overflows again runs alone, the earlier array first
+      plan_run(0, NUM_ARRAYS - 1, 16, overflowed, overflowed, id_set_t'(32'h0201));
+      if (plan.size() != 18 || plan[11].ids != id_set_t'(32'h0201) ||
+          plan[12].ids != id_set_t'(1) || plan[13].kind != SESSION_RETEST ||
+          plan[14].ids != id_set_t'(32'h0200) || plan[16].ids != id_set_t'(32'h0100))
+        fail($sformatf("pair 0 and 9 overflowing again: %0d sessions, %s %s %s", plan.size(),
+                       set_string(plan[12].ids), set_string(plan[14].ids), set_string(plan[16].ids)));
+      // retests follow their own session at once
+      needs = '0;
+      needs[0] = 1;
+      needs[5] = 1;
+      plan_run(0, NUM_ARRAYS - 1, 16, needs, '0);
+      if (plan.size() != 13 || plan[1].kind != SESSION_RETEST || plan[1].ids != id_set_t'(1) ||
+          plan[4].kind != SESSION_RETEST || plan[4].ids != (id_set_t'(1) << 5))
+        fail($sformatf("retests of positions 0 and 33: %0d sessions, second %s, fifth %s",
+                       plan.size(), set_string(plan[1].ids), set_string(plan[4].ids)));
+      // an overflow pair on one lane reruns in two sessions
+      overflowed = '0;
+      overflowed[0] = 1;
+      overflowed[8] = 1;
+      plan_run(0, NUM_ARRAYS - 1, 16, needs, overflowed);
+      if (plan.size() != 15 || plan[1].kind != SESSION_FIRST ||
+          plan[plan.size()-3].ids != id_set_t'(1) || plan[plan.size()-2].kind != SESSION_RETEST ||
+          plan[plan.size()-1].ids != (id_set_t'(1) << 8))
+        fail($sformatf("overflow pair 0 and 8: %0d sessions, last three %s %s %s", plan.size(),
+                       set_string(plan[plan.size()-3].ids), set_string(plan[plan.size()-2].ids),
+                       set_string(plan[plan.size()-1].ids)));
+      overflowed[1] = 1;
+      plan_run(0, NUM_ARRAYS - 1, 16, '0, overflowed);
+      if (plan[plan.size()-2].ids != id_set_t'(3) || plan[plan.size()-1].ids != (id_set_t'(1) << 8))
+        fail($sformatf("overflow of 0, 1 and 8: reruns %s %s", set_string(plan[plan.size()-2].ids),
+                       set_string(plan[plan.size()-1].ids)));
+    end
+
+    // Faults that show in one run only
+    begin
+      cnm_fault_pkg::clear_all_faults();
+      for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = '0;
+      fuse_load(slots);
+      clear_results();
+      void'(cnm_fault_pkg::add_windowed_stuck_at(40, 100, 5, 1'b1, 0, 6));
+      void'(cnm_fault_pkg::add_windowed_stuck_at(41, 10, 7, 1'b0, 0, 6));
+      void'(cnm_fault_pkg::add_windowed_stuck_at(41, 20, 9, 1'b1, 6, 11));
+      void'(cnm_fault_pkg::add_stuck_at(42, 30, 11, 1'b1));
+      void'(cnm_fault_pkg::add_windowed_stuck_at(42, 40, 13, 1'b0, 0, 6));
+      for (int id = 40; id <= 42; id++) begin
+        mem = new[array_rows(id)];
+        predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+        if (!retested[id]) fail($sformatf("array %0d with a first-run fault is not retested", id));
+      end
+      if (any_fail(40)) fail("array 40: a first-run-only fault stays in the kept map");
+      if (fail_map[41][20][9] !== 1'b1 || hard_map[41][20] != '0 || fail_map[41][10] != '0)
+        fail("array 41: kept map does not hold the retest-only fault alone");
+      if (hard_map[42][30][11] !== 1'b1 || fail_map[42][40] != '0)
+        fail("array 42: the hard fault is not hard, or the first-run fault is kept");
+      cnm_fault_pkg::clear_all_faults();
+    end
 
     // Generator maps are repairable under March C- and the analysis rules
     for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = '0;

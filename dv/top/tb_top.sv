@@ -3,6 +3,7 @@
 module tb_top;
   import cnm_pkg::*;
   import cnm_ref_pkg::*;
+  import cnm_cache_bfm_pkg::*;
 
   localparam realtime CLK_PERIOD = 2.5ns;
   localparam int unsigned RESET_CYCLES = 16;
@@ -79,6 +80,24 @@ module tb_top;
     .o_rsp  (efuse_rsp)
   );
 
+  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] write_busy;
+
+  cnm_cache_bfm u_bfm (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .o_dat_req   (dat_req),
+    .i_dat_ready (dat_ready),
+    .i_dat_rdata (dat_rdata),
+    .o_tag_req   (tag_req),
+    .i_tag_ready (tag_ready),
+    .i_tag_rdata (tag_rdata),
+    .o_sf_req    (sf_req),
+    .i_sf_ready  (sf_ready),
+    .i_sf_rdata  (sf_rdata),
+    .i_write_hold('0),
+    .o_write_busy(write_busy)
+  );
+
   // Test bookkeeping
   string test_name;
   int unsigned errors;
@@ -93,7 +112,7 @@ module tb_top;
   endfunction
 
   task automatic finish_test();
-    errors += u_tap.error_count;
+    errors += u_tap.error_count + u_bfm.violations;
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
@@ -115,74 +134,29 @@ module tb_top;
     end
   end
 
-  // Port drivers
-  // Each bank port has a queue of requests. The head is held on the port
-  // until it is taken, and an idle entry (valid clear) lasts one cycle.
-  dat_req_t dat_queue[NUM_BANKS][$];
-  tag_req_t tag_queue[NUM_BANKS][$];
-  sf_req_t sf_queue[NUM_BANKS][$];
+  // Port traffic
+  // Every functional access is a request of the cache controller model,
+  // which holds it on its port until it is taken.
+  function automatic void post_access(input port_e port, input int bank, input bit write,
+                                      input int target, input int row,
+                                      input logic [DAT_BITS-1:0] data);
+    void'(u_bfm.post(u_bfm.new_txn(port, bank, write, target, row, write ? data : '0)));
+  endfunction
 
-  always @(posedge clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (!dat_req[b].valid || dat_ready[b]) begin
-        if (dat_queue[b].size() != 0) dat_req[b] <= dat_queue[b].pop_front();
-        else dat_req[b] <= '0;
-      end
-      if (!tag_req[b].valid || tag_ready[b]) begin
-        if (tag_queue[b].size() != 0) tag_req[b] <= tag_queue[b].pop_front();
-        else tag_req[b] <= '0;
-      end
-      if (!sf_req[b].valid || sf_ready[b]) begin
-        if (sf_queue[b].size() != 0) sf_req[b] <= sf_queue[b].pop_front();
-        else sf_req[b] <= '0;
-      end
-    end
-  end
-
-  function automatic bit queues_empty();
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (dat_queue[b].size() != 0 || tag_queue[b].size() != 0 || sf_queue[b].size() != 0)
-        return 0;
-      if (dat_req[b].valid || tag_req[b].valid || sf_req[b].valid) return 0;
-    end
-    return 1;
+  function automatic void post_raw_strobe(input port_e port, input int bank,
+                                          input logic [TAGS_PER_BANK-1:0] strobe, input int set,
+                                          input logic [DAT_BITS-1:0] data);
+    txn_t txn;
+    txn = u_bfm.new_txn(port, bank, strobe != '0, 0, set, data);
+    txn.raw_strobe = 1'b1;
+    txn.strobe = strobe;
+    void'(u_bfm.post(txn));
   endfunction
 
   task automatic drain_ports();
-    while (!queues_empty()) @(posedge clk);
+    u_bfm.wait_idle();
     repeat (4) @(posedge clk);
   endtask
-
-  function automatic dat_req_t dat_op(input bit write, input int way, input int row,
-                                      input logic [DAT_BITS-1:0] data);
-    dat_req_t req;
-    req.valid = 1'b1;
-    req.write = write;
-    req.way = WAY_W'(way);
-    req.addr = ROW_W'(row);
-    req.wdata = write ? data : '0;
-    return req;
-  endfunction
-
-  function automatic tag_req_t tag_op(input logic [TAGS_PER_BANK-1:0] wstrb, input int set,
-                                      input logic [TAG_BITS-1:0] data);
-    tag_req_t req;
-    req.valid = 1'b1;
-    req.wstrb = wstrb;
-    req.set = SET_W'(set);
-    req.wdata = data;
-    return req;
-  endfunction
-
-  function automatic sf_req_t sf_op(input logic [SFS_PER_BANK-1:0] wstrb, input int set,
-                                    input logic [SF_BITS-1:0] data);
-    sf_req_t req;
-    req.valid = 1'b1;
-    req.wstrb = wstrb;
-    req.set = SET_W'(set);
-    req.wdata = data;
-    return req;
-  endfunction
 
   // Port scoreboard
   // A request is judged in the cycle it is taken: a write updates the
@@ -321,9 +295,10 @@ module tb_top;
   // called from each test step they made the build too large to compile.
   typedef enum int {
     TAP_READ, TAP_WRITE, TAP_WRITE_CUT, TAP_REGACC, TAP_IDLE, TAP_DR,
-    DRV_PREDICT, DRV_JUDGE, DRV_UNREPAIRABLE, DRV_TRANSIENT, DRV_SEED, DRV_RANDOM_TRAFFIC,
-    DRV_DIRECTED_TRAFFIC, DRV_FAULT_ROWS, DRV_STUCK_AT, DRV_STUCK_COLUMN, DRV_TRANSITION,
-    DRV_CF_INV, DRV_POPULATE, DRV_POPULATE_COLUMN, DRV_PRESET
+    DRV_PREDICT, DRV_JUDGE, DRV_UNREPAIRABLE, DRV_SESSIONS, DRV_PREDICT_RUN, DRV_TRANSIENT,
+    DRV_SEED, DRV_RANDOM_TRAFFIC, DRV_DIRECTED_TRAFFIC, DRV_FAULT_ROWS, DRV_STUCK_AT,
+    DRV_STUCK_COLUMN, DRV_TRANSITION, DRV_CF_INV, DRV_WINDOWED, DRV_POPULATE, DRV_POPULATE_COLUMN,
+    DRV_PRESET
   } drv_op_e;
 
   drv_op_e drv_op;
@@ -353,7 +328,7 @@ module tb_top;
       wait (drv_req != drv_ack && drv_op < DRV_PREDICT);
       case (drv_op)
         TAP_READ: u_tap.reg_read(tap_addr, tap_rdata, tap_expect_err);
-        TAP_WRITE: u_tap.reg_write(tap_addr, tap_wdata);
+        TAP_WRITE: u_tap.reg_write(tap_addr, tap_wdata, tap_expect_err);
         // write cut short after a number of TCK cycles
         TAP_WRITE_CUT: begin
           fork
@@ -381,6 +356,8 @@ module tb_top;
         DRV_PREDICT: model_power_on(drv_bist);
         DRV_JUDGE: judge_arrays(drv_first, drv_last, drv_label, drv_results, drv_images);
         DRV_UNREPAIRABLE: drv_answer = any_unrepairable();
+        DRV_SESSIONS: check_session_log(drv_label);
+        DRV_PREDICT_RUN: model_run();
         default: drv_answer = may_be_transient();
       endcase
       drv_ack = drv_req;
@@ -404,6 +381,9 @@ module tb_top;
         DRV_CF_INV:
           void'(cnm_fault_pkg::add_cf_inv(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3], drv_arg[4],
                                           drv_arg[5]));
+        DRV_WINDOWED:
+          void'(cnm_fault_pkg::add_windowed_stuck_at(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3],
+                                                     drv_arg[4], drv_arg[5]));
         DRV_POPULATE: void'(cnm_fault_pkg::populate(seed, 4));
         DRV_POPULATE_COLUMN: void'(cnm_fault_pkg::populate_column_heavy(seed, 4, 2, 3));
         default:
@@ -453,6 +433,13 @@ module tb_top;
     driver_args(DRV_CF_INV, id, row, bit_index, value, aggr_row, aggr_bit);
   endtask
 
+  // Stuck-at that acts while its row has taken from `live_from` to
+  // `live_until` - 1 writes, so that it shows in one run only
+  task automatic windowed(input int id, input int row, input int bit_index, input int value,
+                          input int live_from, input int live_until);
+    driver_args(DRV_WINDOWED, id, row, bit_index, value, live_from, live_until);
+  endtask
+
   task automatic populate(input bit column_heavy);
     driver_call(column_heavy ? DRV_POPULATE_COLUMN : DRV_POPULATE);
   endtask
@@ -477,6 +464,11 @@ module tb_top;
 
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
     tap_call(TAP_WRITE, 1'b1, addr, data, 1'b0, 0);
+  endtask
+
+  // write that the design must refuse
+  task automatic reg_write_refused(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    tap_call(TAP_WRITE, 1'b1, addr, data, 1'b1, 0);
   endtask
 
   task automatic tap_idle(input int unsigned cycles);
@@ -596,6 +588,79 @@ module tb_top;
   task automatic predict_power_on(input bit bist);
     drv_bist = bist;
     driver_call(DRV_PREDICT);
+    cnm_fault_pkg::activity_start();
+  endtask
+
+  // Sessions of the last flow or run, as the model plans them
+  int sess_first;
+  int sess_last;
+  int sess_budget;
+  int sess_alg;
+  bit [NUM_BG-1:0] sess_bgsel;
+  bit sess_row_fast;
+  march_elem_t sess_table[MAX_ELEMS];
+  int sess_table_len;
+  id_set_t model_needs;
+  id_set_t seen_overflow;
+  id_set_t seen_pair_overflow;
+
+  function automatic void set_session_params(input int first, input int last, input int budget,
+                                             input int alg, input bit [NUM_BG-1:0] bgsel,
+                                             input bit row_fast,
+                                             input march_elem_t table_elems[MAX_ELEMS],
+                                             input int table_len);
+    sess_first = first;
+    sess_last = last;
+    sess_budget = budget;
+    sess_alg = alg;
+    sess_bgsel = bgsel;
+    sess_row_fast = row_fast;
+    sess_table = table_elems;
+    sess_table_len = table_len;
+  endfunction
+
+  // The sessions seen at the macros against the plan. Arrays that ran once
+  // more than the plan without overflow allows are taken as overflow reruns.
+  function automatic void check_session_log(input string label);
+    string msg;
+    seen_overflow = overflowed_arrays(cnm_fault_pkg::activity, sess_alg, sess_bgsel, sess_table,
+                                      sess_table_len, model_needs);
+    seen_pair_overflow = overflowed_arrays(cnm_fault_pkg::activity, sess_alg, sess_bgsel,
+                                           sess_table, sess_table_len, model_needs, 2);
+    plan_run(sess_first, sess_last, sess_budget, model_needs, seen_overflow, seen_pair_overflow);
+    msg = check_sessions(cnm_fault_pkg::activity, sess_alg, sess_bgsel, sess_table, sess_table_len);
+    $display("%s: %0d sessions seen, %0d planned, retests of %s, overflow reruns of %s%s", label,
+             cnm_fault_pkg::activity.size(), plan.size(), set_string(model_needs),
+             set_string(seen_overflow), (seen_pair_overflow == '0) ? "" :
+             {", alone after their pair of ", set_string(seen_pair_overflow)});
+    if (msg != "") begin
+      fail($sformatf("%s: %s", label, msg));
+      foreach (cnm_fault_pkg::activity[i]) begin
+        if (i >= 40) break;
+        $display("  seen %0d: %s for %0d cycles", i, set_string(cnm_fault_pkg::activity[i].ids),
+                 cnm_fault_pkg::activity[i].cycles);
+      end
+    end
+  endfunction
+
+  // On-demand run of the arrays first to last
+  int run_first;
+  int run_last;
+
+  task automatic model_run();
+    cnm_fault_pkg::word_t mem[];
+    cnm_fault_pkg::commit();
+    func_forget(run_first, run_last);
+    model_needs = '0;
+    for (int id = run_first; id <= run_last; id++) begin
+      if (cnm_fault_pkg::cells[id].size() != 0) mem = cnm_fault_pkg::cells[id];
+      else mem = new[array_rows(id)];
+      predict_array(id, mem, sess_alg, sess_bgsel, sess_row_fast, sess_table, sess_table_len);
+      model_needs[id] = retested[id];
+      if (!faults_detected(id))
+        $display("note: array %0d keeps a fault that the run misses, reads of its rows not judged", id);
+      traffic_checked[id] = ra_min_cost(id, img_start[id]) >= 0;
+    end
   endtask
 
   task automatic model_power_on(input bit bist);
@@ -608,6 +673,9 @@ module tb_top;
     clear_results();
     func_power_on();
     cnm_fault_pkg::commit();
+    set_session_params(0, NUM_ARRAYS - 1, 16, bist ? ALG_MARCH_CM : ALG_INIT, NUM_BG'(1), 1'b0, none,
+                       0);
+    model_needs = '0;
     for (int id = 0; id < NUM_ARRAYS; id++) begin
       traffic_checked[id] = 1;
       for (int r = 0; r < DAT_ROWS; r++) escaped_row[id][r] = 0;
@@ -616,6 +684,7 @@ module tb_top;
       if (cnm_fault_pkg::faults[id].size() == 0) continue;
       mem = cnm_fault_pkg::cells[id];
       predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+      model_needs[id] = retested[id];
       if (!faults_detected(id))
         $display("note: array %0d keeps a fault that March C- misses, reads of its rows not judged", id);
       if (ra_min_cost(id, img_start[id]) < 0) begin
@@ -639,6 +708,7 @@ module tb_top;
     longint unsigned start;
     start = cycle;
     while (func_ready !== 1'b1 && cycle - start < POWERON_TIMEOUT) @(posedge clk);
+    cnm_fault_pkg::activity_stop($realtime);
     if (func_ready !== 1'b1) begin
       fail($sformatf("%s: func_ready not raised within %0d cycles", label, POWERON_TIMEOUT));
       finish_test();
@@ -646,6 +716,8 @@ module tb_top;
     @(negedge clk);
     poweron_cycles = int'(ready_cycle - reset_release_cycle + 1);
     $display("%s: func_ready after %0d cycles", label, poweron_cycles);
+    drv_label = label;
+    driver_call(DRV_SESSIONS);
   endtask
 
   task automatic mask_transient(inout logic [31:0] data);
@@ -724,29 +796,14 @@ module tb_top;
 
   task automatic access_array(input int id, input bit write, input int row,
                               input logic [DAT_BITS-1:0] data);
-    int bank;
-    int slot;
-    logic [TAGS_PER_BANK-1:0] tag_strobe;
-    logic [SFS_PER_BANK-1:0] sf_strobe;
     case (array_type(ARRAY_ID_W'(id)))
-      ARR_DAT: begin
-        bank = id / NUM_WAYS;
-        dat_queue[bank].push_back(dat_op(write, id % NUM_WAYS, row, data));
-      end
-      ARR_TAG: begin
-        bank = (id - TAG_ID_BASE) / TAGS_PER_BANK;
-        slot = (id - TAG_ID_BASE) % TAGS_PER_BANK;
-        tag_strobe = '0;
-        if (write) tag_strobe[slot] = 1'b1;
-        tag_queue[bank].push_back(tag_op(tag_strobe, row, TAG_BITS'(data)));
-      end
-      default: begin
-        bank = (id - SF_ID_BASE) / SFS_PER_BANK;
-        slot = (id - SF_ID_BASE) % SFS_PER_BANK;
-        sf_strobe = '0;
-        if (write) sf_strobe[slot] = 1'b1;
-        sf_queue[bank].push_back(sf_op(sf_strobe, row, SF_BITS'(data)));
-      end
+      ARR_DAT: post_access(PORT_DAT, id / NUM_WAYS, write, id % NUM_WAYS, row, data);
+      ARR_TAG:
+      post_access(PORT_TAG, (id - TAG_ID_BASE) / TAGS_PER_BANK, write,
+                  (id - TAG_ID_BASE) % TAGS_PER_BANK, row, DAT_BITS'(TAG_BITS'(data)));
+      default:
+      post_access(PORT_SF, (id - SF_ID_BASE) / SFS_PER_BANK, write,
+                  (id - SF_ID_BASE) % SFS_PER_BANK, row, DAT_BITS'(SF_BITS'(data)));
     endcase
   endtask
 
@@ -757,24 +814,20 @@ module tb_top;
       for (int n = 0; n < ops_per_port; n++) begin
         int row;
         int sel;
-        logic [TAGS_PER_BANK-1:0] tag_strobe;
-        logic [SFS_PER_BANK-1:0] sf_strobe;
         row = ($urandom_range(0, 3) == 0) ? $urandom_range(0, DAT_ROWS - 1) : $urandom_range(0, 15);
-        if ($urandom_range(0, 7) == 0) dat_queue[b].push_back('0);
-        dat_queue[b].push_back(dat_op($urandom_range(0, 1), $urandom_range(0, NUM_WAYS - 1), row,
-                                      random_word()));
+        if ($urandom_range(0, 7) == 0) void'(u_bfm.post_gap(PORT_DAT, b));
+        post_access(PORT_DAT, b, 1'($urandom_range(0, 1)), $urandom_range(0, NUM_WAYS - 1), row,
+                    random_word());
 
         sel = $urandom_range(0, 9);
-        tag_strobe = '0;
-        if (sel < 4) tag_strobe[sel] = 1'b1;
-        if ($urandom_range(0, 7) == 0) tag_queue[b].push_back('0);
-        tag_queue[b].push_back(tag_op(tag_strobe, row % TAG_ROWS, TAG_BITS'(random_word())));
+        if ($urandom_range(0, 7) == 0) void'(u_bfm.post_gap(PORT_TAG, b));
+        post_access(PORT_TAG, b, sel < 4, sel % TAGS_PER_BANK, row % TAG_ROWS,
+                    DAT_BITS'(TAG_BITS'(random_word())));
 
         sel = $urandom_range(0, 4);
-        sf_strobe = '0;
-        if (sel < 2) sf_strobe[sel] = 1'b1;
-        if ($urandom_range(0, 7) == 0) sf_queue[b].push_back('0);
-        sf_queue[b].push_back(sf_op(sf_strobe, row % SF_ROWS, SF_BITS'(random_word())));
+        if ($urandom_range(0, 7) == 0) void'(u_bfm.post_gap(PORT_SF, b));
+        post_access(PORT_SF, b, sel < 2, sel % SFS_PER_BANK, row % SF_ROWS,
+                    DAT_BITS'(SF_BITS'(random_word())));
       end
     end
   endtask
@@ -783,9 +836,9 @@ module tb_top;
   task automatic read_everything();
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int w = 0; w < NUM_WAYS; w++)
-        for (int r = 0; r < DAT_ROWS; r++) dat_queue[b].push_back(dat_op(1'b0, w, r, '0));
-      for (int r = 0; r < TAG_ROWS; r++) tag_queue[b].push_back(tag_op('0, r, '0));
-      for (int r = 0; r < SF_ROWS; r++) sf_queue[b].push_back(sf_op('0, r, '0));
+        for (int r = 0; r < DAT_ROWS; r++) post_access(PORT_DAT, b, 1'b0, w, r, '0);
+      for (int r = 0; r < TAG_ROWS; r++) post_access(PORT_TAG, b, 1'b0, 0, r, '0);
+      for (int r = 0; r < SF_ROWS; r++) post_access(PORT_SF, b, 1'b0, 0, r, '0);
     end
     drain_ports();
   endtask
@@ -867,9 +920,9 @@ module tb_top;
     u_efuse.erase_all();
 
     // a read and a write wait on bank 0 for the first ready cycle
-    dat_queue[0].push_back(dat_op(1'b0, 0, 3, '0));
-    dat_queue[0].push_back(dat_op(1'b1, 0, 3, '1));
-    dat_queue[0].push_back(dat_op(1'b0, 0, 3, '0));
+    post_access(PORT_DAT, 0, 1'b0, 0, 3, '0);
+    post_access(PORT_DAT, 0, 1'b1, 0, 3, '1);
+    post_access(PORT_DAT, 0, 1'b0, 0, 3, '0);
     power_on(1'b1, "power-on with BIST");
     repeat (8) @(posedge clk);
     if (first_take_cycle != ready_cycle)
@@ -969,10 +1022,10 @@ module tb_top;
     reg_write(REG_RANGE, 32'h0000_AF00);
 
     // two strobes write nothing and set PORT_ERR
-    tag_queue[2].push_back(tag_op(4'b0110, 9, '1));
-    sf_queue[5].push_back(sf_op(2'b11, 9, '1));
-    tag_queue[2].push_back(tag_op('0, 9, '0));
-    sf_queue[5].push_back(sf_op('0, 9, '0));
+    post_raw_strobe(PORT_TAG, 2, 4'b0110, 9, '1);
+    post_raw_strobe(PORT_SF, 5, 4'b0011, 9, '1);
+    post_access(PORT_TAG, 2, 1'b0, 0, 9, '0);
+    post_access(PORT_SF, 5, 1'b0, 0, 9, '0);
     drain_ports();
     reg_read(REG_STATUS, data);
     mask_transient(data);
@@ -1162,7 +1215,7 @@ module tb_top;
     report_traffic("traffic");
   endtask
 
-  // Two arrays of lane 3, three single-cell fails each
+  // Two arrays of lane 3 (bank 0 ways 3 and 7), three single-cell fails each
   task automatic test_shared_lane();
     int ids[$];
     int others[$];
@@ -1171,16 +1224,234 @@ module tb_top;
     stuck_at(3, 10, 20, 1'b1);
     stuck_at(3, 100, 40, 1'b0);
     stuck_at(3, 200, 60, 1'b1);
-    stuck_at(35, 11, 21, 1'b0);
-    stuck_at(35, 101, 41, 1'b1);
-    transition(35, 201, 61, 1'b0);
-    ids = '{3, 35};
+    stuck_at(7, 11, 21, 1'b0);
+    stuck_at(7, 101, 41, 1'b1);
+    transition(7, 201, 61, 1'b0);
+    ids = '{3, 7};
+    if (lane_of(3) != lane_of(7)) fail("model: arrays 3 and 7 are not on one lane");
     power_on(1'b1, "shared lane");
     check_status_after_power_on(1'b1, "shared lane");
-    others = '{2, 4, 34, 36, 67, 99};
+    others = '{2, 4, 6, 8, 11, 35};
     check_array_list(ids, "shared lane");
     check_array_list(others, "shared lane");
     foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Faults that change between the first run and the retest. March C-
+  // writes every row five times a run, so a window of [0, 6) row writes is
+  // the first run and [6, 11) the retest.
+  task automatic test_transient();
+    int ids[$];
+    int count;
+    logic [31:0] data;
+    logic [31:0] expected[NUM_FUSE_RECORDS];
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    windowed(40, 100, 5, 1, 0, 6);
+    windowed(41, 10, 7, 0, 0, 6);
+    windowed(41, 20, 9, 1, 6, 11);
+    stuck_at(42, 30, 11, 1'b1);
+    windowed(42, 40, 13, 0, 0, 6);
+    stuck_at(43, 50, 15, 1'b0);
+    windowed(43, 60, 17, 1, 6, 11);
+    windowed(140, 9, 4, 0, 0, 6);
+    windowed(140, 7, 3, 1, 6, 11);
+    ids = '{40, 41, 42, 43, 140};
+
+    power_on(1'b1, "transient");
+    check_status_after_power_on(1'b1, "transient");
+    check_array_list(ids, "transient");
+    check_arrays(39, 39, "transient");
+    foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
+    reg_read(REG_STATUS, data);
+    if (!data[ST_TRANSIENT]) fail($sformatf("STATUS %08h without TRANSIENT", data));
+
+    // What the repeat-run rule makes of each array, independently of the model
+    read_array_list(ids, results, images);
+    if (!results[40].tested || results[40].failed || results[40].transient || results[40].hard ||
+        results[40].repaired)
+      fail($sformatf("first-run-only fault: result %08h", results[40]));
+    if (!results[41].transient || results[41].hard || results[41].rows_used != 1)
+      fail($sformatf("fault moved between runs: result %08h", results[41]));
+    if (!results[42].hard || results[42].transient || results[42].rows_used != 1)
+      fail($sformatf("hard fault and first-run fault: result %08h", results[42]));
+    if (!results[43].hard || !results[43].transient || results[43].rows_used != 2)
+      fail($sformatf("hard fault and retest-only fault: result %08h", results[43]));
+    if (!results[140].transient || results[140].hard)
+      fail($sformatf("tag array with a moved fault: result %08h", results[140]));
+
+    // Only the hard rows of arrays 42 and 43 become fuse records
+    count = program_records(images, expected);
+    if (count != 2) fail($sformatf("%0d fuse candidates, expected the hard rows of 42 and 43", count));
+    reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
+    wait_status(ST_FUSE_DONE, 1'b1, 400, "transient programming");
+    reg_read(REG_FUSE, data);
+    if (int'(data[7:0]) != count || data[15:8] != 0) fail($sformatf("FUSE %08h after programming", data));
+    for (int s = 0; s < count; s++)
+      if (!record_matches(u_efuse.peek(s), expected[s]))
+        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_efuse.peek(s), expected[s]));
+
+    power_on(1'b0, "transient fuses without BIST");
+    check_status_after_power_on(1'b0, "transient fuses without BIST");
+    check_array_list(ids, "transient fuses without BIST");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Retests at budget 16 of the arrays at session positions 0 and 33
+  // (bank 0 ways 0 and 5, lanes 0 and 1), each right after its own session
+  task automatic test_r19_retest();
+    int ids[$];
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    stuck_at(0, 77, 8, 1'b1);
+    stuck_at(0, 77, 100, 1'b0);
+    stuck_at(5, 300, 90, 1'b0);
+    stuck_at(5, 301, 91, 1'b1);
+    ids = '{0, 5};
+    power_on(1'b1, "positions 0 and 33");
+    check_status_after_power_on(1'b1, "positions 0 and 33");
+    check_array_list(ids, "positions 0 and 33");
+    check_arrays(1, 4, "positions 0 and 33");
+    read_array_list(ids, results, images);
+    foreach (ids[i]) begin
+      if (!results[ids[i]].hard || results[ids[i]].transient)
+        fail($sformatf("array %0d: result %08h, a hard fault must stay hard", ids[i], results[ids[i]]));
+    end
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Lane overflow at positions 0 and 64 (bank 0 ways 0 and 8, both lane 0).
+  // The two fail with two bits in four consecutive rows and the next seven
+  // positions of their sessions in two rows, more reports than the analysis
+  // takes at once. The two must rerun in separate sessions. Four rows in
+  // every array make the rerun pairs overflow too (top_overflow_pairs).
+  task automatic test_r19_overflow();
+    int ids[$];
+    int id;
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    for (int base = 0; base <= 64; base += 64) begin
+      for (int p = base; p < base + 8; p++) begin
+        id = array_at(ARR_DAT, p);
+        ids.push_back(id);
+        for (int r = 200; r < ((p % 64 == 0) ? 204 : 202); r++) begin
+          stuck_at(id, r, 3 + p % 8, 1'b1);
+          stuck_at(id, r, 70 + p % 8, 1'b0);
+        end
+      end
+    end
+    power_on(1'b1, "overflow at positions 0 and 64");
+    if (!seen_overflow[0] || !seen_overflow[8])
+      fail($sformatf("positions 0 and 64 did not both overflow (reruns of %s)",
+                     set_string(seen_overflow)));
+    $display("POWERON cycles=%0d with overflow reruns", poweron_cycles);
+    check_status_after_power_on(1'b1, "overflow at positions 0 and 64");
+    check_array_list(ids, "overflow at positions 0 and 64");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // Positions 0 to 3 fail with two bits in four consecutive rows, so they
+  // overflow in their first run and again in their rerun pairs, and each
+  // then runs alone, the earlier one first, before the next pair
+  task automatic test_overflow_pairs();
+    int ids[$];
+    int id;
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    for (int p = 0; p < 4; p++) begin
+      id = array_at(ARR_DAT, p);
+      ids.push_back(id);
+      for (int r = 300; r < 304; r++) begin
+        stuck_at(id, r, 10 + p, 1'b0);
+        stuck_at(id, r, 90 + p, 1'b1);
+      end
+    end
+    power_on(1'b1, "overflow in rerun pairs");
+    if (seen_pair_overflow == '0) fail("no rerun pair overflowed");
+    check_status_after_power_on(1'b1, "overflow in rerun pairs");
+    check_array_list(ids, "overflow in rerun pairs");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // ELEM writes while a RUN is busy are refused and change nothing, and an
+  // ALGO write is stored but not used, so the retests of the run use the
+  // table and element count it started with
+  task automatic test_elem_table();
+    march_elem_t elems[MAX_ELEMS];
+    march_elem_t other;
+    logic [31:0] data;
+    int ids[$];
+    int polls;
+    foreach (elems[e]) elems[e] = '0;
+    elems[0] = elem(1, DIR_EITHER, OP_W0);
+    elems[1] = elem(2, DIR_UP, OP_R0, OP_W1);
+    elems[2] = elem(2, DIR_UP, OP_R1, OP_W0);
+    elems[3] = elem(2, DIR_DOWN, OP_R0, OP_W1);
+    elems[4] = elem(2, DIR_DOWN, OP_R1, OP_W0);
+    elems[5] = elem(1, DIR_EITHER, OP_R0);
+    other = elem(1, DIR_UP, OP_W1);
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    power_on(1'b0, "element table power-on");
+    stuck_at(20, 33, 44, 1'b1);
+    stuck_at(20, 34, 45, 1'b0);
+    stuck_at(29, 400, 2, 1'b1);
+    ids = '{20, 29};
+
+    for (int e = 0; e < 6; e++) reg_write(REG_ELEM0 + REG_ADDR_W'(e), elems[e]);
+    reg_write(REG_ALGO, 32'(6 << 4 | ALG_TABLE));
+    reg_write(REG_BGSEL, 32'h1);
+    reg_write(REG_BUDGET, 32'd16);
+    reg_write(REG_RANGE, 32'h0000_1F00);
+    run_first = 0;
+    run_last = 31;
+    set_session_params(0, 31, 16, ALG_TABLE, NUM_BG'(1), 1'b0, elems, 6);
+    driver_call(DRV_PREDICT_RUN);
+
+    cnm_fault_pkg::activity_start();
+    offline_active = 1;
+    reg_write(REG_CTRL, 32'h1 << CTRL_RUN);
+    reg_read(REG_STATUS, data);
+    if (!data[ST_BUSY]) fail($sformatf("STATUS %08h right after RUN", data));
+    for (int e = 0; e < 6; e++) reg_write_refused(REG_ELEM0 + REG_ADDR_W'(e), other);
+    reg_write(REG_ALGO, 32'(1 << 4 | ALG_TABLE));
+    reg_read(REG_ALGO, data);
+    if (data !== 32'(1 << 4 | ALG_TABLE)) fail($sformatf("ALGO reads %08h after a write while busy", data));
+    for (int e = 0; e < 6; e++) begin
+      reg_read(REG_ELEM0 + REG_ADDR_W'(e), data);
+      if (data !== elems[e]) fail($sformatf("ELEM%0d reads %08h while busy, written %08h", e, data, elems[e]));
+    end
+    reg_read(REG_STATUS, data);
+    if (!data[ST_BUSY]) fail("the run ended before the ELEM writes were all made, lengthen it");
+    polls = 0;
+    do begin
+      reg_read(REG_STATUS, data);
+      polls++;
+    end while (!data[ST_RUN_DONE] && polls < 400);
+    if (!data[ST_RUN_DONE]) fail("RUN_DONE not set");
+    repeat (4) @(posedge clk);
+    cnm_fault_pkg::activity_stop($realtime);
+    offline_active = 0;
+    drv_label = "element table run";
+    driver_call(DRV_SESSIONS);
+    foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
+    check_arrays(0, 31, "element table run");
+    reg_write(REG_STATUS, 32'h1 << ST_RUN_DONE | 32'h1 << ST_UNREPAIRABLE | 32'h1 << ST_TRANSIENT);
+
+    // Once idle, the table takes writes again
+    reg_write(REG_ELEM0, other);
+    reg_read(REG_ELEM0, data);
+    if (data !== other) fail($sformatf("ELEM0 reads %08h after an idle write of %08h", data, other));
     traffic_on(ids);
     report_traffic("traffic");
   endtask
@@ -1192,9 +1463,7 @@ module tb_top;
     offline_active = 0;
     rst_n = 1'b0;
     bist_on_reset = 1'b1;
-    dat_req = '0;
-    tag_req = '0;
-    sf_req = '0;
+    u_bfm.log_completed = 1'b0;
     reads_checked = 0;
     reads_unknown = 0;
     writes_taken = 0;
@@ -1234,6 +1503,11 @@ module tb_top;
       "top_row_map_override": test_row_map_override();
       "top_fuse_program": test_fuse_program();
       "top_shared_lane": test_shared_lane();
+      "top_transient": test_transient();
+      "top_r19_retest": test_r19_retest();
+      "top_r19_overflow": test_r19_overflow();
+      "top_overflow_pairs": test_overflow_pairs();
+      "top_elem_table": test_elem_table();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (read_errors > 0) fail($sformatf("%0d read errors", read_errors));

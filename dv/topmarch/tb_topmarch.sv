@@ -3,6 +3,7 @@
 module tb_topmarch;
   import cnm_pkg::*;
   import cnm_march_gen_pkg::*;
+  import cnm_cache_bfm_pkg::*;
 
   localparam realtime CLK_PERIOD = 2.5ns;
   localparam int unsigned RESET_CYCLES = 16;
@@ -80,6 +81,24 @@ module tb_topmarch;
     .o_rsp  (efuse_rsp)
   );
 
+  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] write_busy;
+
+  cnm_cache_bfm u_bfm (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .o_dat_req   (dat_req),
+    .i_dat_ready (dat_ready),
+    .i_dat_rdata (dat_rdata),
+    .o_tag_req   (tag_req),
+    .i_tag_ready (tag_ready),
+    .i_tag_rdata (tag_rdata),
+    .o_sf_req    (sf_req),
+    .i_sf_ready  (sf_ready),
+    .i_sf_rdata  (sf_rdata),
+    .i_write_hold('0),
+    .o_write_busy(write_busy)
+  );
+
   // Test bookkeeping
   string test_name;
   int unsigned errors;
@@ -95,7 +114,7 @@ module tb_topmarch;
   endfunction
 
   task automatic finish_test();
-    errors += u_tap.error_count;
+    errors += u_tap.error_count + u_bfm.violations;
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
@@ -131,29 +150,36 @@ module tb_topmarch;
 
   pin_op_t pin_op[NUM_ARRAYS];
 
-  function automatic void merge(inout pin_op_t op, input logic ce, input logic we,
-                                input logic [9:0] addr, input int unsigned row_base,
-                                input int unsigned col_base, input int unsigned cols,
-                                input logic [127:0] wd);
+  // Returns the operation with one macro's pins merged in. It takes the
+  // operation by value and returns it, because Verilator kept only the last
+  // of several merges when it was an inout argument.
+  function automatic pin_op_t merge(input pin_op_t op_in, input logic ce, input logic we,
+                                    input logic [9:0] addr, input int unsigned row_base,
+                                    input int unsigned col_base, input int unsigned cols,
+                                    input logic [127:0] wd);
+    pin_op_t op;
     int unsigned row;
-    if (ce === 1'b0) return;
-    if (ce !== 1'b1 || $isunknown(we) || $isunknown(addr)) begin
-      op.unknown = 1'b1;
-      return;
+    op = op_in;
+    if (ce !== 1'b0) begin
+      if (ce !== 1'b1 || $isunknown(we) || $isunknown(addr)) begin
+        op.unknown = 1'b1;
+      end else begin
+        row = row_base + int'(addr);
+        if (!op.valid) begin
+          op.valid = 1'b1;
+          op.write = we;
+          op.row   = 10'(row);
+        end else begin
+          if (op.write != we) op.mixed = 1'b1;
+          if (int'(op.row) != row) op.two_rows = 1'b1;
+        end
+        for (int unsigned c = 0; c < cols; c++) begin
+          op.covered[col_base+c] = 1'b1;
+          op.data[col_base+c]  = wd[c];
+        end
+      end
     end
-    row = row_base + int'(addr);
-    if (!op.valid) begin
-      op.valid = 1'b1;
-      op.write = we;
-      op.row   = 10'(row);
-    end else begin
-      if (op.write != we) op.mixed = 1'b1;
-      if (int'(op.row) != row) op.two_rows = 1'b1;
-    end
-    for (int unsigned c = 0; c < cols; c++) begin
-      op.covered[col_base+c] = 1'b1;
-      op.data[col_base+c]  = wd[c];
-    end
+    return op;
   endfunction
 
 `define CNM_DAT_RAM(b, w) u_dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.u_ram.g_split
@@ -165,24 +191,24 @@ module tb_topmarch;
       always @(negedge clk) begin
         pin_op_t op;
         op = '0;
-        merge(op, `CNM_DAT_RAM(b, w).u_main_lo.ce_in, `CNM_DAT_RAM(b, w).u_main_lo.we_in,
+        op = merge(op, `CNM_DAT_RAM(b, w).u_main_lo.ce_in, `CNM_DAT_RAM(b, w).u_main_lo.we_in,
               10'(`CNM_DAT_RAM(b, w).u_main_lo.addr_in), 0, 0, 128,
               `CNM_DAT_RAM(b, w).u_main_lo.wd_in);
-        merge(op, `CNM_DAT_RAM(b, w).u_main_hi.ce_in, `CNM_DAT_RAM(b, w).u_main_hi.we_in,
+        op = merge(op, `CNM_DAT_RAM(b, w).u_main_hi.ce_in, `CNM_DAT_RAM(b, w).u_main_hi.we_in,
               10'(`CNM_DAT_RAM(b, w).u_main_hi.addr_in), 256, 0, 128,
               `CNM_DAT_RAM(b, w).u_main_hi.wd_in);
-        merge(op, `CNM_DAT_RAM(b, w).u_main_top.ce_in, `CNM_DAT_RAM(b, w).u_main_top.we_in,
+        op = merge(op, `CNM_DAT_RAM(b, w).u_main_top.ce_in, `CNM_DAT_RAM(b, w).u_main_top.we_in,
               10'(`CNM_DAT_RAM(b, w).u_main_top.addr_in), 0, 128, 1,
               128'(`CNM_DAT_RAM(b, w).u_main_top.wd_in));
-        merge(op, `CNM_DAT_RAM(b, w).g_spare[0].u_spare.ce_in,
+        op = merge(op, `CNM_DAT_RAM(b, w).g_spare[0].u_spare.ce_in,
               `CNM_DAT_RAM(b, w).g_spare[0].u_spare.we_in,
               10'(`CNM_DAT_RAM(b, w).g_spare[0].u_spare.addr_in), 512, 0, 46,
               128'(`CNM_DAT_RAM(b, w).g_spare[0].u_spare.wd_in));
-        merge(op, `CNM_DAT_RAM(b, w).g_spare[1].u_spare.ce_in,
+        op = merge(op, `CNM_DAT_RAM(b, w).g_spare[1].u_spare.ce_in,
               `CNM_DAT_RAM(b, w).g_spare[1].u_spare.we_in,
               10'(`CNM_DAT_RAM(b, w).g_spare[1].u_spare.addr_in), 512, 46, 46,
               128'(`CNM_DAT_RAM(b, w).g_spare[1].u_spare.wd_in));
-        merge(op, `CNM_DAT_RAM(b, w).g_spare[2].u_spare.ce_in,
+        op = merge(op, `CNM_DAT_RAM(b, w).g_spare[2].u_spare.ce_in,
               `CNM_DAT_RAM(b, w).g_spare[2].u_spare.we_in,
               10'(`CNM_DAT_RAM(b, w).g_spare[2].u_spare.addr_in), 512, 92, 37,
               128'(`CNM_DAT_RAM(b, w).g_spare[2].u_spare.wd_in));
@@ -193,7 +219,7 @@ module tb_topmarch;
       always @(negedge clk) begin
         pin_op_t op;
         op = '0;
-        merge(op, `CNM_TAG_RAM(b, t).ce_in, `CNM_TAG_RAM(b, t).we_in,
+        op = merge(op, `CNM_TAG_RAM(b, t).ce_in, `CNM_TAG_RAM(b, t).we_in,
               10'(`CNM_TAG_RAM(b, t).addr_in), 0, 0, 105, `CNM_TAG_RAM(b, t).wd_in);
         pin_op[TAG_ID_BASE+b*TAGS_PER_BANK+t] <= op;
       end
@@ -202,7 +228,7 @@ module tb_topmarch;
       always @(negedge clk) begin
         pin_op_t op;
         op = '0;
-        merge(op, `CNM_SF_RAM(b, s).ce_in, `CNM_SF_RAM(b, s).we_in,
+        op = merge(op, `CNM_SF_RAM(b, s).ce_in, `CNM_SF_RAM(b, s).we_in,
               10'(`CNM_SF_RAM(b, s).addr_in), 0, 0, 61, 128'(`CNM_SF_RAM(b, s).wd_in));
         pin_op[SF_ID_BASE+b*SFS_PER_BANK+s] <= op;
       end
@@ -475,57 +501,68 @@ module tb_topmarch;
     end
   end
 
-  // Port drivers
-  // Requests change shortly after the rising edge, so the pins are stable when
-  // they are sampled. With pester set, every port carries a random request in
-  // every cycle in which it is not ready, gated by ready itself, so it is
-  // never taken.
-  localparam realtime DRIVE_DELAY = 0.5ns;
+  // Server processes
+  // The TAP tasks, the run and the port accesses each run in a process of
+  // their own, and callers post a request and wait for it. Verilator copies
+  // every task into each caller, and inlined into the test sequence they
+  // made one coroutine too large to compile in reasonable time.
+  typedef enum int {
+    TAP_READ,
+    TAP_WRITE,
+    TAP_SCAN,
+    TAP_RESET
+  } tap_op_e;
 
-  dat_req_t [NUM_BANKS-1:0] dat_drive;
-  tag_req_t [NUM_BANKS-1:0] tag_drive;
-  sf_req_t [NUM_BANKS-1:0] sf_drive;
-  dat_req_t [NUM_BANKS-1:0] dat_pester;
-  tag_req_t [NUM_BANKS-1:0] tag_pester;
-  sf_req_t [NUM_BANKS-1:0] sf_pester;
-  bit pester;
-  int unsigned pester_count;
+  tap_op_e tap_op;
+  logic tap_write;
+  logic [REG_ADDR_W-1:0] tap_addr;
+  logic [31:0] tap_wdata;
+  logic [31:0] tap_rdata;
+  logic [TAP_STATUS_W-1:0] tap_status;
+  int unsigned tap_req = 0;
+  int unsigned tap_ack = 0;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_drive
-    assign dat_req[b] = pester ? (dat_ready[b] ? '0 : dat_pester[b]) : dat_drive[b];
-    assign tag_req[b] = pester ? (tag_ready[b] ? '0 : tag_pester[b]) : tag_drive[b];
-    assign sf_req[b] = pester ? (sf_ready[b] ? '0 : sf_pester[b]) : sf_drive[b];
-  end
-
-  always @(posedge clk) begin
-    #(DRIVE_DELAY);
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      dat_pester[b] = '{1'b1, 1'($urandom), WAY_W'($urandom), ROW_W'($urandom),
-                        {$urandom, $urandom, $urandom, $urandom}};
-      tag_pester[b] = '{1'b1, TAGS_PER_BANK'($urandom), SET_W'($urandom),
-                        TAG_BITS'({$urandom, $urandom, $urandom, $urandom})};
-      sf_pester[b] = '{1'b1, SFS_PER_BANK'($urandom), SET_W'($urandom),
-                       SF_BITS'({$urandom, $urandom})};
+  initial begin
+    int unsigned tries;
+    forever begin
+      wait (tap_req != tap_ack);
+      case (tap_op)
+        TAP_READ: u_tap.reg_read(tap_addr, tap_rdata);
+        TAP_WRITE: u_tap.reg_write(tap_addr, tap_wdata);
+        TAP_SCAN: begin
+          // repeated while its capture shows the previous access in flight
+          tries = 0;
+          do begin
+            u_tap.regacc_scan(tap_write, tap_addr, tap_wdata, tap_status, tap_rdata);
+            u_tap.idle(u_tap.IDLE_TCKS);
+            tries++;
+          end while (tap_status[TAP_ST_BUSY] && tries < 100);
+          if (tap_status[TAP_ST_BUSY]) fail($sformatf("register access to 0x%03h never taken", tap_addr));
+        end
+        default: u_tap.tap_reset();
+      endcase
+      tap_ack = tap_req;
     end
   end
 
-  always @(negedge clk) begin
-    if (pester && ready_pins == '0) pester_count++;
-  end
-
-  task automatic drive_idle();
-    dat_drive = '0;
-    tag_drive = '0;
-    sf_drive = '0;
+  task automatic tap_call(input tap_op_e op, input logic write, input logic [REG_ADDR_W-1:0] addr,
+                          input logic [31:0] wdata);
+    tap_op = op;
+    tap_write = write;
+    tap_addr = addr;
+    tap_wdata = wdata;
+    tap_req++;
+    wait (tap_ack == tap_req);
   endtask
 
   // Register access
   task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
-    u_tap.reg_read(addr, data);
+    tap_call(TAP_READ, 1'b0, addr, '0);
+    data = tap_rdata;
   endtask
 
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
-    u_tap.reg_write(addr, data);
+    tap_call(TAP_WRITE, 1'b1, addr, data);
   endtask
 
   // Configuration registers are written only when they change
@@ -549,14 +586,9 @@ module tb_topmarch;
   task automatic scan_taken(input logic write, input logic [REG_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, output logic [TAP_STATUS_W-1:0] status,
                             output logic [31:0] rdata);
-    int unsigned tries;
-    tries = 0;
-    do begin
-      u_tap.regacc_scan(write, addr, wdata, status, rdata);
-      u_tap.idle(u_tap.IDLE_TCKS);
-      tries++;
-    end while (status[TAP_ST_BUSY] && tries < 100);
-    if (status[TAP_ST_BUSY]) fail($sformatf("register access to 0x%03h never taken", addr));
+    tap_call(TAP_SCAN, write, addr, wdata);
+    status = tap_status;
+    rdata = tap_rdata;
   endtask
 
   // RESULT of a list of arrays with two scans each: the SEL write of the next
@@ -596,11 +628,11 @@ module tb_topmarch;
     longint unsigned release_cycle;
     arr_type_e kind;
     int unsigned missing;
+    elem_q_t no_elems;
 
     mon_mode = MON_OFF;
     rst_n = 1'b0;
     bist_on_reset = 1'b0;
-    drive_idle();
 
     // The model drives TRST high at time 0, so assert it after that
     @(posedge clk);
@@ -614,15 +646,18 @@ module tb_topmarch;
 
     @(negedge clk);
     mon_mode = MON_INIT;
+    cnm_fault_pkg::activity_start();
     rst_n = 1'b1;
     @(posedge clk);
     release_cycle = cycle;
     while (!func_ready && cycle < release_cycle + POWERON_TIMEOUT) @(posedge clk);
+    cnm_fault_pkg::activity_stop($realtime);
     if (!func_ready) begin
       fail($sformatf("func_ready still low %0d cycles after reset", POWERON_TIMEOUT));
       finish_test();
     end
     rise_cycle = cycle;
+    check_session_order(0, NUM_ARRAYS - 1, INIT_BUDGET, ALG_INIT, 13'h1, no_elems, "power-on");
     @(negedge clk);
     mon_mode = MON_FUNC;
 
@@ -642,7 +677,7 @@ module tb_topmarch;
     $display("power-on: sweep in %0d cycles, at most %0d arrays at once, func_ready after %0d cycles",
              last_op_cycle - first_op_cycle + 1, max_active, rise_cycle - release_cycle);
 
-    u_tap.tap_reset();
+    tap_call(TAP_RESET, 1'b0, '0, '0);
     reg_read(REG_STATUS, status);
     if (!status[ST_FUNC_READY] || !status[ST_POWERON_DONE] || status[ST_BUSY]) begin
       fail($sformatf("STATUS after power-on %h", status));
@@ -656,6 +691,21 @@ module tb_topmarch;
     if (obs_q.size() != 0) fail($sformatf("%0d macro operations after power-on", obs_q.size()));
     obs_q.delete();
   endtask
+
+  // Sessions seen at the macros against the reference model's plan for a
+  // run without failures
+  function automatic void check_session_order(input int unsigned first, input int unsigned last,
+                                              input int unsigned budget, input march_alg_e alg,
+                                              input logic [12:0] bgsel, input elem_q_t elems,
+                                              input string label);
+    march_elem_t table_elems[MAX_ELEMS];
+    string msg;
+    foreach (table_elems[e]) table_elems[e] = (e < elems.size()) ? elems[e] : '0;
+    cnm_ref_pkg::plan_run(first, last, budget, '0, '0);
+    msg = cnm_ref_pkg::check_sessions(cnm_fault_pkg::activity, alg, bgsel, table_elems, elems.size());
+    if (msg != "") fail($sformatf("%s: %s", label, msg));
+    else $display("%s: %0d sessions in the planned order", label, cnm_ref_pkg::plan.size());
+  endfunction
 
   // One on-demand run, checked at the pins against the generator
   typedef struct {
@@ -681,8 +731,27 @@ module tb_topmarch;
   endfunction
 
   longint unsigned run_cycles;
+  run_cfg_t run_arg;
+  string run_label;
+  int unsigned run_req = 0;
+  int unsigned run_ack = 0;
+
+  initial begin
+    forever begin
+      wait (run_req != run_ack);
+      run_body(run_arg, run_label);
+      run_ack = run_req;
+    end
+  end
 
   task automatic run(input run_cfg_t cfg, input string label);
+    run_arg = cfg;
+    run_label = label;
+    run_req++;
+    wait (run_ack == run_req);
+  endtask
+
+  task automatic run_body(input run_cfg_t cfg, input string label);
     logic [31:0] status;
     elem_q_t elems;
     int unsigned polls;
@@ -721,6 +790,7 @@ module tb_topmarch;
     budget_limit = cfg.budget;
     mon_mode = MON_RUN;
     start_cycle = cycle;
+    cnm_fault_pkg::activity_start();
     reg_write(REG_CTRL, 32'h1 << CTRL_RUN);
     polls = 0;
     do begin
@@ -736,8 +806,10 @@ module tb_topmarch;
     end
     repeat (4) @(posedge clk);
     @(negedge clk);
+    cnm_fault_pkg::activity_stop($realtime);
     mon_mode = MON_FUNC;
     run_cycles = last_op_cycle - first_op_cycle + 1;
+    check_session_order(cfg.first, cfg.last, cfg.budget, cfg.alg, cfg.bgsel, cfg.table_elems, label);
 
     // Every array of the range ran its list once
     for (int id = 0; id < NUM_ARRAYS; id++) begin
@@ -986,39 +1058,40 @@ module tb_topmarch;
     return word & DAT_BITS'(width_mask(kind) >> 1);
   endfunction
 
-  // One request, held until taken; read data is sampled in the next cycle
+  // One request through the cache controller model, in a process of its own
+  word_ref_t port_word;
+  bit port_write;
+  logic [DAT_BITS-1:0] port_rdata;
+  int unsigned port_req = 0;
+  int unsigned port_ack = 0;
+
+  initial begin
+    txn_t request;
+    txn_t result;
+    forever begin
+      wait (port_req != port_ack);
+      case (port_word.kind)
+        ARR_DAT: request = u_bfm.new_txn(PORT_DAT, port_word.bank, port_write, port_word.slot,
+                                         port_word.row, port_word.data);
+        ARR_TAG: request = u_bfm.new_txn(PORT_TAG, port_word.bank, port_write, port_word.slot,
+                                         port_word.row, port_word.data);
+        default: request = u_bfm.new_txn(PORT_SF, port_word.bank, port_write, port_word.slot,
+                                         port_word.row, port_word.data);
+      endcase
+      u_bfm.run(request, result);
+      port_rdata = (port_word.kind == ARR_DAT) ? result.rdata[0] : result.rdata[port_word.slot];
+      check_access_pins(port_word, port_write);
+      port_ack = port_req;
+    end
+  end
+
   task automatic port_access(input word_ref_t ref_word, input bit write,
                              output logic [DAT_BITS-1:0] rdata);
-    int unsigned b;
-    logic taken;
-    b = ref_word.bank;
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    case (ref_word.kind)
-      ARR_DAT: dat_drive[b] = '{1'b1, write, WAY_W'(ref_word.slot), ROW_W'(ref_word.row),
-                                ref_word.data};
-      ARR_TAG: tag_drive[b] = '{1'b1, write ? TAGS_PER_BANK'(1 << ref_word.slot) : '0,
-                                SET_W'(ref_word.row), TAG_BITS'(ref_word.data)};
-      default: sf_drive[b] = '{1'b1, write ? SFS_PER_BANK'(1 << ref_word.slot) : '0,
-                               SET_W'(ref_word.row), SF_BITS'(ref_word.data)};
-    endcase
-    do begin
-      @(negedge clk);
-      case (ref_word.kind)
-        ARR_DAT: taken = dat_ready[b];
-        ARR_TAG: taken = tag_ready[b];
-        default: taken = sf_ready[b];
-      endcase
-    end while (!taken);
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    drive_idle();
-    @(negedge clk);
-    case (ref_word.kind)
-      ARR_DAT: rdata = dat_rdata[b];
-      ARR_TAG: rdata = DAT_BITS'(tag_rdata[b][ref_word.slot]);
-      default: rdata = DAT_BITS'(sf_rdata[b][ref_word.slot]);
-    endcase
+    port_word = ref_word;
+    port_write = write;
+    port_req++;
+    wait (port_ack == port_req);
+    rdata = port_rdata;
   endtask
 
   // Pins of one functional access: a write is one full-width write of the
@@ -1059,11 +1132,9 @@ module tb_topmarch;
     foreach (words[i]) begin
       words[i].data = random_word(words[i].kind);
       port_access(words[i], 1'b1, rdata);
-      check_access_pins(words[i], 1'b1);
     end
     foreach (words[i]) begin
       port_access(words[i], 1'b0, rdata);
-      check_access_pins(words[i], 1'b0);
       if ((rdata ^ words[i].data) & DAT_BITS'(width_mask(words[i].kind) >> 1)) begin
         fail($sformatf("array %0d row %0d reads %h, written %h",
                        array_id(words[i].kind, words[i].bank, words[i].slot), words[i].row,
@@ -1092,13 +1163,13 @@ module tb_topmarch;
     write_and_check(words);
 
     // Requests on every port while not ready must have no effect
-    pester = 1'b1;
+    u_bfm.ghost_start('1);
     cfg = run_cfg(ALG_MARCH_X, 0, 2);
     cfg.budget = 2;
     run(cfg, "March X with pestering");
-    pester = 1'b0;
-    $display("ports: requests offered in %0d cycles while not ready", pester_count);
-    if (pester_count == 0) fail("no request was offered during the run");
+    u_bfm.ghost_stop();
+    $display("ports: %0d requests offered while not ready", u_bfm.ghost_offers);
+    if (u_bfm.ghost_offers == 0) fail("no request was offered during the run");
     reg_read(REG_STATUS, status);
     if (status[ST_PORT_ERR]) fail("PORT_ERR set by requests that were never taken");
 
@@ -1116,11 +1187,8 @@ module tb_topmarch;
     errors = 0;
     messages = 0;
     cycle = 0;
-    pester = 1'b0;
-    pester_count = 0;
     rst_n = 1'b0;
     bist_on_reset = 1'b0;
-    drive_idle();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "topmarch_counts_a";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = DEFAULT_WATCHDOG;
     if (!$value$plusargs("BUDGET=%d", budget)) budget = 16;
