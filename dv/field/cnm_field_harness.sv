@@ -1,0 +1,627 @@
+`timescale 1ns / 1ps
+// Field build with its models and port scoreboard, instantiated by the field testbenches
+module cnm_field_harness
+  import cnm_pkg::*;
+  import cnm_ref_pkg::*;
+  import cnm_cache_bfm_pkg::*;
+#(
+    parameter longint unsigned DEFAULT_WATCHDOG = 20_000_000
+) ();
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam realtime CLK_PERIOD = 2.5ns;
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam int unsigned POWERON_TIMEOUT = 600_000;
+
+  // Clocks, resets and straps
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     tck;
+  logic                                     trst_n;
+  logic                                     tms;
+  logic                                     tdi;
+  logic                                     tdo;
+  logic                                     tdo_oe;
+  logic                                     bist_on_reset;
+  logic                                     func_ready;
+
+  // Bank ports
+  dat_req_t   [NUM_BANKS-1:0]               dat_req;
+  logic       [NUM_BANKS-1:0]               dat_ready;
+  dat_rdata_t [NUM_BANKS-1:0]               dat_rdata;
+  tag_req_t   [NUM_BANKS-1:0]               tag_req;
+  logic       [NUM_BANKS-1:0]               tag_ready;
+  tag_rdata_t [NUM_BANKS-1:0]               tag_rdata;
+  sf_req_t    [NUM_BANKS-1:0]               sf_req;
+  logic       [NUM_BANKS-1:0]               sf_ready;
+  sf_rdata_t  [NUM_BANKS-1:0]               sf_rdata;
+  logic       [NUM_BANKS-1:0][NUM_WAYS-1:0] write_hold;
+  logic       [NUM_BANKS-1:0][NUM_WAYS-1:0] write_busy;
+
+  efuse_req_t                               efuse_req;
+  efuse_rsp_t                               efuse_rsp;
+
+  // Field ports
+  apb_req_t                                 apb_req;
+  apb_rsp_t                                 apb_rsp;
+  logic                                     irq;
+  lock_req_t  [NUM_BANKS-1:0]               lock_req;
+  logic       [NUM_BANKS-1:0]               lock_gnt;
+  coh_evt_t   [NUM_BANKS-1:0]               coh_evt;
+
+  initial clk = 1'b0;
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  initial begin
+    rst_n = 1'b0;
+    bist_on_reset = 1'b1;
+    write_hold = '0;
+  end
+
+  cnm_mbist_field u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_tck          (tck),
+      .i_trst_n       (trst_n),
+      .i_tms          (tms),
+      .i_tdi          (tdi),
+      .o_tdo          (tdo),
+      .o_tdo_oe       (tdo_oe),
+      .i_bist_on_reset(bist_on_reset),
+      .o_func_ready   (func_ready),
+      .i_dat_req      (dat_req),
+      .o_dat_ready    (dat_ready),
+      .o_dat_rdata    (dat_rdata),
+      .i_tag_req      (tag_req),
+      .o_tag_ready    (tag_ready),
+      .o_tag_rdata    (tag_rdata),
+      .i_sf_req       (sf_req),
+      .o_sf_ready     (sf_ready),
+      .o_sf_rdata     (sf_rdata),
+      .o_efuse        (efuse_req),
+      .i_efuse        (efuse_rsp),
+      .i_apb_req      (apb_req),
+      .o_apb_rsp      (apb_rsp),
+      .o_irq          (irq),
+      .o_lock_req     (lock_req),
+      .i_lock_gnt     (lock_gnt),
+      .i_coh_evt      (coh_evt)
+  );
+
+  cnm_tap_bfm u_tap (
+      .o_tck   (tck),
+      .o_trst_n(trst_n),
+      .o_tms   (tms),
+      .o_tdi   (tdi),
+      .i_tdo   (tdo),
+      .i_tdo_oe(tdo_oe)
+  );
+
+  cnm_apb_bfm u_apb (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .o_apb  (apb_req),
+      .i_apb  (apb_rsp)
+  );
+
+  cnm_event_bfm u_evt (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .o_evt  (coh_evt)
+  );
+
+  cnm_cache_bfm u_cache (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .o_dat_req   (dat_req),
+      .i_dat_ready (dat_ready),
+      .i_dat_rdata (dat_rdata),
+      .o_tag_req   (tag_req),
+      .i_tag_ready (tag_ready),
+      .i_tag_rdata (tag_rdata),
+      .o_sf_req    (sf_req),
+      .i_sf_ready  (sf_ready),
+      .i_sf_rdata  (sf_rdata),
+      .i_write_hold(write_hold),
+      .o_write_busy(write_busy)
+  );
+
+  cnm_efuse_model u_efuse (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_req  (efuse_req),
+      .o_rsp  (efuse_rsp)
+  );
+
+  // Way-lock responder: grants a held request after lock_delay cycles,
+  // never while the bank's lock_deny bit is set
+  int unsigned lock_delay = 4;
+  logic [NUM_BANKS-1:0] lock_deny = '0;
+  int unsigned lock_wait[NUM_BANKS] = '{default: 0};
+  int unsigned lock_grants = 0;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (lock_req[b].req !== 1'b1) begin
+        lock_wait[b] <= 0;
+        lock_gnt[b]  <= 1'b0;
+      end else if (!lock_gnt[b]) begin
+        lock_wait[b] <= lock_wait[b] + 1;
+        if (lock_wait[b] + 1 >= lock_delay && !lock_deny[b]) begin
+          lock_gnt[b] <= 1'b1;
+          lock_grants <= lock_grants + 1;
+        end
+      end
+    end
+  end
+
+  initial lock_gnt = '0;
+
+  // Test bookkeeping
+  string test_name = "field";
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = DEFAULT_WATCHDOG;
+  bit finished = 1'b0;
+  int unsigned reads_checked = 0;
+  int unsigned reads_unknown = 0;
+  int unsigned writes_taken = 0;
+  int unsigned read_errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR: %s [%0t]: %s", test_name, $realtime, msg);
+  endfunction
+
+  function automatic void note(input string msg);
+    $display("%s: %s", test_name, msg);
+  endfunction
+
+  task automatic finish_test();
+    int unsigned total;
+    total = errors + u_tap.error_count + u_apb.error_count + u_evt.error_count +
+        u_cache.violations + read_errors;
+    finished = 1'b1;
+    note($sformatf(
+         "%0d reads checked, %0d not judged, %0d writes", reads_checked, reads_unknown, writes_taken
+         ));
+    if (total == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, total);
+      $error("FAIL %s", test_name);
+    end
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (watchdog_limit != 0 && cycle > watchdog_limit && !finished) begin
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  // Port scoreboard
+  // Completed requests of the cache BFM, judged in the order they were
+  // taken. Reads of an array whose faults the model cannot vouch for are
+  // counted but not judged.
+  bit judged[NUM_ARRAYS];
+
+  initial for (int id = 0; id < NUM_ARRAYS; id++) judged[id] = 1'b1;
+
+  function automatic int unsigned array_of(input txn_t txn, input int unsigned index);
+    case (txn.port)
+      PORT_DAT: return dat_id(txn.bank, txn.target);
+      PORT_TAG: return tag_id(txn.bank, index);
+      default:  return sf_id(txn.bank, index);
+    endcase
+  endfunction
+
+  function automatic logic [DAT_BITS-1:0] width_cut(input int id, input logic [DAT_BITS-1:0] data);
+    logic [DAT_BITS-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < main_bits(id); j++) mask[j] = 1'b1;
+    return data & mask;
+  endfunction
+
+  function automatic void judge_read(input int id, input int row, input logic [DAT_BITS-1:0] got);
+    logic [DAT_BITS-1:0] want;
+    if (!func_read(id, row, want) || !judged[id] || escaped_row[id][row]) begin
+      reads_unknown++;
+      return;
+    end
+    reads_checked++;
+    if (got !== width_cut(id, want)) begin
+      read_errors++;
+      if (read_errors <= 20)
+        $display(
+            "ERROR: %s: read of array %0d row %0d returned %h, expected %h",
+            test_name,
+            id,
+            row,
+            got,
+            width_cut(
+                id, want
+            )
+        );
+    end
+  endfunction
+
+  function automatic void score(input txn_t txn);
+    int unsigned slots;
+    logic [TAGS_PER_BANK-1:0] strobe;
+    if (txn.reset_hit) return;
+    slots = (txn.port == PORT_TAG) ? TAGS_PER_BANK : (txn.port == PORT_SF) ? SFS_PER_BANK : 1;
+    if (txn.write) begin
+      if (txn.port == PORT_DAT) begin
+        func_write(array_of(txn, 0), txn.addr, txn.wdata);
+      end else begin
+        strobe = txn.raw_strobe ? txn.strobe[TAGS_PER_BANK-1:0] : TAGS_PER_BANK'(1) << txn.target;
+        // two or more strobes write nothing
+        if ($countones(strobe) != 1) return;
+        for (int i = 0; i < slots; i++)
+        if (strobe[i])
+          func_write(array_of(txn, i), txn.addr, width_cut(array_of(txn, i), txn.wdata));
+      end
+      writes_taken++;
+    end else if (txn.port == PORT_DAT) begin
+      judge_read(array_of(txn, 0), txn.addr, txn.rdata[0]);
+    end else begin
+      for (int i = 0; i < slots; i++) judge_read(array_of(txn, i), txn.addr, txn.rdata[i]);
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    while (u_cache.completed.size() != 0) score(u_cache.completed.pop_front());
+  end
+
+  // Server processes
+  // TAP accesses and the heavier model calls run in these processes, and the
+  // tests post a request and wait, so that Verilator builds each body once.
+  typedef enum int {
+    SRV_TAP_READ,
+    SRV_TAP_WRITE,
+    SRV_TAP_WRITE_CUT,
+    SRV_TAP_SCAN,
+    SRV_TAP_IDLE,
+    SRV_TAP_DR,
+    SRV_PREDICT,
+    SRV_PREDICT_RUN,
+    SRV_JUDGE
+  } srv_op_e;
+
+  srv_op_e srv_op;
+  int unsigned srv_req = 0;
+  int unsigned srv_ack = 0;
+  logic srv_write;
+  logic [REG_ADDR_W-1:0] srv_addr;
+  logic [31:0] srv_wdata;
+  bit srv_expect_err;
+  int unsigned srv_count;
+  logic [TAP_STATUS_W-1:0] srv_status;
+  logic [31:0] srv_rdata;
+  logic [63:0] srv_scan_out;
+  bit srv_bist;
+  int srv_ids[$];
+  int srv_alg;
+  string srv_label;
+  result_t srv_results[NUM_ARRAYS];
+  img_entry_t srv_images[NUM_ARRAYS];
+
+  initial begin
+    forever begin
+      wait (srv_req != srv_ack && srv_op <= SRV_TAP_DR);
+      case (srv_op)
+        SRV_TAP_READ: u_tap.reg_read(srv_addr, srv_rdata, srv_expect_err);
+        SRV_TAP_WRITE: u_tap.reg_write(srv_addr, srv_wdata, srv_expect_err);
+        SRV_TAP_WRITE_CUT: begin
+          fork
+            u_tap.reg_write(srv_addr, srv_wdata);
+            repeat (srv_count) @(posedge tck);
+          join_any
+          disable fork;
+        end
+        SRV_TAP_SCAN: begin
+          u_tap.regacc_scan(srv_write, srv_addr, srv_wdata, srv_status, srv_rdata);
+          u_tap.idle(u_tap.IDLE_TCKS);
+        end
+        SRV_TAP_IDLE: u_tap.idle(srv_count);
+        default: u_tap.dr_scan(srv_count, 64'(srv_wdata), srv_scan_out);
+      endcase
+      srv_ack = srv_req;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (srv_req != srv_ack && srv_op > SRV_TAP_DR);
+      case (srv_op)
+        SRV_PREDICT: model_power_on(srv_bist);
+        SRV_PREDICT_RUN: model_run(srv_ids, srv_alg);
+        default: judge_list(srv_ids, srv_label, srv_results, srv_images);
+      endcase
+      srv_ack = srv_req;
+    end
+  end
+
+  semaphore srv_lock = new(1);
+
+  task automatic serve(input srv_op_e op);
+    srv_lock.get(1);
+    srv_op = op;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    srv_lock.put(1);
+  endtask
+
+  // TAP register access, one at a time
+  task automatic tap_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
+                          input bit expect_err = 1'b0);
+    srv_lock.get(1);
+    srv_op = SRV_TAP_READ;
+    srv_addr = addr;
+    srv_expect_err = expect_err;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    data = srv_rdata;
+    srv_lock.put(1);
+  endtask
+
+  task automatic tap_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                           input bit expect_err = 1'b0);
+    srv_lock.get(1);
+    srv_op = SRV_TAP_WRITE;
+    srv_addr = addr;
+    srv_wdata = data;
+    srv_expect_err = expect_err;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    srv_lock.put(1);
+  endtask
+
+  // A write abandoned after a number of TCK cycles
+  task automatic tap_write_cut(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                               input int unsigned tcks);
+    srv_lock.get(1);
+    srv_op = SRV_TAP_WRITE_CUT;
+    srv_addr = addr;
+    srv_wdata = data;
+    srv_count = tcks;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    srv_lock.put(1);
+  endtask
+
+  // One REGACC scan and its idle cycles: the status and data of the access
+  // before it, and this scan's access started at its update
+  task automatic tap_scan(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                          input logic [31:0] wdata, output logic [TAP_STATUS_W-1:0] status,
+                          output logic [31:0] rdata);
+    srv_lock.get(1);
+    srv_op = SRV_TAP_SCAN;
+    srv_write = write;
+    srv_addr = addr;
+    srv_wdata = wdata;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    status = srv_status;
+    rdata  = srv_rdata;
+    srv_lock.put(1);
+  endtask
+
+  task automatic tap_idle(input int unsigned tcks);
+    srv_lock.get(1);
+    srv_op = SRV_TAP_IDLE;
+    srv_count = tcks;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    srv_lock.put(1);
+  endtask
+
+  task automatic tap_dr(input int unsigned length, input logic [31:0] data_in,
+                        output logic [63:0] data_out);
+    srv_lock.get(1);
+    srv_op = SRV_TAP_DR;
+    srv_count = length;
+    srv_wdata = data_in;
+    srv_req++;
+    wait (srv_ack == srv_req);
+    data_out = srv_scan_out;
+    srv_lock.put(1);
+  endtask
+
+  // TAP reset with TCK stopped, then Run-Test/Idle
+  task automatic tap_reset();
+    u_tap.tck_stop();
+    u_tap.trst_release();
+    #1ns;
+    u_tap.trst_assert();
+    repeat (4) @(negedge clk);
+    u_tap.trst_release();
+    u_tap.tck_start();
+    tap_idle(1);
+  endtask
+
+  // APB access with the error flag checked
+  task automatic apb_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
+                          input bit expect_err = 1'b0);
+    u_apb.read_check(addr, data, expect_err);
+  endtask
+
+  task automatic apb_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                           input bit expect_err = 1'b0);
+    u_apb.write_check(addr, data, expect_err);
+  endtask
+
+  // Power-on flow
+  // The model gets the fuses and the physical cells as they stand while the
+  // clk domain is in reset, then the reset is released.
+  longint unsigned release_cycle = 0;
+  longint unsigned ready_cycle = 0;
+  int unsigned poweron_cycles = 0;
+
+  task automatic model_power_on(input bit bist);
+    logic [31:0] slots[NUM_FUSE_RECORDS];
+    march_elem_t none[MAX_ELEMS];
+    cnm_fault_pkg::word_t mem[];
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_efuse.peek(s);
+    for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
+    fuse_load(slots);
+    clear_results();
+    func_power_on();
+    cnm_fault_pkg::commit();
+    for (int id = 0; id < NUM_ARRAYS; id++) begin
+      judged[id] = 1'b1;
+      for (int r = 0; r < DAT_ROWS; r++) escaped_row[id][r] = 1'b0;
+      if (!bist) continue;
+      tested[id] = 1;
+      if (cnm_fault_pkg::faults[id].size() == 0) continue;
+      mem = cnm_fault_pkg::cells[id];
+      predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+      void'(faults_detected(id));
+      if (ra_min_cost(id, img_start[id]) < 0) judged[id] = 1'b0;
+    end
+  endtask
+
+  // An on-demand run of a ROM algorithm, solid background, over a list of
+  // arrays. Their words are undefined afterwards.
+  task automatic model_run(input int ids[$], input int alg);
+    march_elem_t none[MAX_ELEMS];
+    cnm_fault_pkg::word_t mem[];
+    for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
+    cnm_fault_pkg::commit();
+    foreach (ids[i]) begin
+      mem = cnm_fault_pkg::cells[ids[i]];
+      predict_array(ids[i], mem, alg, NUM_BG'(1), 1'b0, none, 0);
+      void'(faults_detected(ids[i]));
+      if (ra_min_cost(ids[i], img_start[ids[i]]) < 0) judged[ids[i]] = 1'b0;
+      func_forget(ids[i], ids[i]);
+    end
+  endtask
+
+  task automatic predict_run(input int ids[$], input int alg);
+    srv_ids = ids;
+    srv_alg = alg;
+    serve(SRV_PREDICT_RUN);
+  endtask
+
+  task automatic power_on(input bit bist, input string label);
+    @(negedge clk);
+    rst_n = 1'b0;
+    bist_on_reset = bist;
+    repeat (RESET_CYCLES) @(negedge clk);
+    srv_bist = bist;
+    serve(SRV_PREDICT);
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    wait_ready(label);
+  endtask
+
+  task automatic wait_ready(input string label);
+    longint unsigned start;
+    start = cycle;
+    while (func_ready !== 1'b1 && cycle - start < POWERON_TIMEOUT) @(posedge clk);
+    if (func_ready !== 1'b1) begin
+      fail($sformatf("%s: func_ready not raised within %0d cycles", label, POWERON_TIMEOUT));
+      finish_test();
+    end
+    ready_cycle = cycle;
+    poweron_cycles = int'(ready_cycle - release_cycle);
+    note($sformatf("%s: func_ready after %0d cycles", label, poweron_cycles));
+    @(negedge clk);
+  endtask
+
+  // Result and image entries of a list of arrays, read over the APB. The
+  // other entries of the arrays are left as they were.
+  task automatic read_entries(input int ids[$], ref result_t results[NUM_ARRAYS],
+                              ref img_entry_t images[NUM_ARRAYS]);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] res;
+    foreach (ids[i]) begin
+      apb_write(REG_SEL, 32'(ids[i]));
+      apb_read(REG_RESULT, res);
+      apb_read(REG_IMAGE_LO, lo);
+      apb_read(REG_IMAGE_HI, hi);
+      results[ids[i]] = result_t'(res);
+      images[ids[i]]  = img_entry_t'({hi, lo});
+    end
+  endtask
+
+  function automatic void judge_list(input int ids[$], input string label,
+                                     input result_t results[NUM_ARRAYS],
+                                     input img_entry_t images[NUM_ARRAYS]);
+    string msg;
+    int bad;
+    bad = 0;
+    foreach (ids[i]) begin
+      msg = check_array(ids[i], results[ids[i]], images[ids[i]]);
+      if (msg != "") begin
+        bad++;
+        fail($sformatf(
+             "%s: array %0d: %s (result %08h image %016h fused %016h)",
+             label,
+             ids[i],
+             msg,
+             results[ids[i]],
+             images[ids[i]],
+             img_start[ids[i]]
+             ));
+        cnm_fault_pkg::print_faults(ids[i]);
+      end
+    end
+    note($sformatf("%s: %0d arrays checked, %0d wrong", label, ids.size(), bad));
+  endfunction
+
+  task automatic check_arrays(input int ids[$], input string label);
+    read_entries(ids, srv_results, srv_images);
+    srv_ids   = ids;
+    srv_label = label;
+    serve(SRV_JUDGE);
+  endtask
+
+  function automatic void faulty_ids(output int ids[$]);
+    ids.delete();
+    for (int id = 0; id < NUM_ARRAYS; id++)
+    if (cnm_fault_pkg::faults[id].size() != 0) ids.push_back(id);
+  endfunction
+
+  // Harness checks
+  property p_not_ready_in_reset;
+    @(posedge clk) !rst_n |-> (dat_ready == '0 && tag_ready == '0 && sf_ready == '0);
+  endproperty
+  a_not_ready_in_reset :
+  assert property (p_not_ready_in_reset)
+  else fail("a bank port is ready during reset");
+
+  property p_irq_low_in_reset;
+    @(posedge clk) !rst_n |-> !irq;
+  endproperty
+  a_irq_low_in_reset :
+  assert property (p_irq_low_in_reset)
+  else fail("o_irq is high during reset");
+
+  property p_known_outputs;
+    @(posedge clk) rst_n |-> !$isunknown(
+        {func_ready, dat_ready, tag_ready, sf_ready, irq, efuse_req.req, lock_req}
+    );
+  endproperty
+  a_known_outputs :
+  assert property (p_known_outputs)
+  else fail("a control output is unknown out of reset");
+
+  // The way of a lock request holds while the request does
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lock
+    a_lock_way_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) lock_req[b].req && $past(
+        lock_req[b].req
+    ) |-> $stable(
+        lock_req[b].way
+    ))
+    else fail($sformatf("bank %0d lock way changed while requested", b));
+  end
+
+endmodule
