@@ -97,8 +97,10 @@ module cnm_apb
   end
 
   assign o_reg_req     = req_r;
-  assign o_apb.pready  = pready_r;
-  assign o_apb.pslverr = pslverr_r;
+  // A completion registered at the last edge before reset is withdrawn in the
+  // first reset cycle, so no transfer ends while the logic behind it is reset
+  assign o_apb.pready  = pready_r & i_rst_n;
+  assign o_apb.pslverr = pslverr_r & i_rst_n;
   assign o_apb.prdata  = prdata_r;
 
   // Assertions
@@ -135,6 +137,12 @@ module cnm_apb
   endproperty
   a_ack_in_access :
   assert property (p_ack_in_access);
+
+  property p_no_ready_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !o_apb.pready;
+  endproperty
+  a_no_ready_in_reset :
+  assert property (p_no_ready_in_reset);
 
   property p_slverr_with_ready;
     @(posedge i_clk) disable iff (!i_rst_n) o_apb.pslverr |-> o_apb.pready;
