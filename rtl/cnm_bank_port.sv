@@ -209,47 +209,81 @@ module cnm_bank_port
   logic [TAGS_PER_BANK-1:0] tag_active;
   logic [SFS_PER_BANK-1:0] sf_active;
 
-  // Entry load, registered here and decoded to one data collar
+  // The repair flops of the collars are clocked a delta after i_clk in
+  // simulation, so an input that changes at the clock edge would reach them
+  // with its new value. We give the collars a registered copy of the reset to
+  // keep every input of those flops on a clk flop. It also reaches them one
+  // cycle later, while the ports are still not ready.
+  logic collar_rst_n_q;
+
+  always_ff @(posedge i_clk) begin
+    collar_rst_n_q <= i_rst_n;
+  end
+
+  // Repair clock of every collar of the bank, open in a chain shift and in
+  // the collars' reset. Field-build data collars gate their spare entries
+  // themselves.
+  logic repair_en;
+  logic repair_shift;
+  logic repair_clk;
+
+  assign repair_en = i_chain_shift | ~collar_rst_n_q;
+  assign repair_shift = i_chain_shift & collar_rst_n_q;
+
+  cnm_clock_gate u_repair_gate (
+      .i_clk (i_clk),
+      .i_en  (repair_en),
+      .o_gclk(repair_clk)
+  );
+
+  // Entry load, registered here and decoded to one data collar and its
+  // entries. The row and set buses stay zero outside a load, so that a
+  // collar can OR them into its shift path. They are also forced to zero
+  // while the collars are in reset, so that a collar reset clears the valid
+  // bits whatever the load registers hold, as at power-up.
   logic [NUM_WAYS-1:0] load_sel;
-  logic [SPARE_W-1:0] load_spare;
+  logic [NUM_SPARE_ROWS-1:0] load_hit;
+  logic [NUM_SPARE_ROWS-1:0] load_set;
   logic [ROW_W-1:0] load_row;
-  logic load_clear;
-  logic [SPARE_W-1:0] load_clear_spare;
 
   if (ENTRY_LOAD) begin : g_entry_load
+    logic load_here;
     logic [NUM_WAYS-1:0] load_sel_q;
-    logic [SPARE_W-1:0] load_spare_q;
+    logic [NUM_SPARE_ROWS-1:0] load_hit_q;
+    logic [NUM_SPARE_ROWS-1:0] load_set_q;
     logic [ROW_W-1:0] load_row_q;
-    logic load_clear_q;
-    logic [SPARE_W-1:0] load_clear_spare_q;
+
+    assign load_here = i_entry_load.valid && i_entry_load.bank == $bits(i_entry_load.bank)'(BANK);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         load_sel_q <= '0;
+        load_hit_q <= '0;
+        load_set_q <= '0;
+        load_row_q <= '0;
       end else begin
         for (int w = 0; w < NUM_WAYS; w++) begin
-          load_sel_q[w] <= i_entry_load.valid &&
-              i_entry_load.bank == $bits(i_entry_load.bank)'(BANK) && i_entry_load.way == WAY_W'(w);
+          load_sel_q[w] <= load_here && i_entry_load.way == WAY_W'(w);
         end
+        for (int e = 0; e < NUM_SPARE_ROWS; e++) begin
+          load_set_q[e] <= load_here && i_entry_load.spare == SPARE_W'(e);
+          load_hit_q[e] <= load_here && (i_entry_load.spare == SPARE_W'(e) ||
+              (i_entry_load.clear && i_entry_load.clear_spare == SPARE_W'(e)));
+        end
+        load_row_q <= load_here ? i_entry_load.row : '0;
       end
-      load_spare_q <= i_entry_load.spare;
-      load_row_q <= i_entry_load.row;
-      load_clear_q <= i_entry_load.clear;
-      load_clear_spare_q <= i_entry_load.clear_spare;
     end
 
     assign load_sel = load_sel_q;
-    assign load_spare = load_spare_q;
-    assign load_row = load_row_q;
-    assign load_clear = load_clear_q;
-    assign load_clear_spare = load_clear_spare_q;
+    assign load_hit = load_hit_q;
+    assign load_set = load_set_q & {NUM_SPARE_ROWS{collar_rst_n_q}};
+    assign load_row = load_row_q & {ROW_W{collar_rst_n_q}};
 
   end else begin : g_no_entry_load
     assign load_sel = '0;
-    assign load_spare = '0;
+    assign load_hit = '0;
+    assign load_set = '0;
     assign load_row = '0;
-    assign load_clear = 1'b0;
-    assign load_clear_spare = '0;
 
     // verilator lint_off UNUSEDSIGNAL
     // The factory build has no entry load
@@ -283,6 +317,17 @@ module cnm_bank_port
   assign dat_func_row = dat_hit ? PHYS_ADDR_W'(DAT_ROWS) | PHYS_ADDR_W'(dat_hit_idx)
                                 : PHYS_ADDR_W'(i_dat_req.addr);
   assign dat_row = test_mode ? op_q.addr : dat_func_row;
+
+  // Macro group of the data row, for the read select of the next cycle
+  logic dat_group_lo_q;
+  logic dat_group_hi_q;
+  logic dat_group_spare_q;
+
+  always_ff @(posedge i_clk) begin
+    dat_group_spare_q <= dat_row >= PHYS_ADDR_W'(DAT_ROWS);
+    dat_group_hi_q <= dat_row < PHYS_ADDR_W'(DAT_ROWS) && dat_row[ROW_W-1];
+    dat_group_lo_q <= dat_row < PHYS_ADDR_W'(DAT_ROWS) && !dat_row[ROW_W-1];
+  end
 
   cnm_io_shift #(
       .BITS (DAT_BITS),
@@ -413,17 +458,6 @@ module cnm_bank_port
     assign sf_row[s] = (hit & ~test_mode) ? SF_ROW_W'(SF_ROWS) | SF_ROW_W'(hit_idx) : sf_base_row;
   end
 
-  // The repair flops of the collars are clocked a delta after i_clk in
-  // simulation, so an input that changes at the clock edge would reach them
-  // with its new value. We give the collars a registered copy of the reset to
-  // keep every input of those flops on a clk flop. It also reaches them one
-  // cycle later, while the ports are still not ready.
-  logic collar_rst_n_q;
-
-  always_ff @(posedge i_clk) begin
-    collar_rst_n_q <= i_rst_n;
-  end
-
   // Collars, chained in id order within each segment
   logic [NUM_WAYS:0] dat_chain;
   logic [TAGS_PER_BANK:0] tag_chain;
@@ -442,29 +476,33 @@ module cnm_bank_port
         .ID        (DAT_ID + w),
         .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
-        .i_clk             (i_clk),
-        .i_rst_n           (collar_rst_n_q),
-        .i_func_ce         (dat_func_ce[w]),
-        .i_func_we         (dat_func_we[w]),
-        .i_test_mode       (test_mode),
-        .i_test_ce         (test_dat_ce),
-        .i_test_we         (op_q.write),
-        .i_row             (dat_row),
-        .i_wdata           (dat_wdata),
-        .o_rdata           (dat_rdata[w]),
-        .i_act_clear       (i_act.clear),
-        .i_act_set         (act_dat[w]),
-        .o_act             (dat_active[w]),
-        .o_spare           (dat_spare[w]),
-        .o_col             (dat_col[w]),
-        .i_chain_shift     (i_chain_shift),
-        .i_chain_si        (dat_chain[w]),
-        .o_chain_so        (dat_chain[w+1]),
-        .i_load            (load_sel[w]),
-        .i_load_spare      (load_spare),
-        .i_load_row        (load_row),
-        .i_load_clear      (load_clear),
-        .i_load_clear_spare(load_clear_spare)
+        .i_clk         (i_clk),
+        .i_rst_n       (collar_rst_n_q),
+        .i_func_ce     (dat_func_ce[w]),
+        .i_func_we     (dat_func_we[w]),
+        .i_test_mode   (test_mode),
+        .i_test_ce     (test_dat_ce),
+        .i_test_we     (op_q.write),
+        .i_row         (dat_row),
+        .i_group_lo    (dat_group_lo_q),
+        .i_group_hi    (dat_group_hi_q),
+        .i_group_spare (dat_group_spare_q),
+        .i_wdata       (dat_wdata),
+        .o_rdata       (dat_rdata[w]),
+        .i_act_clear   (i_act.clear),
+        .i_act_set     (act_dat[w]),
+        .o_act         (dat_active[w]),
+        .o_spare       (dat_spare[w]),
+        .o_col         (dat_col[w]),
+        .i_repair_clk  (repair_clk),
+        .i_repair_en   (repair_en),
+        .i_repair_shift(repair_shift),
+        .i_chain_si    (dat_chain[w]),
+        .o_chain_so    (dat_chain[w+1]),
+        .i_load        (load_sel[w]),
+        .i_load_hit    (load_hit),
+        .i_load_set    (load_set),
+        .i_load_row    (load_row)
     );
   end
 
@@ -474,29 +512,33 @@ module cnm_bank_port
         .ID        (TAG_ID + t),
         .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
-        .i_clk             (i_clk),
-        .i_rst_n           (collar_rst_n_q),
-        .i_func_ce         (tag_func_ce[t]),
-        .i_func_we         (tag_func_we[t]),
-        .i_test_mode       (test_mode),
-        .i_test_ce         (test_tag_ce),
-        .i_test_we         (op_q.write),
-        .i_row             (tag_row[t]),
-        .i_wdata           (tag_wdata),
-        .o_rdata           (tag_rdata[t]),
-        .i_act_clear       (i_act.clear),
-        .i_act_set         (act_tag[t]),
-        .o_act             (tag_active[t]),
-        .o_spare           (tag_spare[t]),
-        .o_col             (tag_col[t]),
-        .i_chain_shift     (i_chain_shift),
-        .i_chain_si        (tag_chain[t]),
-        .o_chain_so        (tag_chain[t+1]),
-        .i_load            (1'b0),
-        .i_load_spare      (load_spare),
-        .i_load_row        (load_row),
-        .i_load_clear      (load_clear),
-        .i_load_clear_spare(load_clear_spare)
+        .i_clk         (i_clk),
+        .i_rst_n       (collar_rst_n_q),
+        .i_func_ce     (tag_func_ce[t]),
+        .i_func_we     (tag_func_we[t]),
+        .i_test_mode   (test_mode),
+        .i_test_ce     (test_tag_ce),
+        .i_test_we     (op_q.write),
+        .i_row         (tag_row[t]),
+        .i_group_lo    (1'b0),
+        .i_group_hi    (1'b0),
+        .i_group_spare (1'b0),
+        .i_wdata       (tag_wdata),
+        .o_rdata       (tag_rdata[t]),
+        .i_act_clear   (i_act.clear),
+        .i_act_set     (act_tag[t]),
+        .o_act         (tag_active[t]),
+        .o_spare       (tag_spare[t]),
+        .o_col         (tag_col[t]),
+        .i_repair_clk  (repair_clk),
+        .i_repair_en   (repair_en),
+        .i_repair_shift(repair_shift),
+        .i_chain_si    (tag_chain[t]),
+        .o_chain_so    (tag_chain[t+1]),
+        .i_load        (1'b0),
+        .i_load_hit    ('0),
+        .i_load_set    ('0),
+        .i_load_row    ('0)
     );
   end
 
@@ -506,29 +548,33 @@ module cnm_bank_port
         .ID        (SF_ID + s),
         .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
-        .i_clk             (i_clk),
-        .i_rst_n           (collar_rst_n_q),
-        .i_func_ce         (sf_func_ce[s]),
-        .i_func_we         (sf_func_we[s]),
-        .i_test_mode       (test_mode),
-        .i_test_ce         (test_sf_ce),
-        .i_test_we         (op_q.write),
-        .i_row             (sf_row[s]),
-        .i_wdata           (sf_wdata),
-        .o_rdata           (sf_rdata[s]),
-        .i_act_clear       (i_act.clear),
-        .i_act_set         (act_sf[s]),
-        .o_act             (sf_active[s]),
-        .o_spare           (sf_spare[s]),
-        .o_col             (sf_col[s]),
-        .i_chain_shift     (i_chain_shift),
-        .i_chain_si        (sf_chain[s]),
-        .o_chain_so        (sf_chain[s+1]),
-        .i_load            (1'b0),
-        .i_load_spare      (load_spare),
-        .i_load_row        (load_row),
-        .i_load_clear      (load_clear),
-        .i_load_clear_spare(load_clear_spare)
+        .i_clk         (i_clk),
+        .i_rst_n       (collar_rst_n_q),
+        .i_func_ce     (sf_func_ce[s]),
+        .i_func_we     (sf_func_we[s]),
+        .i_test_mode   (test_mode),
+        .i_test_ce     (test_sf_ce),
+        .i_test_we     (op_q.write),
+        .i_row         (sf_row[s]),
+        .i_group_lo    (1'b0),
+        .i_group_hi    (1'b0),
+        .i_group_spare (1'b0),
+        .i_wdata       (sf_wdata),
+        .o_rdata       (sf_rdata[s]),
+        .i_act_clear   (i_act.clear),
+        .i_act_set     (act_sf[s]),
+        .o_act         (sf_active[s]),
+        .o_spare       (sf_spare[s]),
+        .o_col         (sf_col[s]),
+        .i_repair_clk  (repair_clk),
+        .i_repair_en   (repair_en),
+        .i_repair_shift(repair_shift),
+        .i_chain_si    (sf_chain[s]),
+        .o_chain_so    (sf_chain[s+1]),
+        .i_load        (1'b0),
+        .i_load_hit    ('0),
+        .i_load_set    ('0),
+        .i_load_row    ('0)
     );
   end
 
@@ -562,120 +608,19 @@ module cnm_bank_port
     end
   end
 
-  // Compare slots, two stages each. Stage 1 reduces the difference in byte
-  // groups and keeps the lowest failing group. Stage 2 encodes the report.
-  localparam int unsigned GROUP_BITS = 8;
-  localparam int unsigned NUM_GROUPS = DAT_BITS / GROUP_BITS;
-  localparam int unsigned BIT_SEL_W = $clog2(GROUP_BITS);
-  localparam int unsigned GROUP_IDX_W = BIT_IDX_W - BIT_SEL_W;
-
+  // Compare slots
   fail_rpt_t [SLOTS_PER_BANK-1:0] slot_rpt;
 
   for (genvar k = 0; k < SLOTS_PER_BANK; k++) begin : g_slot
-    logic [MAX_PHYS_BITS-1:0] diff;
-    logic [DAT_BITS-1:0] main_diff;
-    logic spio_diff;
-    logic group_any;
-    logic group_multi;
-    logic [GROUP_IDX_W-1:0] group_idx;
-    logic [GROUP_BITS-1:0] first_bits;
-    logic s1_valid_q;
-    logic s1_any_q;
-    logic s1_multi_q;
-    logic [GROUP_IDX_W-1:0] s1_group_q;
-    logic [GROUP_BITS-1:0] s1_first_q;
-    logic s1_spio_q;
-    fail_rpt_t rpt;
-    fail_rpt_t s2_rpt_q;
-
-    assign diff = slot_word[k] ^ exp_word;
-
-    // The spare I/O of a tag or snoop-filter word lies among the main bits of
-    // a data word
-    always_comb begin
-      main_diff = diff[DAT_BITS-1:0];
-      case (cmp_type_q)
-        ARR_DAT: begin
-          spio_diff = diff[DAT_BITS];
-        end
-        ARR_TAG: begin
-          spio_diff = diff[TAG_BITS];
-          main_diff[TAG_BITS] = 1'b0;
-        end
-        default: begin
-          spio_diff = diff[SF_BITS];
-          main_diff[SF_BITS] = 1'b0;
-        end
-      endcase
-    end
-
-    // Stage 1
-    always_comb begin
-      logic group_fail;
-      logic first;
-      group_any   = 1'b0;
-      group_multi = 1'b0;
-      group_idx   = '0;
-      first_bits  = '0;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_fail = |main_diff[g*GROUP_BITS+:GROUP_BITS];
-        first = group_fail & ~group_any;
-        group_idx |= first ? GROUP_IDX_W'(g) : '0;
-        first_bits |= first ? main_diff[g*GROUP_BITS+:GROUP_BITS] : '0;
-        group_multi |= group_fail & group_any;
-        group_any |= group_fail;
-      end
-    end
-
-    // Reads of words not yet written in the run come without compare enable,
-    // and only the valid bit keeps their X out of the report.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        s1_valid_q <= 1'b0;
-      end else begin
-        s1_valid_q <= cmp_q & slot_busy[k];
-      end
-      s1_any_q   <= group_any;
-      s1_multi_q <= group_multi;
-      s1_group_q <= group_idx;
-      s1_first_q <= first_bits;
-      s1_spio_q  <= spio_diff;
-    end
-
-    // Stage 2
-    always_comb begin
-      logic bit_any;
-      logic bit_multi;
-      logic [BIT_SEL_W-1:0] bit_idx;
-
-      bit_any   = 1'b0;
-      bit_multi = 1'b0;
-      bit_idx   = '0;
-      for (int j = GROUP_BITS - 1; j >= 0; j--) begin
-        if (s1_first_q[j]) begin
-          bit_idx = BIT_SEL_W'(j);
-        end
-      end
-      for (int j = 0; j < GROUP_BITS; j++) begin
-        bit_multi |= bit_any & s1_first_q[j];
-        bit_any |= s1_first_q[j];
-      end
-
-      rpt.fail  = s1_any_q;
-      rpt.multi = s1_multi_q | bit_multi;
-      rpt.idx   = {s1_group_q, bit_idx};
-      rpt.spio  = s1_spio_q;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        s2_rpt_q <= '0;
-      end else begin
-        s2_rpt_q <= s1_valid_q ? rpt : '0;
-      end
-    end
-
-    assign slot_rpt[k] = s2_rpt_q;
+    cnm_compare_slot u_slot (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (cmp_q & slot_busy[k]),
+        .i_type    (cmp_type_q),
+        .i_word    (slot_word[k]),
+        .i_expected(exp_word),
+        .o_rpt     (slot_rpt[k])
+    );
   end
 
   // Lane registers of the bank

@@ -1,9 +1,9 @@
 // Collar of one array. It drives the physical array with the functional or
 // test access chosen by the bank port and holds what cannot be shared: the
-// active bit and the repair register. The repair register is a segment of the
-// serial chain and runs on its own gated clock, so its flops need no hold path.
-// In the field build a data collar can also take a one-cycle entry load, which
-// gates each spare entry separately and leaves the column entry alone.
+// active bit, the read flag and the repair register. The repair register is a
+// segment of the serial chain and runs on the bank's gated repair clock, so its
+// flops need no hold path. In the field build a data collar also takes a
+// one-cycle entry load, and each of its spare entries then has a gate of its own.
 module cnm_collar
   import cnm_pkg::*;
 #(
@@ -27,6 +27,11 @@ module cnm_collar
     input logic              i_test_we,
     input logic [PROW_W-1:0] i_row,
 
+    // Macro group of the row accessed in the previous cycle (data arrays)
+    input logic i_group_lo,
+    input logic i_group_hi,
+    input logic i_group_spare,
+
     // Physical words
     input  logic [PBITS-1:0] i_wdata,
     output logic [PBITS-1:0] o_rdata,
@@ -37,18 +42,19 @@ module cnm_collar
     output logic o_act,
 
     // Repair register
+    input  logic                              i_repair_clk,
+    input  logic                              i_repair_en,
+    input  logic                              i_repair_shift,
     output spare_entry_t [NUM_SPARE_ROWS-1:0] o_spare,
     output col_entry_t                        o_col,
-    input  logic                              i_chain_shift,
     input  logic                              i_chain_si,
     output logic                              o_chain_so,
 
     // Entry load, registered and decoded by the bank port (field build)
-    input logic               i_load,
-    input logic [SPARE_W-1:0] i_load_spare,
-    input logic [  ROW_W-1:0] i_load_row,
-    input logic               i_load_clear,
-    input logic [SPARE_W-1:0] i_load_clear_spare
+    input logic                      i_load,
+    input logic [NUM_SPARE_ROWS-1:0] i_load_hit,
+    input logic [NUM_SPARE_ROWS-1:0] i_load_set,
+    input logic [         ROW_W-1:0] i_load_row
 );
 
   localparam int unsigned ENTRY_W = 2 + LROW_W;
@@ -66,78 +72,50 @@ module cnm_collar
 
   assign shifted = {i_chain_si, repair[CHAIN_W-1:1]};
 
-  // The gates are enabled in reset too, which is how the synchronous reset
-  // reaches the valid bits. Without an enable the flops keep their value.
+  // The repair clock runs in reset too. A valid bit takes its neighbour only
+  // in a shift outside reset, which is how the reset reaches it.
   if (HAS_LOAD) begin : g_load
-    logic col_clk;
     logic [COL_W-1:0] col_q;
 
-    cnm_clock_gate u_col_gate (
-        .i_clk (i_clk),
-        .i_en  (i_chain_shift | ~i_rst_n),
-        .o_gclk(col_clk)
-    );
-
-    always_ff @(posedge col_clk) begin
+    always_ff @(posedge i_repair_clk) begin
       col_q <= shifted[COL_W-1:0];
-      if (!i_rst_n) begin
-        col_q[COL_W-1] <= 1'b0;
-      end
+      col_q[COL_W-1] <= shifted[COL_W-1] & i_repair_shift;
     end
 
     assign repair[COL_W-1:0] = col_q;
 
-    // One gate per spare entry, so that a load writes two entries and holds
-    // the other two without multiplexers
+    // The load buses are zero outside a load, so each flop needs only an
+    // AND-OR. Their entry gate opens for a load only in the addressed collar.
     for (genvar i = 0; i < NUM_SPARE_ROWS; i++) begin : g_entry
       localparam int unsigned BASE = COL_W + i * ENTRY_W;
 
-      logic entry_set;
-      logic entry_clear;
       logic entry_clk;
       logic [ENTRY_W-1:0] entry_q;
 
-      assign entry_set   = i_load & (i_load_spare == SPARE_W'(i));
-      assign entry_clear = i_load & i_load_clear & (i_load_clear_spare == SPARE_W'(i));
-
       cnm_clock_gate u_entry_gate (
           .i_clk (i_clk),
-          .i_en  (i_chain_shift | ~i_rst_n | entry_set | entry_clear),
+          .i_en  (i_repair_en | (i_load & i_load_hit[i])),
           .o_gclk(entry_clk)
       );
 
       always_ff @(posedge entry_clk) begin
-        if (i_chain_shift || !i_rst_n) begin
-          entry_q <= shifted[BASE+:ENTRY_W];
-        end else begin
-          entry_q <= {entry_set, 1'b0, i_load_row[LROW_W-1:0]};
-        end
-        if (!i_rst_n) begin
-          entry_q[ENTRY_W-1] <= 1'b0;
-        end
+        entry_q <= (shifted[BASE+:ENTRY_W] & {ENTRY_W{i_repair_shift}})
+                 | {i_load_set[i], 1'b0, i_load_row[LROW_W-1:0]};
       end
 
       assign repair[BASE+:ENTRY_W] = entry_q;
     end
 
   end else begin : g_shift
-    logic repair_clk;
     logic [CHAIN_W-1:0] repair_q;
 
-    cnm_clock_gate u_gate (
-        .i_clk (i_clk),
-        .i_en  (i_chain_shift | ~i_rst_n),
-        .o_gclk(repair_clk)
-    );
-
-    always_ff @(posedge repair_clk) begin
+    always_ff @(posedge i_repair_clk) begin
       repair_q <= shifted;
-      if (!i_rst_n) begin
-        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-          repair_q[COL_W+i*ENTRY_W+ENTRY_W-1] <= 1'b0;
-        end
-        repair_q[COL_W-1] <= 1'b0;
+      for (int entry = 0; entry < NUM_SPARE_ROWS; entry++) begin
+        repair_q[COL_W+entry*ENTRY_W+ENTRY_W-1] <= shifted[COL_W+entry*ENTRY_W+ENTRY_W-1]
+            & i_repair_shift;
       end
+      repair_q[COL_W-1] <= shifted[COL_W-1] & i_repair_shift;
     end
 
     assign repair = repair_q;
@@ -145,21 +123,17 @@ module cnm_collar
     // verilator lint_off UNUSEDSIGNAL
     // Only data collars of the field build take an entry load
     logic unused_load;
-    assign unused_load = ^{i_load, i_load_spare, i_load_row, i_load_clear, i_load_clear_spare};
+    assign unused_load = ^{i_load, i_load_hit, i_load_set, i_load_row};
     // verilator lint_on UNUSEDSIGNAL
   end
 
   always_comb begin
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      {spare_valid[i], spare_retired[i], spare_row[i]} = repair[COL_W+i*ENTRY_W+:ENTRY_W];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      o_spare[i].valid = spare_valid[i];
-      o_spare[i].retired = spare_retired[i];
-      o_spare[i].row = ROW_W'(spare_row[i]);
+    for (int entry = 0; entry < NUM_SPARE_ROWS; entry++) begin
+      {spare_valid[entry], spare_retired[entry], spare_row[entry]} =
+          repair[COL_W+entry*ENTRY_W+:ENTRY_W];
+      o_spare[entry].valid = spare_valid[entry];
+      o_spare[entry].retired = spare_retired[entry];
+      o_spare[entry].row = ROW_W'(spare_row[entry]);
     end
   end
 
@@ -191,12 +165,15 @@ module cnm_collar
   cnm_ram_repairable #(
       .TYPE(TYPE)
   ) u_ram (
-      .i_clk  (i_clk),
-      .i_ce   (ram_ce),
-      .i_we   (ram_we),
-      .i_row  (i_row),
-      .i_wdata(i_wdata),
-      .o_rdata(o_rdata)
+      .i_clk        (i_clk),
+      .i_ce         (ram_ce),
+      .i_we         (ram_we),
+      .i_row        (i_row),
+      .i_group_lo   (i_group_lo),
+      .i_group_hi   (i_group_hi),
+      .i_group_spare(i_group_spare),
+      .i_wdata      (i_wdata),
+      .o_rdata      (o_rdata)
   );
 
   // Assertions
@@ -250,7 +227,7 @@ module cnm_collar
 
   a_repair_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && !i_chain_shift && !(HAS_LOAD && i_load) |=> $stable(
+    i_rst_n && !i_repair_en && !(HAS_LOAD && i_load) |=> $stable(
       repair
   ))
   else $error("collar %0d: repair register changed without a shift or a load", ID);
@@ -259,30 +236,44 @@ module cnm_collar
   assert property (@(posedge i_clk) !i_rst_n |=> spare_valid == '0 && !o_col.valid)
   else $error("collar %0d: reset left a valid repair entry", ID);
 
+  a_shift_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> i_repair_en && !i_repair_shift)
+  else $error("collar %0d: repair clock closed or shifting in reset", ID);
+
   if (HAS_LOAD) begin : g_load_checks
     a_load_not_shift :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_chain_shift))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_repair_en))
     else $error("collar %0d: entry load during a chain shift", ID);
 
-    a_load_result :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> spare_valid[$past(
-        i_load_spare
-    )] && !spare_retired[$past(
-        i_load_spare
-    )] && spare_row[$past(
-        i_load_spare
-    )] == $past(
-        i_load_row[LROW_W-1:0]
-    ))
-    else $error("collar %0d: entry load did not set its entry", ID);
+    a_reset_clears_entries :
+    assert property (@(posedge i_clk) !i_rst_n |=> repair[CHAIN_W-1:COL_W] == '0)
+    else $error("collar %0d: reset left a spare entry nonzero", ID);
 
-    a_load_clear :
+    a_load_buses_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load && i_load_clear && i_load_clear_spare != i_load_spare
-      |=> !spare_valid[$past(
-        i_load_clear_spare
-    )])
-    else $error("collar %0d: entry load did not clear its entry", ID);
+      i_repair_en |-> i_load_set == '0 && i_load_row == '0)
+    else $error("collar %0d: load bus active in a shift cycle", ID);
+
+    for (genvar i = 0; i < NUM_SPARE_ROWS; i++) begin : g_entry_checks
+      a_load_set :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_load && i_load_set[i]
+        |=> spare_valid[i] && !spare_retired[i] && spare_row[i] == $past(
+          i_load_row[LROW_W-1:0]
+      ))
+      else $error("collar %0d: entry load did not set entry %0d", ID, i);
+
+      a_load_clear :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_load && i_load_hit[i] && !i_load_set[i] |=> !spare_valid[i] && !spare_retired[i])
+      else $error("collar %0d: entry load did not clear entry %0d", ID, i);
+
+      a_load_other_entry :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load && !i_load_hit[i] |=> $stable(
+          repair[COL_W+i*ENTRY_W+:ENTRY_W]
+      ))
+      else $error("collar %0d: entry load changed entry %0d", ID, i);
+    end
 
     a_load_col_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> $stable(o_col))

@@ -2,8 +2,9 @@
 // the ASAP7 fakeram macros. A data array splits its main rows over two
 // 256-row macros, keeps the spare I/O of the main rows in a 512 x 8 macro and
 // puts the four spare rows in three 32 x 46 macros side by side. Read data is
-// selected by the row registered with the read and is zero for a cycle
-// without a read, so a bank can OR the words of its data arrays.
+// selected by the macro group of the previous cycle's row, which the bank
+// registers once for all its data arrays, and is zero for a cycle without a
+// read, so a bank can OR the words of its data arrays.
 module cnm_ram_repairable
   import cnm_pkg::*;
 #(
@@ -16,6 +17,9 @@ module cnm_ram_repairable
     input  logic              i_ce,
     input  logic              i_we,
     input  logic [ROW_AW-1:0] i_row,
+    input  logic              i_group_lo,
+    input  logic              i_group_hi,
+    input  logic              i_group_spare,
     input  logic [  BITS-1:0] i_wdata,
     output logic [  BITS-1:0] o_rdata
 );
@@ -39,9 +43,10 @@ module cnm_ram_repairable
     logic [SPARE_PAD_W-1:0] spare_wdata;
     logic [SPARE_PAD_W-1:0] spare_rdata;
 
-    logic sel_lo_q;
-    logic sel_hi_q;
-    logic sel_spare_q;
+    logic read_q;
+    logic sel_lo;
+    logic sel_hi;
+    logic sel_spare;
 
     // Macro select
     assign spare_row = i_row >= ROW_AW'(DAT_ROWS);
@@ -94,14 +99,16 @@ module cnm_ram_repairable
 
     // Read select, loaded every cycle
     always_ff @(posedge i_clk) begin
-      sel_lo_q <= lo_ce & ~i_we;
-      sel_hi_q <= hi_ce & ~i_we;
-      sel_spare_q <= spare_ce & ~i_we;
+      read_q <= i_ce & ~i_we;
     end
 
-    assign o_rdata = ({top_rdata[0], lo_rdata} & {BITS{sel_lo_q}})
-                   | ({top_rdata[0], hi_rdata} & {BITS{sel_hi_q}})
-                   | (spare_rdata[BITS-1:0] & {BITS{sel_spare_q}});
+    assign sel_lo = read_q & i_group_lo;
+    assign sel_hi = read_q & i_group_hi;
+    assign sel_spare = read_q & i_group_spare;
+
+    assign o_rdata = ({top_rdata[0], lo_rdata} & {BITS{sel_lo}})
+                   | ({top_rdata[0], hi_rdata} & {BITS{sel_hi}})
+                   | (spare_rdata[BITS-1:0] & {BITS{sel_spare}});
 
     // verilator lint_off UNUSEDSIGNAL
     // Bits 1 to 7 of the top macro and the pad bits of the last spare macro
@@ -114,6 +121,12 @@ module cnm_ram_repairable
     localparam int unsigned MACRO_BITS = 128;
 
     logic [MACRO_BITS-1:0] macro_rdata;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // A tag array is a single macro
+    logic unused_group;
+    assign unused_group = ^{i_group_lo, i_group_hi, i_group_spare};
+    // verilator lint_on UNUSEDSIGNAL
 
     fakeram_256x128 u_main (
         .clk    (i_clk),
@@ -136,6 +149,11 @@ module cnm_ram_repairable
     localparam int unsigned MACRO_BITS = 64;
 
     logic [MACRO_BITS-1:0] macro_rdata;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_group;
+    assign unused_group = ^{i_group_lo, i_group_hi, i_group_spare};
+    // verilator lint_on UNUSEDSIGNAL
 
     fakeram_256x64 u_main (
         .clk    (i_clk),

@@ -9,6 +9,7 @@ rtl/cnm_io_shift.sv
 rtl/cnm_ram_repairable.sv
 rtl/cnm_collar.sv
 rtl/cnm_strobe_port.sv
+rtl/cnm_compare_slot.sv
 rtl/cnm_bank_port.sv
 dv/array/tb_bank_port.sv
 dv/array/tb_bank_port_load.sv
