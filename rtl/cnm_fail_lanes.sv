@@ -1,10 +1,11 @@
-// Fail capture for the 32 lanes of a session. Bank reports are mapped to lanes
-// by array type, ORed across banks and registered, and the engine's row is
-// delayed to meet them. Each lane filters its reports (excluded column,
-// unrepairable, repeats), finds a must-repair column on its own, and keeps a
-// two-entry queue. A round-robin picker chooses the next lane one cycle ahead,
-// from the entries that outlast the current pop, and that lane pops in the
-// following cycle. The queues drain into the analysis at one event per cycle.
+// Fail capture for the 32 lanes of a session. Compare slot k of bank b drives
+// lane b*4 + k for every array type, the reports are registered, and the
+// engine's row is delayed to meet them. Each lane filters its reports
+// (excluded column, unrepairable, repeats), finds a must-repair column on its
+// own, and keeps a two-entry queue. A round-robin picker chooses the next lane
+// one cycle ahead, from the entries that outlast the current pop, and that
+// lane pops in the following cycle. The queues drain into the analysis at one
+// event per cycle.
 module cnm_fail_lanes
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -51,32 +52,15 @@ module cnm_fail_lanes
   end
 
   // Slot to lane mapping
-  fail_rpt_t [NUM_LANES-1:0] rpt_dat;
-  fail_rpt_t [NUM_LANES-1:0] rpt_tag;
-  fail_rpt_t [NUM_LANES-1:0] rpt_sf;
   fail_rpt_t [NUM_LANES-1:0] rpt_nxt;
   fail_rpt_t [NUM_LANES-1:0] rpt_r;
 
   always_comb begin
-    rpt_dat = '0;
-    rpt_tag = '0;
-    rpt_sf  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int s = 0; s < NUM_WAYS; s++) begin
-        rpt_dat[(b%2)*NUM_WAYS+s] = rpt_dat[(b%2)*NUM_WAYS+s] | i_bank_rpt[b][s];
-      end
-      for (int s = 0; s < TAGS_PER_BANK; s++) begin
-        rpt_tag[b*TAGS_PER_BANK+s] = i_bank_rpt[b][s];
-      end
-      for (int s = 0; s < SFS_PER_BANK; s++) begin
-        rpt_sf[b*SFS_PER_BANK+s] = i_bank_rpt[b][s];
+      for (int k = 0; k < SLOTS_PER_BANK; k++) begin
+        rpt_nxt[b*SLOTS_PER_BANK+k] = i_bank_rpt[b][k];
       end
     end
-    case (type_r)
-      ARR_DAT: rpt_nxt = rpt_dat;
-      ARR_TAG: rpt_nxt = rpt_tag;
-      default: rpt_nxt = rpt_sf;
-    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -180,7 +164,7 @@ module cnm_fail_lanes
 
   // The picked lane pops in the next cycle
   always_comb begin
-    grant_any = |grant_r;
+    grant_any  = |grant_r;
     grant_lane = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (grant_r[l]) grant_lane = grant_lane | LANE_W'(l);
@@ -405,7 +389,7 @@ module cnm_fail_lanes
         rr_mask_r <= rr_mask_nxt;
       end
       grant_r <= i_run_start ? '0 : pick;
-      evt_r <= evt_nxt;
+      evt_r   <= evt_nxt;
     end
   end
 

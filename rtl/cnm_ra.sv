@@ -5,7 +5,8 @@
 // register file, forwarding around the writes that the read cannot see yet.
 // At run end the final allocation writes the result file and, after a retest,
 // the repair image, judging hard defects against the first run's copy kept in
-// a second register file.
+// a second register file. A lane serves four data arrays, so each active lane
+// keeps the window of the id that activated it.
 module cnm_ra
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -47,9 +48,12 @@ module cnm_ra
 
   // Session membership from the activation bus
   logic [NUM_LANES-1:0] act_mask_r;
-  logic [NUM_LANES-1:0][ID_HI_W-1:0] act_id_hi_r;
+  logic [NUM_LANES-1:0][WINDOW_W-1:0] act_window_r;
+  logic [LANE_W-1:0] act_lane;
   logic [NUM_LANES-1:0] active_r;
   logic single_r;
+
+  assign act_lane = array_lane(i_act.id);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -57,13 +61,13 @@ module cnm_ra
     end else if (i_act.clear) begin
       act_mask_r <= '0;
     end else if (i_act.valid) begin
-      act_mask_r[i_act.id[LANE_W-1:0]] <= 1'b1;
+      act_mask_r[act_lane] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_act.valid && !i_act.clear) begin
-      act_id_hi_r[i_act.id[LANE_W-1:0]] <= i_act.id[ARRAY_ID_W-1:LANE_W];
+      act_window_r[act_lane] <= array_window(i_act.id);
     end
   end
 
@@ -166,7 +170,7 @@ module cnm_ra
       .i_second        (second_r),
       .i_single        (single_r),
       .i_type          (type_r),
-      .i_id_hi         (act_id_hi_r),
+      .i_window        (act_window_r),
       .o_rd_en         (final_rd_en),
       .o_rd_lane       (final_rd_lane),
       .i_state         (ram_rdata),
@@ -343,7 +347,7 @@ module cnm_ra
     if (phase_r == RA_LOAD) begin
       o_img_req = '0;
       o_img_req.valid = load_req_valid_r;
-      o_img_req.id = {act_id_hi_r[load_req_lane_r], load_req_lane_r};
+      o_img_req.id = lane_array(type_r, act_window_r[load_req_lane_r], load_req_lane_r);
     end else begin
       o_img_req = final_img_req;
     end
@@ -374,6 +378,13 @@ module cnm_ra
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> rows_distinct(
       wr_state_r
   ));
+  a_act_lane_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_act.valid && !i_act.clear |-> !act_mask_r[act_lane]);
+  a_act_id_rebuilt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act.valid |-> lane_array(
+      array_type(i_act.id), array_window(i_act.id), act_lane
+  ) == i_act.id);
   a_act_between_sessions :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_act.valid || i_act.clear |-> phase_r == RA_IDLE);

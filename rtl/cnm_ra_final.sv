@@ -9,34 +9,34 @@ module cnm_ra_final
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_start,
-    input  logic      [NUM_LANES-1:0]              i_active,
-    input  logic                                   i_second,
-    input  logic                                   i_single,
-    input  arr_type_e                              i_type,
-    input  logic      [NUM_LANES-1:0][ID_HI_W-1:0] i_id_hi,
-    output logic                                   o_rd_en,
-    output logic      [   LANE_W-1:0]              o_rd_lane,
-    input  ra_state_t                              i_state,
-    input  ra_state_t                              i_first,
-    output logic                                   o_first_wr_en,
-    output logic      [   LANE_W-1:0]              o_first_wr_lane,
-    output ra_state_t                              o_first_wr_state,
-    input  logic      [NUM_LANES-1:0]              i_overflow,
-    input  logic      [NUM_LANES-1:0][        7:0] i_fail_count,
-    input  logic      [NUM_LANES-1:0]              i_spio_seen,
-    output img_req_t                               o_img_req,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_start,
+    input  logic      [NUM_LANES-1:0]               i_active,
+    input  logic                                    i_second,
+    input  logic                                    i_single,
+    input  arr_type_e                               i_type,
+    input  logic      [NUM_LANES-1:0][WINDOW_W-1:0] i_window,
+    output logic                                    o_rd_en,
+    output logic      [   LANE_W-1:0]               o_rd_lane,
+    input  ra_state_t                               i_state,
+    input  ra_state_t                               i_first,
+    output logic                                    o_first_wr_en,
+    output logic      [   LANE_W-1:0]               o_first_wr_lane,
+    output ra_state_t                               o_first_wr_state,
+    input  logic      [NUM_LANES-1:0]               i_overflow,
+    input  logic      [NUM_LANES-1:0][         7:0] i_fail_count,
+    input  logic      [NUM_LANES-1:0]               i_spio_seen,
+    output img_req_t                                o_img_req,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the grant is used, the image is written here and never read
-    input  img_rsp_t                               i_img_rsp,
+    input  img_rsp_t                                i_img_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output res_wr_t                                o_res_wr,
-    output logic                                   o_done,
-    output logic      [NUM_LANES-1:0]              o_retest,
-    output logic                                   o_unrep,
-    output logic                                   o_transient
+    output res_wr_t                                 o_res_wr,
+    output logic                                    o_done,
+    output logic      [NUM_LANES-1:0]               o_retest,
+    output logic                                    o_unrep,
+    output logic                                    o_transient
 );
 
   localparam int unsigned NUM_CAND = 1 + RA_CELLS + NUM_SPARE_ROWS;  // 13
@@ -78,6 +78,9 @@ module cnm_ra_final
 
   // Next lane
   logic [LANE_W-1:0] next_lane;
+  logic [ARRAY_ID_W-1:0] lane_id;
+
+  assign lane_id = lane_array(i_type, i_window[lane_r], lane_r);
 
   always_comb begin
     next_lane = '0;
@@ -467,7 +470,7 @@ module cnm_ra_final
 
         F_WRITE: begin
           res_wr_r.valid <= 1'b1;
-          res_wr_r.id <= {i_id_hi[lane_r], lane_r};
+          res_wr_r.id <= lane_id;
           res_wr_r.data <= result;
           unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
           transient_pulse_r <= ~overflow & i_second & transient_r & ~unrep;
@@ -480,7 +483,7 @@ module cnm_ra_final
             img_pending_r <= 1'b1;
             img_req_r.valid <= 1'b1;
             img_req_r.write <= 1'b1;
-            img_req_r.id <= {i_id_hi[lane_r], lane_r};
+            img_req_r.id <= lane_id;
             img_req_r.wdata <= image;
           end
           fstate_r <= F_READ;

@@ -57,7 +57,6 @@ package cnm_ra_pkg;
   } ra_cell_t;
 
   localparam int unsigned RA_CELLS = 8;
-  localparam int unsigned ID_HI_W = ARRAY_ID_W - LANE_W;
 
   // Lane state word, one register-file row per lane (230 bits, five macros).
   // A retired spare I/O is kept as the spare I/O fused as excluded column.
@@ -70,6 +69,24 @@ package cnm_ra_pkg;
   } ra_state_t;
 
   localparam int unsigned RA_STATE_W = $bits(ra_state_t);
+
+  // Lane window. The four data arrays of a lane differ only in way / 4, so
+  // a session keeps those two bits per lane and rebuilds the id from them.
+  // A tag or snoop-filter lane has one array and window 0.
+  localparam int unsigned WINDOW_W = 2;
+
+  function automatic logic [WINDOW_W-1:0] array_window(input logic [ARRAY_ID_W-1:0] id);
+    return (array_type(id) == ARR_DAT) ? id[3:2] : '0;
+  endfunction
+
+  function automatic logic [ARRAY_ID_W-1:0] lane_array(
+      input arr_type_e t, input logic [WINDOW_W-1:0] w, input logic [LANE_W-1:0] l);
+    case (t)
+      ARR_DAT: return {1'b0, l[4:2], w, l[1:0]};
+      ARR_TAG: return ARRAY_ID_W'(TAG_ID_BASE) + ARRAY_ID_W'(l);
+      default: return ARRAY_ID_W'(SF_ID_BASE) + ARRAY_ID_W'({l[4:2], l[0]});
+    endcase
+  endfunction
 
   // Column code of the spare I/O
   function automatic logic [COL_W-1:0] spio_col(input arr_type_e t);

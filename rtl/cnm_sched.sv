@@ -1,73 +1,77 @@
 // Session scheduler. After reset it clears the result file and the repair
 // image, loads the fuses, tests every array (March C- with redundancy analysis,
 // or the initialization sweep) in sessions of at most the budget, loads and
-// checks the repair chain and enables the functional ports. A session is a
-// lane mask with a base id. First runs take consecutive ids of one type,
-// retests take the failing lanes of the run just finished, and arrays that
-// overflowed their lane are rerun after the pass in pairs, then alone.
+// checks the repair chain and enables the functional ports. First-run sessions
+// walk each type's session order, in which 32 consecutive positions sit on 32
+// distinct lanes, and activate the arrays of the range one id per cycle. Each
+// lane remembers the window of its array, so a retest names its failing lanes
+// by id, and overflowed arrays are rerun after the pass in pairs, then alone.
 module cnm_sched
   import cnm_pkg::*;
+  import cnm_ra_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic                   i_bist_on_reset,
-  input  logic [5:0]             i_budget,
-  input  march_alg_e             i_alg,
-  input  logic                   i_row_fast,
-  input  logic [NUM_BG-1:0]      i_bg_mask,
-  input  logic [ARRAY_ID_W-1:0]  i_range_first,
-  input  logic [ARRAY_ID_W-1:0]  i_range_last,
-  input  logic                   i_cmd_run,
-  input  logic                   i_cmd_reload,
-  input  logic                   i_fuse_busy,
-  output logic                   o_func_en,
-  output act_cmd_t               o_act,
-  output arr_type_e              o_type,
-  output logic                   o_march_start,
-  output march_alg_e             o_march_alg,
-  output logic                   o_march_row_fast,
-  output logic [NUM_BG-1:0]      o_march_bg_mask,
-  input  logic                   i_march_busy,
-  input  logic                   i_march_done,
-  input  logic                   i_lanes_idle,
-  input  logic [NUM_LANES-1:0]   i_lanes_overflow,
-  output logic                   o_run_start,
-  output logic                   o_run_second,
-  input  logic                   i_ra_ready,
-  output logic                   o_run_end,
-  input  logic                   i_ra_done,
-  input  logic [NUM_LANES-1:0]   i_ra_retest,
-  output logic                   o_img_clear,
-  input  logic                   i_img_clear_done,
-  output logic                   o_res_clear,
-  input  logic                   i_res_clear_done,
-  output logic                   o_fuse_load,
-  input  logic                   i_fuse_load_done,
-  output logic                   o_chain_load,
-  input  logic                   i_chain_done,
-  input  logic                   i_chain_err,
-  output logic                   o_busy,
-  output logic                   o_poweron_done,
-  output logic [31:0]            o_poweron_cycles,
-  output logic                   o_run_done,
-  output logic                   o_cmd_err
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_bist_on_reset,
+    input  logic       [           5:0] i_budget,
+    input  march_alg_e                  i_alg,
+    input  logic                        i_row_fast,
+    input  logic       [    NUM_BG-1:0] i_bg_mask,
+    input  logic       [ARRAY_ID_W-1:0] i_range_first,
+    input  logic       [ARRAY_ID_W-1:0] i_range_last,
+    input  logic                        i_cmd_run,
+    input  logic                        i_cmd_reload,
+    input  logic                        i_fuse_busy,
+    output logic                        o_func_en,
+    output act_cmd_t                    o_act,
+    output arr_type_e                   o_type,
+    output logic                        o_march_start,
+    output march_alg_e                  o_march_alg,
+    output logic                        o_march_row_fast,
+    output logic       [    NUM_BG-1:0] o_march_bg_mask,
+    input  logic                        i_march_busy,
+    input  logic                        i_march_done,
+    input  logic                        i_lanes_idle,
+    input  logic       [ NUM_LANES-1:0] i_lanes_overflow,
+    output logic                        o_run_start,
+    output logic                        o_run_second,
+    input  logic                        i_ra_ready,
+    output logic                        o_run_end,
+    input  logic                        i_ra_done,
+    input  logic       [ NUM_LANES-1:0] i_ra_retest,
+    output logic                        o_img_clear,
+    input  logic                        i_img_clear_done,
+    output logic                        o_res_clear,
+    input  logic                        i_res_clear_done,
+    output logic                        o_fuse_load,
+    input  logic                        i_fuse_load_done,
+    output logic                        o_chain_load,
+    input  logic                        i_chain_done,
+    input  logic                        i_chain_err,
+    output logic                        o_busy,
+    output logic                        o_poweron_done,
+    output logic       [          31:0] o_poweron_cycles,
+    output logic                        o_run_done,
+    output logic                        o_cmd_err
 );
 
-  localparam int unsigned NUM_WINDOWS = (NUM_ARRAYS + NUM_LANES - 1) / NUM_LANES;  // 6
-  localparam int unsigned WINDOW_W = ARRAY_ID_W - LANE_W;
+  // Overflow map: four data windows, then the tag and snoop-filter lanes
+  localparam int unsigned NUM_DAT_WINDOWS = NUM_DAT_ARRAYS / NUM_LANES;  // 4
+  localparam int unsigned MAP_TAG = NUM_DAT_WINDOWS;
+  localparam int unsigned MAP_SF = NUM_DAT_WINDOWS + 1;
+  localparam int unsigned NUM_MAP_WORDS = NUM_DAT_WINDOWS + 2;
+  localparam int unsigned MAP_W = 3;
   localparam int unsigned MAX_BUDGET = NUM_LANES;
   localparam int unsigned BUDGET_W = 6;
   localparam logic [ARRAY_ID_W-1:0] LAST_ID = ARRAY_ID_W'(NUM_ARRAYS - 1);
-  localparam logic [ARRAY_ID_W-1:0] LAST_DAT_ID = ARRAY_ID_W'(TAG_ID_BASE - 1);
-  localparam logic [ARRAY_ID_W-1:0] LAST_TAG_ID = ARRAY_ID_W'(SF_ID_BASE - 1);
   localparam logic [NUM_BG-1:0] BG_MASK_SOLID = NUM_BG'(1);
 
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_START_PASS,
-    ST_PLAN_END,
-    ST_PLAN_MASK,
+    ST_SEEK,
     ST_ACT_CLEAR,
+    ST_WALK,
     ST_ACT_IDS,
     ST_RUN_START,
     ST_RUN_GAP,
@@ -78,6 +82,7 @@ module cnm_sched
     ST_WAIT_RA,
     ST_SESSION_END,
     ST_RERUN_SCAN,
+    ST_RERUN_PARTNER,
     ST_RERUN_PICK,
     ST_SOLO_NEXT,
     ST_CHAIN_START,
@@ -123,6 +128,36 @@ module cnm_sched
     return b;
   endfunction
 
+  function automatic logic [ARRAY_ID_W-1:0] type_size(input arr_type_e t);
+    case (t)
+      ARR_DAT: return ARRAY_ID_W'(NUM_DAT_ARRAYS);
+      ARR_TAG: return ARRAY_ID_W'(NUM_TAG_ARRAYS);
+      default: return ARRAY_ID_W'(NUM_SF_ARRAYS);
+    endcase
+  endfunction
+
+  function automatic logic [ARRAY_ID_W-1:0] type_first_id(input arr_type_e t);
+    case (t)
+      ARR_DAT: return '0;
+      ARR_TAG: return ARRAY_ID_W'(TAG_ID_BASE);
+      default: return ARRAY_ID_W'(SF_ID_BASE);
+    endcase
+  endfunction
+
+  function automatic logic [MAP_W-1:0] map_word(input arr_type_e t, input logic [WINDOW_W-1:0] w);
+    case (t)
+      ARR_DAT: return MAP_W'(w);
+      ARR_TAG: return MAP_W'(MAP_TAG);
+      default: return MAP_W'(MAP_SF);
+    endcase
+  endfunction
+
+  function automatic arr_type_e word_type(input logic [MAP_W-1:0] word);
+    if (word < MAP_W'(NUM_DAT_WINDOWS)) return ARR_DAT;
+    if (word == MAP_W'(MAP_TAG)) return ARR_TAG;
+    return ARR_SF;
+  endfunction
+
   // State
   state_e state_q;
   repair_state_e rt_state_q;
@@ -133,18 +168,23 @@ module cnm_sched
   logic res_clear_seen_q;
 
   logic [BUDGET_W-1:0] budget_q;
-  logic [ARRAY_ID_W-1:0] pass_cur_q;
-  logic [ARRAY_ID_W-1:0] pass_last_q;
-  logic [ARRAY_ID_W-1:0] plan_end_q;
+  logic [ARRAY_ID_W-1:0] range_first_q;
+  logic [ARRAY_ID_W-1:0] range_last_q;
+  logic [ARRAY_ID_W-1:0] pos_q;
+  logic [ARRAY_ID_W-1:0] start_q;
+  logic [BUDGET_W-1:0] count_q;
 
-  logic [ARRAY_ID_W-1:0] sess_base_q;
   logic [NUM_LANES-1:0] sess_mask_q;
+  logic [NUM_LANES-1:0][WINDOW_W-1:0] lane_window_q;
   logic [NUM_LANES-1:0] act_left_q;
   logic [NUM_LANES-1:0] res_retest_q;
   logic [NUM_LANES-1:0] res_ovf_q;
 
-  logic [NUM_WINDOWS-1:0][NUM_LANES-1:0] ovf_map_q;
-  logic [WINDOW_W-1:0] rerun_w_q;
+  logic [NUM_MAP_WORDS-1:0][NUM_LANES-1:0] ovf_map_q;
+  logic [MAP_W-1:0] rerun_w_q;
+  logic [MAP_W-1:0] partner_w_q;
+  logic [NUM_LANES-1:0] rerun_first_q;
+  logic [NUM_LANES-1:0] rerun_partner_q;
   logic pair_multi_q;
   logic [NUM_LANES-1:0] solo_mask_q;
 
@@ -170,75 +210,61 @@ module cnm_sched
   logic run_done_q;
   logic cmd_err_q;
 
-  // Session planning
-  logic [ARRAY_ID_W-1:0] type_last;
-  logic [ARRAY_ID_W-1:0] budget_last;
-  logic [ARRAY_ID_W-1:0] plan_end;
-  logic [BUDGET_W-1:0] plan_len;
-  logic [NUM_LANES-1:0] plan_mask;
+  // Session order walk
+  logic [ARRAY_ID_W-1:0] walk_id;
+  logic [LANE_W-1:0] walk_lane;
+  logic walk_sel;
+  logic type_in_range;
+  logic [ARRAY_ID_W-1:0] pos_next;
+  logic [BUDGET_W-1:0] count_next;
+  logic walk_end;
 
-  always_comb begin
-    if (pass_cur_q <= LAST_DAT_ID) type_last = LAST_DAT_ID;
-    else if (pass_cur_q <= LAST_TAG_ID) type_last = LAST_TAG_ID;
-    else type_last = LAST_ID;
-    budget_last = pass_cur_q + ARRAY_ID_W'(budget_q) - ARRAY_ID_W'(1);
-    plan_end = budget_last;
-    if (pass_last_q < plan_end) plan_end = pass_last_q;
-    if (type_last < plan_end) plan_end = type_last;
-  end
+  assign walk_id = session_array(type_q, pos_q);
+  assign walk_lane = array_lane(walk_id);
+  assign walk_sel = (walk_id >= range_first_q) && (walk_id <= range_last_q);
+  assign type_in_range = (range_first_q < type_first_id(
+      type_q
+  ) + type_size(
+      type_q
+  )) && (range_last_q >= type_first_id(
+      type_q
+  ));
+  assign pos_next = pos_q + ARRAY_ID_W'(1);
+  assign count_next = count_q + BUDGET_W'(walk_sel);
 
-  assign plan_len = BUDGET_W'(plan_end_q - pass_cur_q) + BUDGET_W'(1);
+  // A session stops short of the position 32 past its first array, where
+  // the lanes would start to repeat
+  assign walk_end = (count_next == budget_q) || (pos_next == type_size(
+      type_q
+  )) || (pos_next - start_q == ARRAY_ID_W'(NUM_LANES));
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_plan_mask
-    logic [LANE_W-1:0] offset;
-    assign offset = LANE_W'(l) - pass_cur_q[LANE_W-1:0];
-    assign plan_mask[l] = ({1'b0, offset} < plan_len);
-  end
-
-  // Activation ids, one lane per cycle
+  // Activation by lane mask, for retests and reruns
   logic [NUM_LANES-1:0] act_low;
   logic [LANE_W-1:0] act_lane;
   logic [ARRAY_ID_W-1:0] act_id;
 
-  assign act_low = lowest_bit(act_left_q);
+  assign act_low  = lowest_bit(act_left_q);
   assign act_lane = lane_index(act_low);
-  assign act_id = {sess_base_q[ARRAY_ID_W-1:LANE_W] +
-                   WINDOW_W'(act_lane < sess_base_q[LANE_W-1:0]), act_lane};
+  assign act_id   = lane_array(type_q, lane_window_q[act_lane], act_lane);
 
-  // Rerun pairs from the overflow map. The partner of the lowest entry is the
-  // next entry of its window, or else an entry of the next data window on a
-  // lower lane, which the session base then places in that window.
-  logic [2**WINDOW_W-1:0][NUM_LANES-1:0] map_ext;
+  // Rerun pairs from the overflow map. The partner is the next entry of the
+  // same window, or else the first entry of a later data window on another lane.
   logic [NUM_LANES-1:0] rerun_word;
-  logic [NUM_LANES-1:0] rerun_next_word;
-  logic [NUM_LANES-1:0] rerun_first_q;
-  logic [NUM_LANES-1:0] rerun_same_q;
-  logic [LANE_W-1:0] rerun_first_lane;
-  logic [NUM_LANES-1:0] rerun_cross;
-  logic [NUM_LANES-1:0] rerun_pair;
-  logic [NUM_LANES-1:0] solo_low;
+  logic [NUM_LANES-1:0] rerun_low;
+  logic [NUM_LANES-1:0] rerun_same;
+  logic [NUM_LANES-1:0] partner_cand;
+  logic [NUM_LANES-1:0] solo_pick;
+
+  logic [2**MAP_W-1:0][NUM_LANES-1:0] map_ext;
 
   assign map_ext = $bits(map_ext)'(ovf_map_q);
   assign rerun_word = map_ext[rerun_w_q];
-  assign rerun_next_word = (32'(rerun_w_q) + 1 < NUM_DAT_ARRAYS / NUM_LANES) ?
-      map_ext[rerun_w_q+WINDOW_W'(1)] : '0;
-  assign rerun_first_lane = lane_index(rerun_first_q);
-  assign rerun_cross = (rerun_same_q == '0) ?
-      lowest_bit(rerun_next_word & (rerun_first_q - NUM_LANES'(1))) : '0;
-  assign rerun_pair = rerun_first_q | rerun_same_q | rerun_cross;
-  assign solo_low = lowest_bit(solo_mask_q);
-
-  // Lanes of the session base that sit in the next window
-  logic [NUM_LANES-1:0] wrap_lanes;
-  logic [NUM_WINDOWS-1:0][NUM_LANES-1:0] id_exists;
-
-  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_id_exists
-    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      assign id_exists[w][l] = (w * NUM_LANES + l < NUM_ARRAYS);
-    end
-  end
-
-  assign wrap_lanes = (NUM_LANES'(1) << sess_base_q[LANE_W-1:0]) - NUM_LANES'(1);
+  assign rerun_low = lowest_bit(rerun_word);
+  assign rerun_same = lowest_bit(rerun_word & ~rerun_low);
+  assign partner_cand = lowest_bit(map_ext[partner_w_q] & ~rerun_first_q);
+  assign solo_pick = ((solo_mask_q & rerun_first_q) != '0) ? rerun_first_q : lowest_bit(
+      solo_mask_q
+  );
 
   // Repair track: clears, then the fuse load
   always_ff @(posedge i_clk) begin
@@ -257,7 +283,7 @@ module cnm_sched
         RT_CLEAR: begin
           img_clear_q <= 1'b1;
           res_clear_q <= 1'b1;
-          rt_state_q <= RT_WAIT_CLEAR;
+          rt_state_q  <= RT_WAIT_CLEAR;
         end
         RT_WAIT_CLEAR: begin
           img_clear_seen_q <= img_clear_seen_q || i_img_clear_done;
@@ -268,7 +294,7 @@ module cnm_sched
         end
         RT_FUSE: begin
           fuse_load_q <= 1'b1;
-          rt_state_q <= RT_WAIT_FUSE;
+          rt_state_q  <= RT_WAIT_FUSE;
         end
         RT_WAIT_FUSE: begin
           if (i_fuse_load_done) rt_state_q <= RT_DONE;
@@ -298,19 +324,22 @@ module cnm_sched
       phase_q <= PH_PASS;
       with_ra_q <= 1'b0;
       budget_q <= BUDGET_W'(1);
-      pass_cur_q <= '0;
-      pass_last_q <= '0;
-      plan_end_q <= '0;
-      sess_base_q <= '0;
+      range_first_q <= '0;
+      range_last_q <= '0;
+      pos_q <= '0;
+      start_q <= '0;
+      count_q <= '0;
       sess_mask_q <= '0;
+      lane_window_q <= '0;
       act_left_q <= '0;
       res_retest_q <= '0;
       res_ovf_q <= '0;
       ovf_map_q <= '0;
       rerun_w_q <= '0;
-      pair_multi_q <= 1'b0;
+      partner_w_q <= '0;
       rerun_first_q <= '0;
-      rerun_same_q <= '0;
+      rerun_partner_q <= '0;
+      pair_multi_q <= 1'b0;
       solo_mask_q <= '0;
       func_en_q <= 1'b0;
       act_q <= '0;
@@ -354,12 +383,14 @@ module cnm_sched
             march_row_fast_q <= i_row_fast;
             march_bg_mask_q <= i_bg_mask;
             budget_q <= clamp_budget(i_budget);
-            pass_cur_q <= i_range_first;
-            pass_last_q <= i_range_last;
+            range_first_q <= i_range_first;
+            range_last_q <= i_range_last;
+            type_q <= ARR_DAT;
+            pos_q <= '0;
             phase_q <= PH_PASS;
             ovf_map_q <= '0;
             rerun_w_q <= '0;
-            state_q <= ST_PLAN_END;
+            state_q <= ST_SEEK;
           end else if (reload_ok) begin
             flow_q <= FLOW_RELOAD;
             func_en_q <= 1'b0;
@@ -376,33 +407,38 @@ module cnm_sched
             march_row_fast_q <= 1'b0;
             march_bg_mask_q <= BG_MASK_SOLID;
             budget_q <= clamp_budget(i_budget);
-            pass_cur_q <= '0;
-            pass_last_q <= LAST_ID;
+            range_first_q <= '0;
+            range_last_q <= LAST_ID;
+            type_q <= ARR_DAT;
+            pos_q <= '0;
             phase_q <= PH_PASS;
             ovf_map_q <= '0;
             rerun_w_q <= '0;
-            state_q <= ST_PLAN_END;
+            state_q <= ST_SEEK;
           end
         end
 
-        // Next first-run session of the pass
-        ST_PLAN_END: begin
-          plan_end_q <= plan_end;
-          if (pass_cur_q > pass_last_q) begin
-            state_q <= with_ra_q ? ST_RERUN_SCAN : ST_CHAIN_START;
+        // First array of the next first-run session, type by type
+        ST_SEEK: begin
+          if (!type_in_range || pos_q == type_size(type_q)) begin
+            pos_q <= '0;
+            if (type_q == ARR_DAT) begin
+              type_q <= ARR_TAG;
+            end else if (type_q == ARR_TAG) begin
+              type_q <= ARR_SF;
+            end else begin
+              state_q <= with_ra_q ? ST_RERUN_SCAN : ST_CHAIN_START;
+            end
+          end else if (walk_sel) begin
+            start_q <= pos_q;
+            count_q <= '0;
+            sess_mask_q <= '0;
+            run_second_q <= 1'b0;
+            phase_q <= PH_PASS;
+            state_q <= ST_ACT_CLEAR;
           end else begin
-            state_q <= ST_PLAN_MASK;
+            pos_q <= pos_next;
           end
-        end
-
-        ST_PLAN_MASK: begin
-          sess_base_q <= pass_cur_q;
-          sess_mask_q <= plan_mask;
-          act_left_q <= plan_mask;
-          type_q <= array_type(pass_cur_q);
-          run_second_q <= 1'b0;
-          phase_q <= PH_PASS;
-          state_q <= ST_ACT_CLEAR;
         end
 
         // Activation
@@ -410,7 +446,21 @@ module cnm_sched
           act_q.clear <= 1'b1;
           res_retest_q <= '0;
           res_ovf_q <= '0;
-          state_q <= ST_ACT_IDS;
+          state_q <= (phase_q == PH_PASS && !run_second_q) ? ST_WALK : ST_ACT_IDS;
+        end
+
+        ST_WALK: begin
+          if (walk_sel) begin
+            act_q.valid <= 1'b1;
+            act_q.id <= walk_id;
+            sess_mask_q[walk_lane] <= 1'b1;
+            lane_window_q[walk_lane] <= array_window(walk_id);
+          end
+          count_q <= count_next;
+          pos_q   <= pos_next;
+          if (walk_end) begin
+            state_q <= with_ra_q ? ST_RUN_START : ST_MARCH_START;
+          end
         end
 
         ST_ACT_IDS: begin
@@ -454,7 +504,7 @@ module cnm_sched
         ST_WAIT_IDLE: begin
           if (i_lanes_idle) begin
             run_end_q <= 1'b1;
-            state_q <= ST_WAIT_RA;
+            state_q   <= ST_WAIT_RA;
           end
         end
 
@@ -469,12 +519,9 @@ module cnm_sched
         // Retest right after a first run, otherwise move on
         ST_SESSION_END: begin
           if (phase_q == PH_PASS) begin
-            for (int unsigned w = 0; w < NUM_WINDOWS; w++) begin
-              if (WINDOW_W'(w) == sess_base_q[ARRAY_ID_W-1:LANE_W]) begin
-                ovf_map_q[w] <= ovf_map_q[w] | (res_ovf_q & ~wrap_lanes & id_exists[w]);
-              end
-              if (WINDOW_W'(w) == sess_base_q[ARRAY_ID_W-1:LANE_W] + WINDOW_W'(1)) begin
-                ovf_map_q[w] <= ovf_map_q[w] | (res_ovf_q & wrap_lanes & id_exists[w]);
+            for (int unsigned l = 0; l < NUM_LANES; l++) begin
+              if (res_ovf_q[l]) begin
+                ovf_map_q[map_word(type_q, lane_window_q[l])][l] <= 1'b1;
               end
             end
           end
@@ -490,8 +537,7 @@ module cnm_sched
             run_second_q <= 1'b1;
             state_q <= ST_ACT_CLEAR;
           end else if (phase_q == PH_PASS) begin
-            pass_cur_q <= plan_end_q + ARRAY_ID_W'(1);
-            state_q <= ST_PLAN_END;
+            state_q <= ST_SEEK;
           end else begin
             state_q <= ST_SOLO_NEXT;
           end
@@ -499,42 +545,65 @@ module cnm_sched
 
         // Overflow reruns in pairs on distinct lanes
         ST_RERUN_SCAN: begin
-          if (32'(rerun_w_q) >= NUM_WINDOWS) begin
+          if (32'(rerun_w_q) >= NUM_MAP_WORDS) begin
             state_q <= ST_CHAIN_START;
           end else if (rerun_word == '0) begin
-            rerun_w_q <= rerun_w_q + WINDOW_W'(1);
+            rerun_w_q <= rerun_w_q + MAP_W'(1);
+          end else if (budget_q == BUDGET_W'(1)) begin
+            rerun_first_q <= rerun_low;
+            rerun_partner_q <= '0;
+            partner_w_q <= rerun_w_q;
+            state_q <= ST_RERUN_PICK;
           end else begin
-            rerun_first_q <= lowest_bit(rerun_word);
-            rerun_same_q <= lowest_bit(rerun_word & ~lowest_bit(rerun_word));
+            rerun_first_q <= rerun_low;
+            rerun_partner_q <= rerun_same;
+            partner_w_q <= rerun_w_q;
+            if (rerun_same == '0 && 32'(rerun_w_q) + 1 < NUM_DAT_WINDOWS) begin
+              partner_w_q <= rerun_w_q + MAP_W'(1);
+              state_q <= ST_RERUN_PARTNER;
+            end else begin
+              state_q <= ST_RERUN_PICK;
+            end
+          end
+        end
+
+        ST_RERUN_PARTNER: begin
+          rerun_partner_q <= partner_cand;
+          if (partner_cand == '0 && 32'(partner_w_q) + 1 < NUM_DAT_WINDOWS) begin
+            partner_w_q <= partner_w_q + MAP_W'(1);
+          end else begin
             state_q <= ST_RERUN_PICK;
           end
         end
 
         ST_RERUN_PICK: begin
-          for (int unsigned w = 0; w < NUM_WINDOWS; w++) begin
-            if (WINDOW_W'(w) == rerun_w_q) begin
-              ovf_map_q[w] <= rerun_word & ~rerun_pair;
-            end
-            if (WINDOW_W'(w) == rerun_w_q + WINDOW_W'(1)) begin
-              ovf_map_q[w] <= ovf_map_q[w] & ~rerun_cross;
-            end
+          for (int unsigned w = 0; w < NUM_MAP_WORDS; w++) begin
+            logic [NUM_LANES-1:0] taken;
+            taken = '0;
+            if (MAP_W'(w) == rerun_w_q) taken = taken | rerun_first_q;
+            if (MAP_W'(w) == partner_w_q) taken = taken | rerun_partner_q;
+            ovf_map_q[w] <= ovf_map_q[w] & ~taken;
           end
-          sess_base_q <= {rerun_w_q, rerun_first_lane};
-          sess_mask_q <= rerun_pair;
-          act_left_q <= rerun_pair;
-          pair_multi_q <= (rerun_pair != rerun_first_q);
-          type_q <= array_type({rerun_w_q, LANE_W'(0)});
+          for (int unsigned l = 0; l < NUM_LANES; l++) begin
+            if (rerun_first_q[l]) lane_window_q[l] <= rerun_w_q[WINDOW_W-1:0];
+            if (rerun_partner_q[l]) lane_window_q[l] <= partner_w_q[WINDOW_W-1:0];
+          end
+          sess_mask_q <= rerun_first_q | rerun_partner_q;
+          act_left_q <= rerun_first_q | rerun_partner_q;
+          pair_multi_q <= (rerun_partner_q != '0);
+          type_q <= word_type(rerun_w_q);
           run_second_q <= 1'b0;
           phase_q <= PH_PAIR;
           state_q <= ST_ACT_CLEAR;
         end
 
-        // Members of a pair that overflowed again, one at a time
+        // Members of a pair that overflowed again, one at a time, first
+        // member first
         ST_SOLO_NEXT: begin
           if (solo_mask_q != '0) begin
-            solo_mask_q <= solo_mask_q & ~solo_low;
-            sess_mask_q <= solo_low;
-            act_left_q <= solo_low;
+            solo_mask_q <= solo_mask_q & ~solo_pick;
+            sess_mask_q <= solo_pick;
+            act_left_q <= solo_pick;
             run_second_q <= 1'b0;
             phase_q <= PH_SOLO;
             state_q <= ST_ACT_CLEAR;
@@ -557,7 +626,7 @@ module cnm_sched
             busy_q <= 1'b0;
             poweron_active_q <= 1'b0;
             if (flow_q == FLOW_POWERON) poweron_done_q <= 1'b1;
-            run_done_q <= (flow_q == FLOW_RUN);
+            run_done_q <= (flow_q != FLOW_POWERON);
             state_q <= ST_IDLE;
           end
         end
@@ -592,89 +661,146 @@ module cnm_sched
   // Assertions
 `ifndef SYNTHESIS
   logic [NUM_LANES-1:0] sva_act_lanes_q;
+  logic [BUDGET_W:0] sva_act_count_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || o_act.clear) begin
       sva_act_lanes_q <= '0;
+      sva_act_count_q <= '0;
     end else if (o_act.valid) begin
-      sva_act_lanes_q[o_act.id[LANE_W-1:0]] <= 1'b1;
+      sva_act_lanes_q[array_lane(o_act.id)] <= 1'b1;
+      sva_act_count_q <= sva_act_count_q + 1'b1;
     end
   end
 
-  a_act_one_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_act.clear && o_act.valid))
-    else $error("activation clear and id together");
+  a_act_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_act.clear && o_act.valid))
+  else $error("activation clear and id together");
 
-  a_act_type : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_act.valid |-> array_type(o_act.id) == o_type && o_act.id <= LAST_ID)
-    else $error("activated id outside the session type");
+  a_act_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_act.valid |-> array_type(
+      o_act.id
+  ) == o_type && o_act.id <= LAST_ID)
+  else $error("activated id outside the session type");
 
-  a_act_lane_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_act.valid |-> !sva_act_lanes_q[o_act.id[LANE_W-1:0]])
-    else $error("two arrays of a session on one lane");
+  a_act_lane_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_act.valid |-> !sva_act_lanes_q[array_lane(
+      o_act.id
+  )])
+  else $error("two arrays of a session on one lane");
 
-  a_act_offline : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_act_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_run_start || o_march_start |-> sva_act_count_q != '0 &&
+                                     sva_act_count_q <= (BUDGET_W + 1)'(budget_q))
+  else $error("session empty or over the budget");
+
+  a_act_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_act.valid |-> o_act.id >= range_first_q && o_act.id <= range_last_q)
+  else $error("activated id outside the range");
+
+  a_act_offline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_act.valid || o_act.clear || o_march_start || o_chain_load |-> !o_func_en)
-    else $error("offline step with the functional ports enabled");
+  else $error("offline step with the functional ports enabled");
 
-  a_run_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_run_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_run_start |-> !i_march_busy && with_ra_q)
-    else $error("run start during a March run");
+  else $error("run start during a March run");
 
-  a_ra_ready_drops : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_run_start |=> !i_ra_ready)
-    else $error("analysis ready still high after run start");
+  a_ra_ready_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_start |=> !i_ra_ready)
+  else $error("analysis ready still high after run start");
 
-  a_march_start_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_march_start |-> !i_march_busy && (!with_ra_q || $past(i_ra_ready)))
-    else $error("march start before the analysis is ready");
+  a_march_start_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_march_start |-> !i_march_busy && (!with_ra_q || $past(
+      i_ra_ready
+  )))
+  else $error("march start before the analysis is ready");
 
-  a_march_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_march_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_march_done |-> state_q == ST_WAIT_MARCH)
-    else $error("unexpected march done");
+  else $error("unexpected march done");
 
-  a_march_cfg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_march_busy |-> $stable(o_march_alg) && $stable(o_march_row_fast) &&
-                     $stable(o_march_bg_mask) && $stable(o_type))
-    else $error("March configuration changed during a run");
+  a_march_cfg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_march_busy |-> $stable(
+      o_march_alg
+  ) && $stable(
+      o_march_row_fast
+  ) && $stable(
+      o_march_bg_mask
+  ) && $stable(
+      o_type
+  ))
+  else $error("March configuration changed during a run");
 
-  a_run_end_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_run_end |-> $past(i_lanes_idle) && !i_march_busy)
-    else $error("run end before the lanes are idle");
+  a_run_end_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_run_end |-> $past(
+      i_lanes_idle
+  ) && !i_march_busy)
+  else $error("run end before the lanes are idle");
 
-  a_ra_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ra_done |-> state_q == ST_WAIT_RA)
-    else $error("unexpected analysis done");
+  a_ra_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ra_done |-> state_q == ST_WAIT_RA)
+  else $error("unexpected analysis done");
 
-  a_run_second_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_run_second_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_q inside {ST_RUN_GAP, ST_WAIT_READY, ST_WAIT_MARCH, ST_WAIT_IDLE,
-                    ST_WAIT_RA} |-> $stable(o_run_second) && $stable(o_type))
-    else $error("run_second or type changed during a run");
+                    ST_WAIT_RA} |-> $stable(
+      o_run_second
+  ) && $stable(
+      o_type
+  ))
+  else $error("run_second or type changed during a run");
 
-  a_retest_subset : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_retest_subset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_q == ST_SESSION_END && !run_second_q && res_retest_q != '0 |->
         (res_retest_q & ~sess_mask_q) == '0 && (res_retest_q & res_ovf_q) == '0)
-    else $error("retest lane outside the session or overflowed");
+  else $error("retest lane outside the session or overflowed");
 
-  a_rerun_size : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_q != PH_PASS && o_run_start |-> $countones(sess_mask_q) <= 2)
-    else $error("rerun session of more than two arrays");
+  a_rerun_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_q != PH_PASS && o_run_start |-> $countones(
+      sess_mask_q
+  ) <= 2)
+  else $error("rerun session of more than two arrays");
 
-  a_clear_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rerun_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_q == ST_RERUN_PICK |-> $onehot(
+      rerun_first_q
+  ) && $onehot0(
+      rerun_partner_q
+  ) && (rerun_first_q & rerun_partner_q) == '0)
+  else $error("rerun pair on one lane");
+
+  a_clear_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_img_clear_done || i_res_clear_done |-> rt_state_q == RT_WAIT_CLEAR)
-    else $error("unexpected clear done");
+  else $error("unexpected clear done");
 
-  a_fuse_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fuse_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fuse_load_done |-> rt_state_q == RT_WAIT_FUSE)
-    else $error("unexpected fuse load done");
+  else $error("unexpected fuse load done");
 
-  a_chain_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_chain_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chain_done |-> state_q == ST_CHAIN_WAIT)
-    else $error("unexpected chain done");
+  else $error("unexpected chain done");
 
-  a_poweron_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_func_en && !poweron_active_q |=> $stable(o_poweron_cycles))
-    else $error("power-on cycle count moved after the flow");
+  a_poweron_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_func_en && !poweron_active_q |=> $stable(
+      o_poweron_cycles
+  ))
+  else $error("power-on cycle count moved after the flow");
 `endif
 
 endmodule

@@ -123,7 +123,9 @@ module tb_cnm_sched;
   int p_retest = 30;  // percent per active lane and first run
   int p_ovf = 8;  // percent per active lane and run
   bit chain_fail = 0;
-  bit [N_ARRAYS-1:0] forced_ovf = '0;  // these overflow in sessions of three or more
+  bit [N_ARRAYS-1:0] forced_ovf = '0;  // these overflow in sessions of forced_min or more
+  int forced_min = 3;
+  bit [N_ARRAYS-1:0] forced_rt = '0;  // these always ask for a retest
 
   task automatic fail(input string msg);
     errors++;
@@ -164,14 +166,43 @@ module tb_cnm_sched;
     return s;
   endfunction
 
+  // Lane map and session order, written from the specification. Slot k of
+  // bank b is lane b*4 + k. Data position p is bank (p mod 32)/4 and way
+  // 4*(p/32) + p mod 4, tag and snoop-filter positions follow id order.
+  function automatic int type_index(input int id);
+    return (id < 128) ? 0 : (id < 160) ? 1 : 2;
+  endfunction
+
+  function automatic int type_count(input int t);
+    return (t == 0) ? 128 : (t == 1) ? 32 : 16;
+  endfunction
+
+  function automatic int lane_of(input int id);
+    if (id < 128) return 4 * (id / 16) + (id % 16) % 4;
+    if (id < 160) return 4 * ((id - 128) / 4) + (id - 128) % 4;
+    return 4 * ((id - 160) / 2) + (id - 160) % 2;
+  endfunction
+
+  function automatic int position_of(input int id);
+    if (id < 128) return 32 * ((id % 16) / 4) + 4 * (id / 16) + id % 4;
+    if (id < 160) return id - 128;
+    return id - 160;
+  endfunction
+
+  int array_at[3][128];
+
+  initial begin
+    for (int id = 0; id < N_ARRAYS; id++) array_at[type_index(id)][position_of(id)] = id;
+  end
+
   // Active lanes as the collars and the analysis would see them
   bit [NUM_LANES-1:0] act_lanes;
   int act_ids[NUM_LANES];
   always @(posedge clk) begin
     if (!rst_n || act.clear) act_lanes <= '0;
     else if (act.valid) begin
-      act_lanes[act.id[LANE_W-1:0]] <= 1'b1;
-      act_ids[act.id[LANE_W-1:0]] <= int'(act.id);
+      act_lanes[lane_of(int'(act.id))] <= 1'b1;
+      act_ids[lane_of(int'(act.id))] <= int'(act.id);
     end
   end
 
@@ -229,7 +260,7 @@ module tb_cnm_sched;
         ready_cnt <= realistic ? 2 * $countones(act_lanes) + 4 : $urandom_range(1, 30);
         for (int l = 0; l < NUM_LANES; l++) begin
           o[l] = act_lanes[l] && ($urandom_range(99) < p_ovf);
-          if (act_lanes[l] && forced_ovf[act_ids[l]] && $countones(act_lanes) > 2) o[l] = 1'b1;
+          if (act_lanes[l] && forced_ovf[act_ids[l]] && $countones(act_lanes) >= forced_min) o[l] = 1'b1;
         end
         // Noise on inactive lanes, which the scheduler must ignore
         if ($urandom_range(3) == 0) o = o | (NUM_LANES'($urandom()) & ~act_lanes);
@@ -245,7 +276,9 @@ module tb_cnm_sched;
         ra_cnt <= ra_cnt - 1;
         if (ra_cnt == 1) begin
           bit [NUM_LANES-1:0] r;
-          for (int l = 0; l < NUM_LANES; l++) r[l] = act_lanes[l] && ($urandom_range(99) < p_retest);
+          for (int l = 0; l < NUM_LANES; l++) begin
+            r[l] = act_lanes[l] && ($urandom_range(99) < p_retest || forced_rt[act_ids[l]]);
+          end
           if ($urandom_range(3) == 0) r = r | (NUM_LANES'($urandom()) & ~act_lanes);
           ra_pending <= 0;
           ra_done <= 1'b1;
@@ -473,7 +506,7 @@ module tb_cnm_sched;
   function automatic bit [N_ARRAYS-1:0] lanes_to_ids(input sess_t s, input bit [NUM_LANES-1:0] lanes);
     bit [N_ARRAYS-1:0] r;
     r = '0;
-    for (int id = 0; id < N_ARRAYS; id++) if (s.ids[id] && lanes[id%NUM_LANES]) r[id] = 1;
+    for (int id = 0; id < N_ARRAYS; id++) if (s.ids[id] && lanes[lane_of(id)]) r[id] = 1;
     return r;
   endfunction
 
@@ -484,9 +517,22 @@ module tb_cnm_sched;
     return s;
   endfunction
 
+  function automatic bit [N_ARRAYS-1:0] id_set(input int ids[$]);
+    bit [N_ARRAYS-1:0] r;
+    r = '0;
+    foreach (ids[i]) r[ids[i]] = 1;
+    return r;
+  endfunction
+
   int stat_retests;
   int stat_reruns;
   int cross_window_pairs = 0;
+  int lane_checks = 0;
+
+  // Sessions of the last flow, in order, for directed checks
+  bit [N_ARRAYS-1:0] first_runs[$];
+  bit [N_ARRAYS-1:0] retests[$];
+  bit [N_ARRAYS-1:0] reruns[$];
 
   task automatic check_cfg(input sess_t s, input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
                            input bit with_ra, input string ctx);
@@ -501,84 +547,131 @@ module tb_cnm_sched;
     if (s.with_ra != with_ra) fail($sformatf("%s: with_ra %0d", ctx, s.with_ra));
   endtask
 
-  task automatic ref_flow(input int first, input int last, input int bud, input bit with_ra,
-                          input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
-    bit [N_ARRAYS-1:0] pending;
-    bit [N_ARRAYS-1:0] solo;
-    int cur_id;
+  task automatic check_lanes(input sess_t s, input int bud, input string ctx);
+    bit [NUM_LANES-1:0] used;
+    used = '0;
+    for (int id = 0; id < N_ARRAYS; id++) begin
+      if (!s.ids[id]) continue;
+      if (used[lane_of(id)]) fail($sformatf("%s: two arrays on lane %0d in %s", ctx, lane_of(id), idlist(s.ids)));
+      used[lane_of(id)] = 1;
+    end
+    if (s.count > bud) fail($sformatf("%s: %0d arrays at budget %0d", ctx, s.count, bud));
+    lane_checks++;
+  endtask
+
+  // One expected session and, with the analysis, its retest. Returns the
+  // arrays that overflowed in either run.
+  task automatic expect_session(input bit [N_ARRAYS-1:0] want, input int bud, input bit with_ra,
+                                input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
+                                input string ctx, output bit [N_ARRAYS-1:0] ovf);
     sess_t s;
     sess_t r;
-    pending = '0;
-    solo = '0;
-    cur_id = first;
+    bit [N_ARRAYS-1:0] rt;
+    ovf = '0;
+    next_event(s);
+    check_cfg(s, a, rf, bg, with_ra, ctx);
+    if (s.chain) return;
+    if (s.ids != want) fail($sformatf("%s: ids %s expected %s", ctx, idlist(s.ids), idlist(want)));
+    if (s.second) fail({ctx, ": first run marked second"});
+    check_lanes(s, bud, ctx);
+    if (!with_ra) return;
+    ovf = lanes_to_ids(s, s.ovf);
+    rt = lanes_to_ids(s, s.retest) & ~ovf;
+    if (rt != '0) begin
+      stat_retests++;
+      retests.push_back(rt);
+      next_event(r);
+      check_cfg(r, a, rf, bg, 1, {ctx, " retest"});
+      if (r.ids != rt) fail($sformatf("%s retest: ids %s expected %s", ctx, idlist(r.ids), idlist(rt)));
+      if (!r.second) fail({ctx, ": retest not marked second"});
+      check_lanes(r, bud, {ctx, " retest"});
+      ovf |= lanes_to_ids(r, r.ovf);
+    end
+  endtask
 
-    // First runs at the budget, each followed by its retest
-    while (cur_id <= last) begin
-      int last_id;
-      bit [N_ARRAYS-1:0] want;
-      bit [N_ARRAYS-1:0] ovf;
-      bit [N_ARRAYS-1:0] rt;
-      last_id = cur_id + bud - 1;
-      if (last_id > last) last_id = last;
-      if (last_id > type_end(cur_id)) last_id = type_end(cur_id);
-      want = '0;
-      for (int i = cur_id; i <= last_id; i++) want[i] = 1;
-      next_event(s);
-      check_cfg(s, a, rf, bg, with_ra, $sformatf("session at %0d", cur_id));
-      if (s.ids != want) fail($sformatf("session ids %s expected %s", idlist(s.ids), idlist(want)));
-      if (s.second) fail("first run marked second");
-      if (with_ra) begin
-        ovf = lanes_to_ids(s, s.ovf);
-        rt = lanes_to_ids(s, s.retest) & ~ovf;
-        pending |= ovf;
-        if (rt != '0) begin
-          stat_retests++;
-          next_event(r);
-          check_cfg(r, a, rf, bg, 1, "retest");
-          if (r.ids != rt) fail($sformatf("retest ids %s expected %s", idlist(r.ids), idlist(rt)));
-          if (!r.second) fail("retest not marked second");
-          pending |= lanes_to_ids(r, r.ovf);
+  function automatic bit in_range(input int id, input int first, input int last);
+    return id >= first && id <= last;
+  endfunction
+
+  // Reference of one flow, consuming the observed sessions in order
+  task automatic ref_flow(input int first, input int last, input int bud, input bit with_ra,
+                          input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
+    int pending[$];
+    bit [N_ARRAYS-1:0] ovf;
+    sess_t s;
+    first_runs.delete();
+    retests.delete();
+    reruns.delete();
+
+    // First runs: consecutive positions of the range, at most the budget and
+    // less than 32 positions from the session's first array
+    for (int t = 0; t < 3; t++) begin
+      int p;
+      p = 0;
+      forever begin
+        int start;
+        int n;
+        bit [N_ARRAYS-1:0] want;
+        while (p < type_count(t) && !in_range(array_at[t][p], first, last)) p++;
+        if (p >= type_count(t)) break;
+        start = p;
+        n = 0;
+        want = '0;
+        while (p < type_count(t) && p - start < NUM_LANES && n < bud) begin
+          if (in_range(array_at[t][p], first, last)) begin
+            want[array_at[t][p]] = 1;
+            n++;
+          end
+          p++;
         end
+        first_runs.push_back(want);
+        expect_session(want, bud, with_ra, a, rf, bg, $sformatf("session at type %0d position %0d", t, start),
+                       ovf);
+        for (int id = 0; id < N_ARRAYS; id++) if (ovf[id]) pending.push_back(id);
       end
-      cur_id = last_id + 1;
     end
 
-    // Overflow reruns in sessions of at most two, then alone
-    while (with_ra && (pending != '0 || solo != '0)) begin
-      bit [N_ARRAYS-1:0] ovf;
-      bit [N_ARRAYS-1:0] rt;
-      bit pair;
-      next_event(s);
-      stat_reruns++;
-      check_cfg(s, a, rf, bg, 1, "rerun");
-      if (s.chain) return;
-      if (s.second) fail("rerun marked second");
-      if (s.count > 2) fail($sformatf("rerun of %0d arrays", s.count));
-      if ((s.ids & ~(pending | solo)) != '0) fail($sformatf("rerun of %s, pending %s solo %s",
-                                                            idlist(s.ids), idlist(pending), idlist(solo)));
-      pair = (s.count == 2);
-      if (pair) begin
-        int lo;
-        int hi;
-        lo = -1;
-        for (int i = 0; i < N_ARRAYS; i++) if (s.ids[i]) begin
-          if (lo < 0) lo = i;
-          hi = i;
+    // Overflow reruns in session order. The first pending array pairs with
+    // the next pending one of its type on another lane, if the budget allows.
+    // Members of a pair that overflow again then run alone, first one first.
+    pending.sort() with (type_index(item) * 1000 + position_of(item));
+    while (with_ra && pending.size() != 0) begin
+      int lead;
+      int partner;
+      bit [N_ARRAYS-1:0] want;
+      lead = pending.pop_front();
+      partner = -1;
+      if (bud >= 2) begin
+        foreach (pending[i]) begin
+          if (type_index(pending[i]) == type_index(lead) && lane_of(pending[i]) != lane_of(lead)) begin
+            partner = pending[i];
+            pending.delete(i);
+            break;
+          end
         end
-        if (lo / NUM_LANES != hi / NUM_LANES) cross_window_pairs++;
       end
-      if (pair && (s.ids & solo) != '0) fail("array that overflowed in a pair was paired again");
-      pending &= ~s.ids;
-      solo &= ~s.ids;
-      ovf = lanes_to_ids(s, s.ovf);
-      rt = lanes_to_ids(s, s.retest) & ~ovf;
-      if (pair) solo |= ovf;
-      if (rt != '0) begin
-        next_event(r);
-        check_cfg(r, a, rf, bg, 1, "rerun retest");
-        if (r.ids != rt) fail($sformatf("rerun retest ids %s expected %s", idlist(r.ids), idlist(rt)));
-        if (!r.second) fail("rerun retest not marked second");
-        if (pair) solo |= lanes_to_ids(r, r.ovf);
+      want = '0;
+      want[lead] = 1;
+      if (partner >= 0) begin
+        want[partner] = 1;
+        if (position_of(lead) / NUM_LANES != position_of(partner) / NUM_LANES) cross_window_pairs++;
+      end
+      stat_reruns++;
+      reruns.push_back(want);
+      expect_session(want, bud, 1, a, rf, bg, $sformatf("rerun of %s", idlist(want)), ovf);
+      if (partner >= 0) begin
+        int order[2];
+        order = '{lead, partner};
+        foreach (order[i]) begin
+          bit [N_ARRAYS-1:0] again;
+          bit [N_ARRAYS-1:0] lost;
+          if (!ovf[order[i]]) continue;
+          again = '0;
+          again[order[i]] = 1;
+          stat_reruns++;
+          reruns.push_back(again);
+          expect_session(again, bud, 1, a, rf, bg, $sformatf("lone rerun of %0d", order[i]), lost);
+        end
       end
     end
 
@@ -701,13 +794,13 @@ module tb_cnm_sched;
     if (!s.chain) fail({ctx, ": session during a reload"});
     wait_idle(ctx);
     if (func_en != !chain_fail) fail({ctx, ": func_en after the reload"});
-    if (run_done_count != done_before) fail({ctx, ": run_done after a reload"});
+    if (run_done_count != done_before + 1) fail({ctx, ": run_done count after a reload"});
   endtask
 
   initial begin
     int seed;
-    int budgets[3];
-    budgets = '{1, 16, 32};
+    int budgets[9];
+    budgets = '{1, 5, 16, 32, 3, 7, 12, 20, 27};
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("TEST=%s", test_name));
     rst_n = 1'b0;
@@ -732,12 +825,33 @@ module tb_cnm_sched;
       poweron(1'b1, 16, "measured power-on");
       if (poweron_cycles > 150_000) fail($sformatf("power-on took %0d cycles", poweron_cycles));
     end else begin
-      // Power-on with and without BIST at budgets 1, 16 and 32
+      // Power-on with and without BIST at budgets that divide 32 and some
+      // that do not
       foreach (budgets[i]) begin
         poweron(1'b1, budgets[i], $sformatf("bist power-on budget %0d", budgets[i]));
         poweron(1'b0, budgets[i], $sformatf("init power-on budget %0d", budgets[i]));
       end
       poweron(1'b1, $urandom_range(2, 31), "bist power-on random budget");
+
+      // A budget-16 data session holds ways 0 to 3 of banks 0 to 3
+      poweron(1'b0, 16, "init power-on budget 16 again");
+      if (first_runs.size() != 11 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19, 32, 33, 34, 35,
+                                                                   48, 49, 50, 51})) begin
+        fail($sformatf("budget 16: %0d sessions, first %s", first_runs.size(), idlist(first_runs[0])));
+      end
+
+      // Retests of failing arrays at positions 0 and 33 (ids 0 and 5) follow
+      // their own sessions
+      p_ovf = 0;
+      p_retest = 0;
+      forced_rt = '0;
+      forced_rt[0] = 1;
+      forced_rt[5] = 1;
+      poweron(1'b1, 16, "retests at positions 0 and 33");
+      if (retests.size() != 2 || retests[0] != id_set('{0}) || retests[1] != id_set('{5})) begin
+        fail($sformatf("retests at positions 0 and 33: %0d retest sessions", retests.size()));
+      end
+      forced_rt = '0;
 
       // Heavy overflow, and a command while the power-on flow is busy
       p_ovf = 40;
@@ -752,27 +866,57 @@ module tb_cnm_sched;
       p_ovf = 8;
       p_retest = 30;
 
-      // Rerun pairing across windows: 5 and 40 must not pair (lane 8 of the
-      // next window is above lane 5), 84 and 99 do (lane 3 is below lane 20),
-      // 150 and 151 share a window and 170 runs alone
+      // Overflow at positions 0 and 64 (ids 0 and 8, both lane 0) and 65
+      // (id 9): 0 pairs with 9 across two windows and 8 runs alone. Tag
+      // arrays 150 and 151 pair and snoop-filter array 170 runs alone.
       begin
         int pairs_before;
         p_ovf = 0;
-        p_retest = 20;
+        p_retest = 0;
         forced_ovf = '0;
-        forced_ovf[5] = 1;
-        forced_ovf[40] = 1;
-        forced_ovf[84] = 1;
-        forced_ovf[99] = 1;
+        forced_ovf[0] = 1;
+        forced_ovf[8] = 1;
+        forced_ovf[9] = 1;
         forced_ovf[150] = 1;
         forced_ovf[151] = 1;
         forced_ovf[170] = 1;
         pairs_before = cross_window_pairs;
         poweron(1'b1, 16, "forced overflow power-on");
-        if (stat_reruns != 5 || cross_window_pairs != pairs_before + 1) begin
-          fail($sformatf("forced overflow: %0d rerun sessions, %0d across windows, expected 5 and 1",
-                         stat_reruns, cross_window_pairs - pairs_before));
+        if (reruns.size() != 4 || reruns[0] != id_set('{0, 9}) || reruns[1] != id_set('{8}) ||
+            reruns[2] != id_set('{150, 151}) || reruns[3] != id_set('{170})) begin
+          fail($sformatf("forced overflow: %0d rerun sessions, first %s", reruns.size(),
+                         (reruns.size() != 0) ? idlist(reruns[0]) : ""));
         end
+        if (cross_window_pairs != pairs_before + 1) fail("forced overflow: no pair across windows");
+
+        // Positions 5 and 66 (ids 17 and 10) pair across an empty window. The
+        // pair overflows again, so both run alone, id 17 first, though id 10
+        // is on the lower lane.
+        forced_ovf = '0;
+        forced_ovf[17] = 1;
+        forced_ovf[10] = 1;
+        forced_min = 2;
+        poweron(1'b1, 16, "pair that overflows again");
+        if (reruns.size() != 3 || reruns[0] != id_set('{10, 17}) || reruns[1] != id_set('{17}) ||
+            reruns[2] != id_set('{10})) begin
+          fail($sformatf("pair that overflows again: %0d rerun sessions", reruns.size()));
+        end
+
+        // At budget 1 every rerun runs alone
+        forced_ovf = '0;
+        forced_ovf[0] = 1;
+        forced_ovf[8] = 1;
+        forced_ovf[9] = 1;
+        forced_ovf[150] = 1;
+        forced_ovf[151] = 1;
+        forced_ovf[170] = 1;
+        forced_min = 1;
+        poweron(1'b1, 1, "forced overflow at budget 1");
+        if (reruns.size() != 6 || reruns[0] != id_set('{0}) || reruns[1] != id_set('{8}) ||
+            reruns[2] != id_set('{9}) || reruns[5] != id_set('{170})) begin
+          fail($sformatf("forced overflow at budget 1: %0d rerun sessions", reruns.size()));
+        end
+        forced_min = 3;
         forced_ovf = '0;
         p_ovf = 8;
         p_retest = 30;
@@ -796,6 +940,19 @@ module tb_cnm_sched;
       on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
       on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
       on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
+
+      // Ids 0 to 19 are four arrays on each of lanes 0 to 3 and one on each
+      // of lanes 4 to 7, so they take four sessions
+      p_ovf = 0;
+      p_retest = 0;
+      on_demand(0, 19, 16, ALG_MARCH_CM, 1'b0, 13'h1, "sparse range");
+      if (first_runs.size() != 4 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19}) ||
+          first_runs[1] != id_set('{4, 5, 6, 7}) || first_runs[3] != id_set('{12, 13, 14, 15})) begin
+        fail($sformatf("sparse range: %0d sessions", first_runs.size()));
+      end
+      p_ovf = 8;
+      p_retest = 30;
+      on_demand(10, 140, 7, ALG_MARCH_X, 1'b0, 13'h1, "range across types, budget 7");
       on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
       for (int i = 0; i < 6; i++) begin
         int f;
@@ -821,7 +978,7 @@ module tb_cnm_sched;
       for (int i = 0; i < 4; i++) begin
         do_reset(1'($urandom()), 16);
         repeat ($urandom_range(1, 3000)) @(negedge clk);
-        poweron(1'($urandom()), budgets[i%3], $sformatf("power-on after mid-flow reset %0d", i));
+        poweron(1'($urandom()), budgets[i], $sformatf("power-on after mid-flow reset %0d", i));
       end
       p_ovf = 20;
       on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
@@ -833,6 +990,7 @@ module tb_cnm_sched;
     end
 
     if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");
+    if (lane_checks == 0) fail("no session checked");
     if (errors == 0) begin
       $display("PASS %s (%0d sessions, %0d rerun pairs across windows, %0d cycles)", test_name, sessions_seen,
                cross_window_pairs, cycles);

@@ -242,6 +242,8 @@ def main():
     parser.add_argument("--operators", default="dv/mutants/operators.tsv")
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
+                        help="draw from one class only, to refill rows of that class")
     parser.add_argument("--source", default="build/mutants/random-source.bin",
                         help="random source file, written from a fixed seed")
     args = parser.parse_args()
@@ -265,7 +267,12 @@ def main():
     control = shuffled([item for item in candidates if item[4] == "control"], args.source)
     data = shuffled([item for item in candidates if item[4] == "data"], args.source)
     half = args.count // 2
-    picks = spread(control, args.count - half) + spread(data, half)
+    if args.kind == "control":
+        picks = spread(control, args.count)
+    elif args.kind == "data":
+        picks = spread(data, args.count)
+    else:
+        picks = spread(control, args.count - half) + spread(data, half)
 
     for relative, number, code, unit, kind in picks:
         applicable = [name for name in operators if OPERATORS[name](code)]

@@ -94,6 +94,7 @@ module cnm_ra_tb;
   fail_rpt_t rpt_table[NUM_LANES][2][DAT_PHYS_ROWS];
 
   // Session mapping of lanes to bank report slots
+  bit in_session[NUM_ARRAYS];
   bit lane_active[NUM_LANES];
   int lane_bank[NUM_LANES];
   int lane_slot[NUM_LANES];
@@ -118,6 +119,7 @@ module cnm_ra_tb;
       img_rd_valid <= {img_rd_valid[IMG_RD_LATENCY-2:0], 1'b0};
       img_rd_data  <= {img_rd_data[IMG_RD_LATENCY-2:0], IMG_W'(0)};
       if (img_req.valid && img_rsp.gnt) begin
+        if (!in_session[img_req.id]) fail($sformatf("image access to array %0d outside the session", img_req.id));
         if (img_req.write) begin
           image[img_req.id] = img_entry_t'(img_req.wdata);
           image_writes++;
@@ -129,6 +131,7 @@ module cnm_ra_tb;
       img_rsp.rvalid <= img_rd_valid[IMG_RD_LATENCY-2];
       img_rsp.rdata  <= img_rd_data[IMG_RD_LATENCY-2];
       if (res_wr.valid) begin
+        if (!in_session[res_wr.id]) fail($sformatf("result for array %0d outside the session", res_wr.id));
         results[res_wr.id] = result_t'(res_wr.data);
         result_writes[res_wr.id]++;
       end
@@ -188,10 +191,10 @@ module cnm_ra_tb;
       $display("%0d ctl lane %0d excl %0d/%0d unrep %0d", cycle, ctl.lane, ctl.excl_valid,
                ctl.excl_col, ctl.unrep);
     end
-    if (img_req.valid && img_rsp.gnt && img_req.write && int'(img_req.id) % NUM_LANES == trace_lane) begin
+    if (img_req.valid && img_rsp.gnt && img_req.write && lane_of(int'(img_req.id)) == trace_lane) begin
       $display("%0d image write id %0d %p", cycle, img_req.id, img_entry_t'(img_req.wdata));
     end
-    if (res_wr.valid && int'(res_wr.id) % NUM_LANES == trace_lane) begin
+    if (res_wr.valid && lane_of(int'(res_wr.id)) == trace_lane) begin
       $display("%0d result id %0d %p", cycle, res_wr.id, result_t'(res_wr.data));
     end
     if (run_start && trace_lane >= 0) $display("%0d run start second %0d", cycle, run_second);
@@ -321,9 +324,25 @@ module cnm_ra_tb;
     return e;
   endfunction
 
+  // Lane map and data session order, from the specification: slot k of bank
+  // b is lane b*4 + k, and data position p is bank (p mod 32)/4, way
+  // 4*(p/32) + p mod 4
   function automatic int lane_of(int id);
     /*verilator no_inline_task*/
-    return id % NUM_LANES;
+    if (id < TAG_ID_BASE) return 4 * (id / 16) + (id % 16) % 4;
+    if (id < SF_ID_BASE) return 4 * ((id - TAG_ID_BASE) / 4) + (id - TAG_ID_BASE) % 4;
+    return 4 * ((id - SF_ID_BASE) / 2) + (id - SF_ID_BASE) % 2;
+  endfunction
+
+  function automatic int data_at(int p);
+    /*verilator no_inline_task*/
+    return 16 * ((p % 32) / 4) + 4 * (p / 32) + p % 4;
+  endfunction
+
+  // Data arrays at positions first to first + count - 1
+  function automatic void ids_from_positions(output int ids[$], input int first, input int count);
+    ids.delete();
+    for (int k = 0; k < count; k++) ids.push_back(data_at(first + k));
   endfunction
 
   // March C- over the physical array, one op per cycle, honouring the hold
@@ -412,28 +431,16 @@ module cnm_ra_tb;
                           output logic [NUM_LANES-1:0] retest_mask,
                           output logic [NUM_LANES-1:0] overflow_mask);
     for (int l = 0; l < NUM_LANES; l++) lane_active[l] = 0;
+    for (int id = 0; id < NUM_ARRAYS; id++) in_session[id] = 0;
     foreach (ids[i]) begin
       int l;
-      int local_id;
       l = lane_of(ids[i]);
+      if (lane_active[l]) fail($sformatf("testbench session puts two arrays on lane %0d", l));
       lane_active[l] = 1;
       lane_id[l] = ids[i];
-      case (t)
-        ARR_DAT: begin
-          lane_bank[l] = ids[i] / NUM_WAYS;
-          lane_slot[l] = ids[i] % NUM_WAYS;
-        end
-        ARR_TAG: begin
-          local_id = ids[i] - TAG_ID_BASE;
-          lane_bank[l] = local_id / TAGS_PER_BANK;
-          lane_slot[l] = local_id % TAGS_PER_BANK;
-        end
-        default: begin
-          local_id = ids[i] - SF_ID_BASE;
-          lane_bank[l] = local_id / SFS_PER_BANK;
-          lane_slot[l] = local_id % SFS_PER_BANK;
-        end
-      endcase
+      lane_bank[l] = l / 4;
+      lane_slot[l] = l % 4;
+      in_session[ids[i]] = 1;
       make_tables(l, second);
     end
 
@@ -749,14 +756,14 @@ module cnm_ra_tb;
         end
         default: begin
           t = ARR_DAT;
-          base = (session % 4) * NUM_LANES;
+          base = $urandom_range(0, NUM_DAT_ARRAYS - NUM_LANES);
           size = NUM_LANES;
         end
       endcase
       if (size > count - done) size = count - done;
       for (int k = 0; k < size; k++) begin
         int id;
-        id = base + k;
+        id = (t == ARR_DAT) ? data_at(base + k) : base + k;
         ids.push_back(id);
         random_map(lane_of(id), t);
         random_fuses(lane_of(id), id);
@@ -890,7 +897,7 @@ module cnm_ra_tb;
       for (int k = 0; k < size; k++) begin
         int id;
         int l;
-        id = (session % 4) * NUM_LANES + k;
+        id = data_at((session * 40) % (NUM_DAT_ARRAYS - NUM_LANES + 1) + k);
         l  = lane_of(id);
         ids.push_back(id);
         random_map(l, ARR_DAT);
@@ -1059,8 +1066,11 @@ module cnm_ra_tb;
     int same_lane;
     back_to_back = evt_back_to_back;
     same_lane = evt_same_lane;
-    for (int id = 0; id < NUM_LANES; id++) begin
+    // Positions 40 to 71 cross a window, so most lanes carry ways 8 to 15
+    for (int k = 0; k < NUM_LANES; k++) begin
+      int id;
       int l;
+      id = data_at(40 + k);
       l = lane_of(id);
       ids.push_back(id);
       map_clear(l, ARR_DAT);
@@ -1070,7 +1080,7 @@ module cnm_ra_tb;
       // Column faults in lockstep on every lane
       for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 44 + (id % 3));
       // Adjacent failing rows give back-to-back events on one lane
-      if (id == 4) begin
+      if (k == 4) begin
         for (int r = 200; r < 204; r++) begin
           add_cell(l, r, 1);
           add_cell(l, r, 2);
@@ -1178,21 +1188,25 @@ module cnm_ra_tb;
   // clean session on the same lanes must start from nothing
   task automatic directed_reset_mid_run();
     int ids[$];
-    ids.delete();
-    for (int id = 0; id < NUM_LANES; id++) begin
-      map_clear(lane_of(id), ARR_DAT);
-      for (int r = 0; r < DAT_ROWS; r++) add_cell(lane_of(id), r, 3 + id);
-      make_tables(lane_of(id), 0);
-      lane_active[lane_of(id)] = 1;
-      lane_bank[lane_of(id)]   = id / NUM_WAYS;
-      lane_slot[lane_of(id)]   = id % NUM_WAYS;
+    // Positions 64 to 95 are ways 8 to 11 of every bank, among them array 9
+    ids_from_positions(ids, 64, NUM_LANES);
+    foreach (ids[i]) begin
+      int l;
+      l = lane_of(ids[i]);
+      map_clear(l, ARR_DAT);
+      for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 3 + i);
+      make_tables(l, 0);
+      lane_active[l] = 1;
+      lane_bank[l]   = l / 4;
+      lane_slot[l]   = l % 4;
+      in_session[ids[i]] = 1;
     end
     @(posedge clk);
     type_drv <= ARR_DAT;
     act_drv  <= '{clear: 1'b1, valid: 1'b0, id: '0};
-    for (int id = 0; id < NUM_LANES; id++) begin
+    foreach (ids[i]) begin
       @(posedge clk);
-      act_drv <= '{clear: 1'b0, valid: 1'b1, id: ARRAY_ID_W'(id)};
+      act_drv <= '{clear: 1'b0, valid: 1'b1, id: ARRAY_ID_W'(ids[i])};
     end
     @(posedge clk);
     act_drv <= '0;
@@ -1224,41 +1238,38 @@ module cnm_ra_tb;
       fail("state left over from before the reset");
 
     // A clean session afterwards
-    for (int id = 0; id < NUM_LANES; id++) begin
-      map_clear(lane_of(id), ARR_DAT);
-      fused_clear(fused[id]);
-      image[id] = '0;
-      result_writes[id] = 0;
+    foreach (ids[i]) begin
+      map_clear(lane_of(ids[i]), ARR_DAT);
+      fused_clear(fused[ids[i]]);
+      image[ids[i]] = '0;
+      result_writes[ids[i]] = 0;
     end
     add_cell(lane_of(9), 33, 21);
-    ids_fill(ids, 0, NUM_LANES);
     run_session(ARR_DAT, ids);
-    for (int id = 0; id < NUM_LANES; id++) begin
-      if (!check_array(id, 0, "after reset")) fail($sformatf("array %0d after the reset", id));
-      if (id != 9 && (image[id] != '0 || results[id].failed))
-        fail($sformatf("array %0d not clean", id));
+    foreach (ids[i]) begin
+      if (!check_array(ids[i], 0, "after reset")) fail($sformatf("array %0d after the reset", ids[i]));
+      if (ids[i] != 9 && (image[ids[i]] != '0 || results[ids[i]].failed))
+        fail($sformatf("array %0d not clean", ids[i]));
     end
+    if (!results[9].failed) fail("array 9 failed nothing after the reset");
   endtask
-
-  function automatic void ids_fill(output int ids[$], input int first, input int count);
-    ids.delete();
-    for (int k = 0; k < count; k++) ids.push_back(first + k);
-  endfunction
 
   task automatic directed_shared_lane();
     int ids_a[$];
     int ids_b[$];
     int l;
     l = lane_of(3);
-    // Arrays 3 and 35 share lane 3 in consecutive sessions
+    // Arrays 3 and 15 (bank 0, ways 3 and 15) share lane 3 in consecutive
+    // sessions
+    if (lane_of(15) != l) fail("arrays 3 and 15 on different lanes");
     ids_a.push_back(3);
-    ids_b.push_back(35);
+    ids_b.push_back(15);
     fused_clear(fused[3]);
-    fused_clear(fused[35]);
+    fused_clear(fused[15]);
     image[3] = '0;
-    image[35] = '0;
+    image[15] = '0;
     result_writes[3] = 0;
-    result_writes[35] = 0;
+    result_writes[15] = 0;
     map_clear(l, ARR_DAT);
     add_cell(l, 100, 12);
     add_cell(l, 100, 13);
@@ -1270,9 +1281,9 @@ module cnm_ra_tb;
     add_cell(l, 300, 1);
     add_cell(l, 300, 2);
     run_session(ARR_DAT, ids_b);
-    if (!check_array(35, 1, "array 35")) fail("array 35");
-    if (has_row_cand(image[35], 100) || has_row_cand(image[35], 101))
-      fail("array 3's rows leaked into 35");
+    if (!check_array(15, 1, "array 15")) fail("array 15");
+    if (has_row_cand(image[15], 100) || has_row_cand(image[15], 101))
+      fail("array 3's rows leaked into 15");
     if (!image[3].spare[0].valid && !image[3].spare[1].valid) fail("array 3's image lost");
   endtask
 
