@@ -213,12 +213,20 @@ module cnm_bank_port
   // simulation, so an input that changes at the clock edge would reach them
   // with its new value. We give the collars a registered copy of the reset to
   // keep every input of those flops on a clk flop. It also reaches them one
-  // cycle later, while the ports are still not ready.
+  // cycle later, while the ports are still not ready. The live reset is
+  // ANDed in so that the collars are in reset from the first cycle of a
+  // reset, also at power-up before the copy holds a known value. The repair
+  // clock opens on the same AND. Its enable is latched while the clock is
+  // low, so a reset edge at the clock edge still reaches the gated flops only
+  // in the next cycle.
   logic collar_rst_n_q;
+  logic collar_rst_n;
 
   always_ff @(posedge i_clk) begin
     collar_rst_n_q <= i_rst_n;
   end
+
+  assign collar_rst_n = collar_rst_n_q & i_rst_n;
 
   // Repair clock of every collar of the bank, open in a chain shift and in
   // the collars' reset. Field-build data collars gate their spare entries
@@ -227,8 +235,8 @@ module cnm_bank_port
   logic repair_shift;
   logic repair_clk;
 
-  assign repair_en = i_chain_shift | ~collar_rst_n_q;
-  assign repair_shift = i_chain_shift & collar_rst_n_q;
+  assign repair_en = i_chain_shift | ~collar_rst_n;
+  assign repair_shift = i_chain_shift & collar_rst_n;
 
   cnm_clock_gate u_repair_gate (
       .i_clk (i_clk),
@@ -276,8 +284,8 @@ module cnm_bank_port
 
     assign load_sel = load_sel_q;
     assign load_hit = load_hit_q;
-    assign load_set = load_set_q & {NUM_SPARE_ROWS{collar_rst_n_q}};
-    assign load_row = load_row_q & {ROW_W{collar_rst_n_q}};
+    assign load_set = load_set_q & {NUM_SPARE_ROWS{collar_rst_n}};
+    assign load_row = load_row_q & {ROW_W{collar_rst_n}};
 
   end else begin : g_no_entry_load
     assign load_sel = '0;
@@ -477,7 +485,7 @@ module cnm_bank_port
         .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
         .i_clk         (i_clk),
-        .i_rst_n       (collar_rst_n_q),
+        .i_rst_n       (collar_rst_n),
         .i_func_ce     (dat_func_ce[w]),
         .i_func_we     (dat_func_we[w]),
         .i_test_mode   (test_mode),
@@ -513,7 +521,7 @@ module cnm_bank_port
         .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
         .i_clk         (i_clk),
-        .i_rst_n       (collar_rst_n_q),
+        .i_rst_n       (collar_rst_n),
         .i_func_ce     (tag_func_ce[t]),
         .i_func_we     (tag_func_we[t]),
         .i_test_mode   (test_mode),
@@ -549,7 +557,7 @@ module cnm_bank_port
         .ENTRY_LOAD(ENTRY_LOAD)
     ) u_collar (
         .i_clk         (i_clk),
-        .i_rst_n       (collar_rst_n_q),
+        .i_rst_n       (collar_rst_n),
         .i_func_ce     (sf_func_ce[s]),
         .i_func_we     (sf_func_we[s]),
         .i_test_mode   (test_mode),
@@ -724,7 +732,7 @@ module cnm_bank_port
       a_load_other_collar :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
           i_entry_load.valid
-      ) && !load_sel[w] && !i_chain_shift && collar_rst_n_q |=> $stable(
+      ) && !load_sel[w] && !i_chain_shift && collar_rst_n |=> $stable(
           dat_spare[w]
       ) && $stable(
           dat_col[w]
@@ -735,7 +743,7 @@ module cnm_bank_port
     a_load_narrow_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_entry_load.valid
-    ) && !i_chain_shift && collar_rst_n_q |=> $stable(
+    ) && !i_chain_shift && collar_rst_n |=> $stable(
         tag_spare
     ) && $stable(
         tag_col
