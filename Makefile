@@ -18,6 +18,10 @@ factory_FILES := rtl/factory.f
 field_TOP := cnm_mbist_field
 field_FILES := rtl/field.f
 
+# Logic outside the SRAM macros, as a share of the protected arrays' macros
+factory_AREA_TARGET := 0.025
+field_AREA_TARGET := 0.05
+
 MACRO_DECLS := syn/cnm_macros.sv
 VLT_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
@@ -88,7 +92,7 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_CMD,$($(BUILD)_TOP),$($(BUILD)_FILES),syn/$($(BUILD)_TOP).sdc,$(SYNTH_DIR)) \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
-	python3 scripts/synth_summary.py $(SYNTH_DIR)
+	python3 scripts/synth_summary.py $(SYNTH_DIR) $($(BUILD)_AREA_TARGET)
 
 # Mutants: each row of the table applied to a copy of rtl/ and run against its test
 MUTANT_TABLE ?= dv/mutants/mutants.tsv

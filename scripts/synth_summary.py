@@ -7,7 +7,14 @@ import re
 import sys
 
 PROTECTED_MACROS = ("fakeram_256x128", "fakeram_512x8", "fakeram_32x46", "fakeram_256x64")
-AREA_TARGET = 0.025
+AREA_TARGET = 0.025  # factory build; the field build passes its own
+
+# Field units whose own submodules reuse names of the list below, by the
+# name of their instance in the core
+OUTER_UNITS = {
+    "u_online": "online engine",
+    "u_recorder": "recorder",
+}
 
 # Unit of each kept instance, by its instance name
 UNITS = [
@@ -23,10 +30,14 @@ UNITS = [
     ("u_tck_cdc", "access path"),
     ("u_regs", "access path"),
     ("u_result_file", "access path"),
+    ("u_online_port", "online bank state"),
+    ("u_apb", "APB4 slave"),
+    ("u_reg_arb", "APB4 slave"),
 ]
 UNIT_ORDER = ["collars", "bank ports", "redundancy analysis", "fail lanes",
               "March engine", "scheduler", "repair distribution", "fuse controller",
-              "access path", "core wiring"]
+              "access path", "online engine", "online bank state", "recorder",
+              "APB4 slave", "core wiring"]
 
 
 def read_tsv(path):
@@ -47,6 +58,10 @@ def lef_area(macro):
 def unit_of(name):
     """Unit of a cell, and the array type for collar cells."""
     parts = name.split("/")
+    for part in parts[:-1]:
+        instance = re.sub(r"\[\d+\]$", "", part.split(".")[-1])
+        if instance in OUTER_UNITS:
+            return OUTER_UNITS[instance], ""
     for part in reversed(parts[:-1]):
         instance = part.split(".")[-1]
         instance = re.sub(r"\[\d+\]$", "", instance)
@@ -68,6 +83,7 @@ def pattern_of(name):
 
 def main():
     folder = sys.argv[1] if len(sys.argv) > 1 else "build/synth"
+    target = float(sys.argv[2]) if len(sys.argv) > 2 else AREA_TARGET
     missing = []
     out = []
 
@@ -115,7 +131,7 @@ def main():
     out.append("Area (um2)")
     if protected_count:
         ratio = logic / protected_lef
-        verdict = "met" if ratio <= AREA_TARGET else "missed"
+        verdict = "met" if ratio <= target else "missed"
         out.append(f"  logic outside the macros        {logic:12,.1f}")
         out.append(f"  protected arrays' macros (LEF)  {protected_lef:12,.1f}")
         out.append(f"  protected arrays' macros (lib)  {protected_lib:12,.1f}")
@@ -125,7 +141,7 @@ def main():
         for (unit, macro), area in sorted(other_macros.items()):
             out.append(f"    {macro:20} in {unit:22} {area:10,.1f}")
         out.append(f"  logic / protected (LEF)         {100 * ratio:11.2f} %"
-                   f"  target {100 * AREA_TARGET:.1f} %, {verdict}")
+                   f"  target {100 * target:.1f} %, {verdict}")
     else:
         missing.append("protected macro area")
 
