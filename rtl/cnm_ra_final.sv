@@ -2,9 +2,9 @@
 // lane we try the decided column, or else the spare I/O and every column that
 // the cell table or a spare summary names, one choice per cycle, and keep the
 // feasible one with the fewest spares (ties: no column repair, then the lower
-// column). Rows are then placed on usable spares one per cycle, keeping each
-// row on its own slot's spare where that spare is usable, and on a retest run
-// every new allocation is compared with the first run's failures.
+// column). Rows then go to usable spares one per cycle, each on its own slot's
+// spare where it can. A retest run judges its new allocations against the
+// first run's failures and looks for the first run's allocations in its own.
 module cnm_ra_final
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -62,10 +62,10 @@ module cnm_ra_final
   logic [LANE_W-1:0] lane_r;
   logic [STEP_W-1:0] step_r;
   ra_state_t ws_r;
-  // Only the first run's placement, cells and summaries are compared
-  /* verilator lint_off UNUSEDSIGNAL */
   ra_state_t first_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic first_lost_r;
+  logic first_row_lost;
+  logic first_col_lost;
   logic [COL_W-1:0] spio;
   logic ws_decided;
   logic ws_fused;
@@ -286,7 +286,7 @@ module cnm_ra_final
       result.unrepairable = 1'b1;
     end else begin
       result.unrepairable = unrep;
-      result.transient = i_second & transient_r;
+      result.transient = i_second & (transient_r | first_lost_r);
       result.repaired = ~unrep & ((rows_used != '0) | (excl != spio));
       result.rows_used = unrep ? '0 : rows_used;
       result.spio_used = ~unrep & (excl != spio);
@@ -473,7 +473,7 @@ module cnm_ra_final
           res_wr_r.id <= lane_id;
           res_wr_r.data <= result;
           unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
-          transient_pulse_r <= ~overflow & i_second & transient_r & ~unrep;
+          transient_pulse_r <= ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
           if (!overflow && !i_second) begin
             retest_r[lane_r] <= ~adds_nothing;
             first_wr_en_r <= 1'b1;
@@ -496,6 +496,32 @@ module cnm_ra_final
 
         default: fstate_r <= F_IDLE;
       endcase
+    end
+  end
+
+  // First-run allocations the kept repair lacks
+  // One first-run slot is checked per class step, so a cycle holds only four
+  // row compares. A moved fused row is looked for too, and is always found.
+  // The flag has its own flop because transient_r already ends the latest
+  // path of this module.
+  assign first_col_lost = i_second & ~unrep & (first_r.excl_state == EXCL_SET) &
+                          (first_r.excl_col != excl);
+
+  always_comb begin
+    first_row_lost = i_second & ~unrep & (first_r.excl_state != EXCL_UNREP) &
+                     first_r.slot[class_spare].valid & ~first_r.slot[class_spare].fused;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (map_valid_r[i] && map_row_r[i] == first_r.slot[class_spare].row) first_row_lost = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_lost_r <= 1'b0;
+    end else if (fstate_r == F_MAP && step_r == '0) begin
+      first_lost_r <= first_col_lost;
+    end else if (fstate_r == F_CLASS && first_row_lost) begin
+      first_lost_r <= 1'b1;
     end
   end
 
@@ -524,6 +550,9 @@ module cnm_ra_final
   assert property (@(posedge i_clk) disable iff (!i_rst_n) img_req_r.valid |-> no_row_twice(
       img_req_r.wdata
   ));
+  a_first_lost_on_retest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fstate_r == F_WRITE && !overflow && first_lost_r |-> i_second && !unrep);
   a_done_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !img_pending_r);
 

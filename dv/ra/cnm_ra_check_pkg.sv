@@ -201,6 +201,61 @@ package cnm_ra_check_pkg;
     return n;
   endfunction
 
+  // Whether the fuses hold a spare row for logical row r
+  function automatic bit fused_row(input fused_t f, input int r);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (f.row_valid[i] && !f.retired[i] && f.row[i] == r) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Excluded column of the analysis's choice: fewest spares, then the spare
+  // I/O (no column repair), then the lowest column; -1 when none is feasible.
+  // Unlike min_spares this needs the tie-breaks, because the repeat-run rule
+  // looks for the first run's exact allocations.
+  function automatic int chosen_column(input fault_map_t m, input fused_t f);
+    /*verilator no_inline_task*/
+    int rows;
+    int spio;
+    int best;
+    int best_col;
+    rows = main_rows(m.kind);
+    spio = spio_index(m.kind);
+    best = -1;
+    best_col = -1;
+    for (int k = 0; k <= spio; k++) begin
+      int e;
+      int need;
+      int usable;
+      int cost;
+      e = (k == 0) ? spio : k - 1;
+      if (f.spio_retired && e != spio) continue;
+      if (!f.spio_retired && f.col_valid && e != f.col) continue;
+      need = 0;
+      for (int r = 0; r < rows; r++) begin
+        word_t outside;
+        outside = m.fails[r];
+        outside[e] = 1'b0;
+        if (fused_row(f, r) || outside != '0) need++;
+      end
+      usable = 0;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        word_t outside;
+        outside = m.fails[rows+i];
+        outside[e] = 1'b0;
+        if (!f.retired[i] && outside == '0) usable++;
+      end
+      if (need > usable) continue;
+      cost = need + ((e != spio) ? 1 : 0);
+      if (best < 0 || cost < best) begin
+        best = cost;
+        best_col = e;
+      end
+    end
+    return best_col;
+  endfunction
+
   // One line per failing row, for miss reports
   function automatic void print_map(input fault_map_t m, input string tag);
     int rows;

@@ -56,7 +56,7 @@ module cnm_ra_tb;
       .o_idle      (idle),
       .o_overflow  (overflow),
       .o_fail_count(fail_count),
-      .o_spio_seen(spio_seen),
+      .o_spio_seen (spio_seen),
       .o_evt       (evt),
       .i_ctl       (ctl)
   );
@@ -76,7 +76,7 @@ module cnm_ra_tb;
       .o_ctl       (ctl),
       .i_overflow  (overflow),
       .i_fail_count(fail_count),
-      .i_spio_seen(spio_seen),
+      .i_spio_seen (spio_seen),
       .o_img_req   (img_req),
       .i_img_rsp   (img_rsp),
       .o_res_wr    (res_wr),
@@ -119,7 +119,8 @@ module cnm_ra_tb;
       img_rd_valid <= {img_rd_valid[IMG_RD_LATENCY-2:0], 1'b0};
       img_rd_data  <= {img_rd_data[IMG_RD_LATENCY-2:0], IMG_W'(0)};
       if (img_req.valid && img_rsp.gnt) begin
-        if (!in_session[img_req.id]) fail($sformatf("image access to array %0d outside the session", img_req.id));
+        if (!in_session[img_req.id])
+          fail($sformatf("image access to array %0d outside the session", img_req.id));
         if (img_req.write) begin
           image[img_req.id] = img_entry_t'(img_req.wdata);
           image_writes++;
@@ -131,7 +132,8 @@ module cnm_ra_tb;
       img_rsp.rvalid <= img_rd_valid[IMG_RD_LATENCY-2];
       img_rsp.rdata  <= img_rd_data[IMG_RD_LATENCY-2];
       if (res_wr.valid) begin
-        if (!in_session[res_wr.id]) fail($sformatf("result for array %0d outside the session", res_wr.id));
+        if (!in_session[res_wr.id])
+          fail($sformatf("result for array %0d outside the session", res_wr.id));
         results[res_wr.id] = result_t'(res_wr.data);
         result_writes[res_wr.id]++;
       end
@@ -191,7 +193,9 @@ module cnm_ra_tb;
       $display("%0d ctl lane %0d excl %0d/%0d unrep %0d", cycle, ctl.lane, ctl.excl_valid,
                ctl.excl_col, ctl.unrep);
     end
-    if (img_req.valid && img_rsp.gnt && img_req.write && lane_of(int'(img_req.id)) == trace_lane) begin
+    if (img_req.valid && img_rsp.gnt && img_req.write && lane_of(
+            int'(img_req.id)
+        ) == trace_lane) begin
       $display("%0d image write id %0d %p", cycle, img_req.id, img_entry_t'(img_req.wdata));
     end
     if (res_wr.valid && lane_of(int'(res_wr.id)) == trace_lane) begin
@@ -805,13 +809,15 @@ module cnm_ra_tb;
   // hard. Every hard cell in use must end covered by a fused allocation or a
   // fuse candidate (its spare row, or the column), every candidate must cover
   // a hard cell, and the array is flagged transient exactly when a new
-  // allocation is not a candidate.
+  // allocation is not a candidate or an allocation of the first run that the
+  // fuses did not hold is missing from the kept repair.
   function automatic bit check_repeat(int id, string tag);
     int l;
     int rows;
     int spio;
     int excl;
     int best_col;
+    int first_col;
     fault_map_t first;
     fault_map_t kept;
     img_entry_t img;
@@ -871,6 +877,26 @@ module cnm_ra_tb;
         return 0;
       end
     end
+
+    // First-run allocations lost by the kept repair
+    first_col = chosen_column(first, fused[id]);
+    for (int r = 0; r < rows; r++) begin
+      word_t outside;
+      bit kept_row;
+      outside = first.fails[r];
+      outside[first_col] = 1'b0;
+      if (outside == '0 || fused_row(fused[id], r)) continue;
+      kept_row = 0;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (img.spare[i].valid && int'(img.spare[i].row) == r) kept_row = 1;
+      end
+      if (!kept_row) transient = 1;
+    end
+    if (first_col != spio && !fused[id].col_valid && !fused[id].spio_retired &&
+        !(img.col.valid && int'(img.col.idx) == first_col)) begin
+      transient = 1;
+    end
+
     if (results[id].transient != transient) begin
       $display("%s id %0d: transient flag %0d, expected %0d", tag, id, results[id].transient,
                transient);
@@ -1071,7 +1097,7 @@ module cnm_ra_tb;
       int id;
       int l;
       id = data_at(40 + k);
-      l = lane_of(id);
+      l  = lane_of(id);
       ids.push_back(id);
       map_clear(l, ARR_DAT);
       fused_clear(fused[id]);
@@ -1117,8 +1143,7 @@ module cnm_ra_tb;
       end
       if (!has_row_cand(image[id], 40)) fail("hard row 40 is not a candidate");
       if (image[id].col.valid && image[id].col.cand) fail("column candidate from a transient");
-      if (results[id].transient != (run == 2))
-        fail($sformatf("transient flag %0d after run-%0d transient", results[id].transient, run));
+      if (!results[id].transient) fail($sformatf("no transient flag after run-%0d transient", run));
     end
   endtask
 
@@ -1153,6 +1178,51 @@ module cnm_ra_tb;
         fail($sformatf("hard cell (%0d,%0d) not covered by a candidate", hard_rows[k], hard_cols[k]
              ));
     end
+  endtask
+
+  // A cell that fails in the first run only gets a spare row that the clean
+  // second run drops
+  task automatic directed_first_run_only();
+    int id;
+    int l;
+    int pulses;
+    id = 14;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    trans_run[l] = 1;
+    add_cell(l, 100, 20, 1);
+    pulses = transient_pulses;
+    one_array(id, 1, "first-run-only cell");
+    if (result_writes[id] < 2) fail("no retest after a first-run fail");
+    if (!results[id].transient) fail("first-run-only cell not flagged transient");
+    if (results[id].hard) fail("first-run-only cell flagged hard");
+    if (spares_used(image[id]) != 0) fail("clean second run kept an allocation");
+    if (transient_pulses == pulses) fail("no transient pulse for a first-run-only cell");
+  endtask
+
+  // Column 3 fails in rows 5 to 10 in both runs, and row 5 also fails in
+  // column 7 in the first run only. The first run's spare row for row 5 is
+  // replaced by the column alone in the second run.
+  task automatic directed_row_replaced();
+    int id;
+    int l;
+    id = 15;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    trans_run[l] = 1;
+    for (int r = 5; r <= 10; r++) add_cell(l, r, 3);
+    add_cell(l, 5, 7, 1);
+    one_array(id, 1, "row replaced by column");
+    if (result_writes[id] < 2) fail("no retest after a new allocation");
+    if (!image[id].col.valid || int'(image[id].col.idx) != 3 || !image[id].col.cand)
+      fail("hard column 3 is not a candidate");
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (image[id].spare[i].valid) fail($sformatf("row %0d kept a spare", image[id].spare[i].row));
+    end
+    if (!results[id].hard) fail("hard column not reported hard");
+    if (!results[id].transient) fail("dropped first-run row not flagged transient");
   endtask
 
   task automatic directed_fused_no_retest();
@@ -1197,8 +1267,8 @@ module cnm_ra_tb;
       for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 3 + i);
       make_tables(l, 0);
       lane_active[l] = 1;
-      lane_bank[l]   = l / 4;
-      lane_slot[l]   = l % 4;
+      lane_bank[l] = l / 4;
+      lane_slot[l] = l % 4;
       in_session[ids[i]] = 1;
     end
     @(posedge clk);
@@ -1247,7 +1317,8 @@ module cnm_ra_tb;
     add_cell(lane_of(9), 33, 21);
     run_session(ARR_DAT, ids);
     foreach (ids[i]) begin
-      if (!check_array(ids[i], 0, "after reset")) fail($sformatf("array %0d after the reset", ids[i]));
+      if (!check_array(ids[i], 0, "after reset"))
+        fail($sformatf("array %0d after the reset", ids[i]));
       if (ids[i] != 9 && (image[ids[i]] != '0 || results[ids[i]].failed))
         fail($sformatf("array %0d not clean", ids[i]));
     end
@@ -1332,6 +1403,8 @@ module cnm_ra_tb;
         directed_lockstep();
         directed_hard_and_transient();
         directed_repeat_run();
+        directed_first_run_only();
+        directed_row_replaced();
         directed_fused_no_retest();
         directed_shared_lane();
         directed_reset_mid_run();
