@@ -1,9 +1,9 @@
 // Repair image and serial repair chain. The image RAM holds one entry per
-// array and is shared by the fuse controller, the analysis and the registers
-// through a round-robin arbiter, behind the clear sweep and the chain's own
-// reads. A chain load streams every collar's repair register, derived from
-// its image entry, into the chain one bit per cycle and then streams it once
-// more while comparing what comes out of the far end.
+// array and is shared by the fuse controller, the analysis, the registers and
+// the online engine through a round-robin arbiter, behind the clear sweep and
+// the chain's own reads. A chain load streams every collar's repair register,
+// derived from its image entry, into the chain one bit per cycle and then
+// streams it once more while comparing what comes out of the far end.
 module cnm_repair_dist
   import cnm_pkg::*;
 (
@@ -17,6 +17,8 @@ module cnm_repair_dist
     output img_rsp_t o_ra_img_rsp,
     input  img_req_t i_reg_img_req,
     output img_rsp_t o_reg_img_rsp,
+    input  img_req_t i_onl_img_req,
+    output img_rsp_t o_onl_img_rsp,
     input  logic     i_load,
     output logic     o_load_done,
     output logic     o_load_err,
@@ -27,10 +29,11 @@ module cnm_repair_dist
 
   localparam int unsigned ADDR_W = $clog2(NUM_ARRAYS);
   localparam logic [ADDR_W-1:0] LAST_ID = ADDR_W'(NUM_ARRAYS - 1);
-  localparam int unsigned NUM_PORTS = 3;
+  localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned PORT_FUSE = 0;
   localparam int unsigned PORT_RA = 1;
   localparam int unsigned PORT_REG = 2;
+  localparam int unsigned PORT_ONL = 3;
 
   // One collar segment plus the pipeline flop that may follow it
   localparam int unsigned SEG_W = DAT_CHAIN_BITS + 1;
@@ -95,7 +98,7 @@ module cnm_repair_dist
   logic [IMG_W-1:0] ram_rdata;
 
   // Arbitration
-  assign port_req  = {i_reg_img_req, i_ra_img_req, i_fuse_img_req};
+  assign port_req  = {i_onl_img_req, i_reg_img_req, i_ra_img_req, i_fuse_img_req};
   assign fetch_req = running_r && !fetch_done_r && !fetch_pending_r && !nxt_valid_r && !clearing_r;
 
   always_comb begin
@@ -103,24 +106,15 @@ module cnm_repair_dist
     for (int port = 0; port < NUM_PORTS; port++) begin
       valid[port] = port_req[port].valid;
     end
+    // Rotating priority from port rr_r on
     port_pick = '0;
-    case (rr_r)
-      2'd1: begin
-        if (valid[PORT_RA]) port_pick[PORT_RA] = 1'b1;
-        else if (valid[PORT_REG]) port_pick[PORT_REG] = 1'b1;
-        else if (valid[PORT_FUSE]) port_pick[PORT_FUSE] = 1'b1;
+    for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
+      int unsigned port;
+      port = (int'(rr_r) + offset) % NUM_PORTS;
+      if (valid[port]) begin
+        port_pick = NUM_PORTS'(1) << port;
       end
-      2'd2: begin
-        if (valid[PORT_REG]) port_pick[PORT_REG] = 1'b1;
-        else if (valid[PORT_FUSE]) port_pick[PORT_FUSE] = 1'b1;
-        else if (valid[PORT_RA]) port_pick[PORT_RA] = 1'b1;
-      end
-      default: begin
-        if (valid[PORT_FUSE]) port_pick[PORT_FUSE] = 1'b1;
-        else if (valid[PORT_RA]) port_pick[PORT_RA] = 1'b1;
-        else if (valid[PORT_REG]) port_pick[PORT_REG] = 1'b1;
-      end
-    endcase
+    end
   end
 
   assign port_gnt = (!i_rst_n || clearing_r || fetch_req) ? '0 : port_pick;
@@ -133,6 +127,8 @@ module cnm_repair_dist
     end else if (port_gnt[PORT_RA]) begin
       rr_r <= 2'd2;
     end else if (port_gnt[PORT_REG]) begin
+      rr_r <= 2'd3;
+    end else if (port_gnt[PORT_ONL]) begin
       rr_r <= 2'd0;
     end
   end
@@ -146,7 +142,8 @@ module cnm_repair_dist
       s1_chain_r <= 1'b0;
     end else begin
       s1_valid_r <= clearing_r || fetch_req || (|port_gnt);
-      s1_write_r <= clearing_r || (|(port_gnt & {port_req[PORT_REG].write,
+      s1_write_r <= clearing_r || (|(port_gnt & {port_req[PORT_ONL].write,
+                                                  port_req[PORT_REG].write,
                                                   port_req[PORT_RA].write,
                                                   port_req[PORT_FUSE].write}));
       s1_chain_r <= fetch_req;
@@ -214,6 +211,9 @@ module cnm_repair_dist
     o_reg_img_rsp.gnt = port_gnt[PORT_REG];
     o_reg_img_rsp.rvalid = s2_port_r[PORT_REG];
     o_reg_img_rsp.rdata = ram_rdata;
+    o_onl_img_rsp.gnt = port_gnt[PORT_ONL];
+    o_onl_img_rsp.rvalid = s2_port_r[PORT_ONL];
+    o_onl_img_rsp.rdata = ram_rdata;
   end
 
   // Clear sweep
@@ -435,8 +435,10 @@ module cnm_repair_dist
   logic [NUM_PORTS-1:0] rsp_gnt;
   logic [NUM_PORTS-1:0] rsp_rvalid;
 
-  assign rsp_gnt = {o_reg_img_rsp.gnt, o_ra_img_rsp.gnt, o_fuse_img_rsp.gnt};
-  assign rsp_rvalid = {o_reg_img_rsp.rvalid, o_ra_img_rsp.rvalid, o_fuse_img_rsp.rvalid};
+  assign rsp_gnt = {o_onl_img_rsp.gnt, o_reg_img_rsp.gnt, o_ra_img_rsp.gnt, o_fuse_img_rsp.gnt};
+  assign rsp_rvalid = {
+    o_onl_img_rsp.rvalid, o_reg_img_rsp.rvalid, o_ra_img_rsp.rvalid, o_fuse_img_rsp.rvalid
+  };
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_checks
     a_gnt_with_valid :

@@ -4,8 +4,8 @@ module tb_cnm_repair_dist;
   import cnm_repair_tb_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned NUM_PORTS = 3;
-  localparam int unsigned MAX_GRANT_WAIT = 4;
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned MAX_GRANT_WAIT = NUM_PORTS + 1;
 
   typedef enum int unsigned {
     FAULT_NONE,
@@ -53,6 +53,8 @@ module tb_cnm_repair_dist;
     .o_ra_img_rsp   (rsp[1]),
     .i_reg_img_req  (req[2]),
     .o_reg_img_rsp  (rsp[2]),
+    .i_onl_img_req  (req[3]),
+    .o_onl_img_rsp  (rsp[3]),
     .i_load         (load),
     .o_load_done    (load_done),
     .o_load_err     (load_err),

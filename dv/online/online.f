@@ -1,0 +1,14 @@
+rtl/cnm_pkg.sv
+rtl/cnm_online_pkg.sv
+dv/models/cnm_fault_pkg.sv
+dv/models/fakeram_512x8.sv
+dv/models/fakeram_32x46.sv
+rtl/cnm_misr.sv
+rtl/cnm_ram_sp.sv
+rtl/cnm_online_regs.sv
+rtl/cnm_online_repair.sv
+rtl/cnm_online_port.sv
+rtl/cnm_online.sv
+dv/online/tb_online_pkg.sv
+dv/online/tb_online_bank.sv
+dv/online/tb_cnm_online.sv

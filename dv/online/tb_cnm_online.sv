@@ -1,0 +1,1310 @@
+// Unit testbench of the online engine with the eight online ports in front of
+// behavioural bank data ports. +case selects the scenario. Expected outcomes
+// come from the online test rules of the specification, functional reads are
+// checked against a shadow of the functional writes, and every tested word is
+// compared with the shadow through the remap once the engine has stopped.
+module tb_cnm_online
+  import cnm_pkg::*;
+  import cnm_online_pkg::*;
+  import tb_online_pkg::*;
+#(
+    // Bank 0 is the real bank port with its collars and macro models
+    parameter bit REAL_BANK = 1'b0
+);
+
+  localparam int unsigned DEPTH = 16;
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned MAX_ERRORS = 20;
+
+  // Clock, cycle count and watchdog
+  logic clk;
+  longint unsigned cyc;
+  int unsigned errors;
+  string case_name;
+  string test_name;
+  bit registers_checked = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cyc);
+      $error("watchdog");
+      $finish;
+    end
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR: [%0d] %s", cyc, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("FAIL %s: too many errors", test_name);
+      $finish;
+    end
+  endtask
+
+  // DUT
+  logic rst_n;
+  logic func_en;
+  logic poweron_done;
+  logic fuse_busy;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  onl_cmd_t cmd;
+  onl_rsp_t [NUM_BANKS-1:0] port_rsp;
+  lock_req_t [NUM_BANKS-1:0] lock_req;
+  logic [NUM_BANKS-1:0] lock_gnt;
+  entry_load_t entry_load;
+  img_req_t img_req;
+  img_rsp_t img_rsp;
+  logic irq_repair;
+  logic irq_error;
+
+  dat_req_t [NUM_BANKS-1:0] dat_req;
+  logic [NUM_BANKS-1:0] dat_ready;
+  dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
+  dat_req_t [NUM_BANKS-1:0] bp_req;
+  logic [NUM_BANKS-1:0] bp_ready;
+  dat_rdata_t [NUM_BANKS-1:0] bp_rdata;
+
+  cnm_online #(
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_func_en     (func_en),
+      .i_poweron_done(poweron_done),
+      .i_fuse_busy   (fuse_busy),
+      .i_reg_req     (reg_req),
+      .o_reg_rsp     (reg_rsp),
+      .o_cmd         (cmd),
+      .i_rsp         (port_rsp),
+      .o_lock_req    (lock_req),
+      .i_lock_gnt    (lock_gnt),
+      .o_entry_load  (entry_load),
+      .o_img_req     (img_req),
+      .i_img_rsp     (img_rsp),
+      .o_irq_repair  (irq_repair),
+      .o_irq_error   (irq_error)
+  );
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    cnm_online_port #(
+        .BANK (b),
+        .DEPTH(DEPTH)
+    ) u_port (
+        .i_clk      (clk),
+        .i_rst_n    (rst_n),
+        .i_dat_req  (dat_req[b]),
+        .o_dat_ready(dat_ready[b]),
+        .o_dat_rdata(dat_rdata[b]),
+        .o_bp_req   (bp_req[b]),
+        .i_bp_ready (bp_ready[b]),
+        .i_bp_rdata (bp_rdata[b]),
+        .i_cmd      (cmd),
+        .o_rsp      (port_rsp[b])
+    );
+
+    logic model_ready;
+    dat_rdata_t model_rdata;
+
+    tb_online_bank #(
+        .BANK(b)
+    ) u_mem (
+        .i_clk       (clk),
+        .i_rst_n     (rst_n),
+        .i_func_en   (func_en),
+        .i_req       (REAL_BANK && b == 0 ? '0 : bp_req[b]),
+        .o_ready     (model_ready),
+        .o_rdata     (model_rdata),
+        .i_entry_load(entry_load)
+    );
+
+    if (REAL_BANK && b == 0) begin : g_real
+      logic tag_ready;
+      tag_rdata_t tag_rdata;
+      logic sf_ready;
+      sf_rdata_t sf_rdata;
+      logic port_err;
+      fail_rpt_t [SLOTS_PER_BANK-1:0] rpt;
+      logic chain_dat;
+      logic chain_tag;
+      logic chain_sf;
+
+      cnm_bank_port #(
+          .BANK      (0),
+          .ENTRY_LOAD(1'b1)
+      ) u_bank_port (
+          .i_clk        (clk),
+          .i_rst_n      (rst_n),
+          .i_func_en    (func_en),
+          .i_dat_req    (bp_req[b]),
+          .o_dat_ready  (bp_ready[b]),
+          .o_dat_rdata  (bp_rdata[b]),
+          .i_tag_req    ('0),
+          .o_tag_ready  (tag_ready),
+          .o_tag_rdata  (tag_rdata),
+          .i_sf_req     ('0),
+          .o_sf_ready   (sf_ready),
+          .o_sf_rdata   (sf_rdata),
+          .o_port_err   (port_err),
+          .i_type       (ARR_DAT),
+          .i_act        ('0),
+          .i_op         ('0),
+          .o_rpt        (rpt),
+          .i_chain_shift(1'b0),
+          .i_chain_dat  (1'b0),
+          .o_chain_dat  (chain_dat),
+          .i_chain_tag  (1'b0),
+          .o_chain_tag  (chain_tag),
+          .i_chain_sf   (1'b0),
+          .o_chain_sf   (chain_sf),
+          .i_entry_load (entry_load)
+      );
+    end else begin : g_model
+      assign bp_ready[b] = model_ready;
+      assign bp_rdata[b] = model_rdata;
+    end
+  end
+
+  // Backdoor to the bank models, by bank number
+  function automatic logic [DAT_BITS-1:0] mem_get(int bank, int way, int prow);
+    case (bank)
+      0: return g_bank[0].u_mem.mem[way][prow];
+      1: return g_bank[1].u_mem.mem[way][prow];
+      2: return g_bank[2].u_mem.mem[way][prow];
+      default: return g_bank[3].u_mem.mem[way][prow];
+    endcase
+  endfunction
+
+  function automatic void mem_set(int bank, int way, int prow, logic [DAT_BITS-1:0] word);
+    case (bank)
+      0: g_bank[0].u_mem.mem[way][prow] = word;
+      1: g_bank[1].u_mem.mem[way][prow] = word;
+      2: g_bank[2].u_mem.mem[way][prow] = word;
+      default: g_bank[3].u_mem.mem[way][prow] = word;
+    endcase
+  endfunction
+
+  function automatic int mem_phys(int bank, int way, int row);
+    case (bank)
+      0: return g_bank[0].u_mem.phys_row(way, row);
+      1: return g_bank[1].u_mem.phys_row(way, row);
+      2: return g_bank[2].u_mem.phys_row(way, row);
+      default: return g_bank[3].u_mem.phys_row(way, row);
+    endcase
+  endfunction
+
+  function automatic void mem_spare(int bank, int way, int index, logic valid, int row);
+    case (bank)
+      0: g_bank[0].u_mem.set_spare(way, index, valid, row);
+      1: g_bank[1].u_mem.set_spare(way, index, valid, row);
+      2: g_bank[2].u_mem.set_spare(way, index, valid, row);
+      default: g_bank[3].u_mem.set_spare(way, index, valid, row);
+    endcase
+  endfunction
+
+  // Shadow of the functional writes, index {bank, way, row}
+  logic [DAT_BITS-1:0] shadow[int];
+  bit skip_check[int];
+
+  function automatic int key_of(int bank, int way, int row);
+    return (bank * NUM_WAYS + way) * DAT_ROWS + row;
+  endfunction
+
+  // Fill the first rows of every way of the banks in use, as the power-on
+  // flow and earlier traffic would have left them
+  task automatic fill_memory(int num_banks);
+    logic [DAT_BITS-1:0] word;
+    shadow.delete();
+    for (int b = REAL_BANK ? 1 : 0; b < num_banks; b++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int r = DAT_ROWS; r < DAT_ROWS + NUM_SPARE_ROWS; r++) begin
+          mem_set(b, w, r, {$urandom, $urandom, $urandom, $urandom});
+        end
+        for (int r = 0; r < DEPTH + 2; r++) begin
+          word = {$urandom, $urandom, $urandom, $urandom};
+          mem_set(b, w, mem_phys(b, w, r), word);
+          shadow[key_of(b, w, r)] = word;
+        end
+      end
+    end
+  endtask
+
+  // Traffic: per bank, a held request stays until taken. Writes to the way
+  // under test happen only when asked for, and never to a way the
+  // controller has seen a lock request for.
+  int unsigned pct_read = 35;
+  int unsigned pct_write = 20;
+  bit traffic_on[NUM_BANKS];
+  int target_way[NUM_BANKS];
+  int avoid_row[NUM_BANKS];
+  bit target_writes = 1'b0;
+  dat_req_t directed[NUM_BANKS][$];
+  logic [NUM_BANKS-1:0] grant_on;
+  int grant_delay = 0;
+  int unsigned reads_checked;
+  int unsigned reads_taken[NUM_BANKS];
+  int unsigned writes_taken[NUM_BANKS];
+
+  function automatic dat_req_t random_request(int b);
+    dat_req_t req;
+    int unsigned pick;
+    req = '0;
+    pick = $urandom_range(99);
+    req.way = WAY_W'($urandom_range(NUM_WAYS - 1));
+    req.addr = ROW_W'($urandom_range(DEPTH + 1));
+    req.wdata = {$urandom, $urandom, $urandom, $urandom};
+    if (pick < pct_read) begin
+      req.valid = 1'b1;
+    end else if (pick < pct_read + pct_write) begin
+      req.valid = 1'b1;
+      req.write = 1'b1;
+      if ((int'(req.way) == target_way[b] && !target_writes) ||
+          (lock_req[b].req && req.way == lock_req[b].way)) begin
+        req.way = WAY_W'((target_way[b] + 1 + $urandom_range(NUM_WAYS - 2)) % NUM_WAYS);
+      end
+    end
+    if (int'(req.way) == target_way[b] && int'(req.addr) == avoid_row[b]) begin
+      req.valid = 1'b0;
+    end
+    return req;
+  endfunction
+
+  initial begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      traffic_on[b] = 1'b0;
+      target_way[b] = -1;
+      avoid_row[b]  = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!(dat_req[b].valid && !dat_ready[b])) begin
+        if (directed[b].size() != 0) begin
+          dat_req[b] <= directed[b].pop_front();
+        end else if (traffic_on[b] && rst_n) begin
+          dat_req[b] <= random_request(b);
+        end else begin
+          dat_req[b] <= '0;
+        end
+      end
+    end
+  end
+
+  // Functional reads against the shadow
+  logic [NUM_BANKS-1:0] rd_pending;
+  int rd_key[NUM_BANKS];
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rd_pending[b] && rst_n) begin
+        if (shadow.exists(rd_key[b]) && !skip_check.exists(rd_key[b])) begin
+          reads_checked++;
+          if (dat_rdata[b] !== shadow[rd_key[b]]) begin
+            fail($sformatf(
+                 "bank %0d read of way %0d row %0d returned %h, last write %h",
+                 b,
+                 (rd_key[b] / DAT_ROWS) % NUM_WAYS,
+                 rd_key[b] % DAT_ROWS,
+                 dat_rdata[b],
+                 shadow[rd_key[b]]
+                 ));
+          end
+        end
+      end
+      rd_pending[b] <= 1'b0;
+      if (rst_n && dat_req[b].valid && dat_ready[b]) begin
+        if (dat_req[b].write) begin
+          shadow[key_of(b, int'(dat_req[b].way), int'(dat_req[b].addr))] = dat_req[b].wdata;
+          writes_taken[b]++;
+        end else begin
+          rd_pending[b] <= 1'b1;
+          rd_key[b] <= key_of(b, int'(dat_req[b].way), int'(dat_req[b].addr));
+          reads_taken[b]++;
+        end
+      end
+    end
+  end
+
+  // Cache controller side of the way lock: no new write to the way once it
+  // has seen the request, grant once no write to the way is held
+  int lock_wait[NUM_BANKS];
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!rst_n || !lock_req[b].req) begin
+        lock_gnt[b]  <= 1'b0;
+        lock_wait[b] <= 0;
+      end else if (!lock_gnt[b] && grant_on[b]) begin
+        if (!(dat_req[b].valid && dat_req[b].write && dat_req[b].way == lock_req[b].way)) begin
+          if (lock_wait[b] >= grant_delay) begin
+            lock_gnt[b] <= 1'b1;
+          end
+          lock_wait[b] <= lock_wait[b] + 1;
+        end
+      end
+    end
+  end
+
+  // Repair image, with a random grant delay and the two-cycle read latency
+  img_entry_t image[NUM_ARRAYS];
+  int unsigned img_writes;
+  logic [IMG_RD_LATENCY-1:0] img_rd_pipe;
+  logic [IMG_W-1:0] img_rd_data[IMG_RD_LATENCY];
+
+  always @(posedge clk) begin
+    img_rsp.gnt <= 1'b0;
+    img_rd_pipe <= {img_rd_pipe[IMG_RD_LATENCY-2:0], 1'b0};
+    for (int i = IMG_RD_LATENCY - 1; i > 0; i--) img_rd_data[i] <= img_rd_data[i-1];
+    if (!rst_n) begin
+      img_rd_pipe <= '0;
+    end else begin
+      if (img_req.valid && !img_rsp.gnt && $urandom_range(2) == 0) begin
+        img_rsp.gnt <= 1'b1;
+      end
+      // The registered grant shows in the cycle the request is taken
+      if (img_req.valid && img_rsp.gnt) begin
+        if (img_req.write) begin
+          image[img_req.id] = img_entry_t'(img_req.wdata);
+          img_writes++;
+        end else begin
+          img_rd_pipe[0] <= 1'b1;
+          img_rd_data[0] <= image[img_req.id];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    img_rsp.rvalid = img_rd_pipe[IMG_RD_LATENCY-1];
+    img_rsp.rdata  = img_rd_data[IMG_RD_LATENCY-1];
+  end
+
+  // Event counts
+  int unsigned engine_ops;
+  int unsigned lock_requests;
+  int unsigned repair_irqs;
+  int unsigned error_irqs;
+  entry_load_t loads[$];
+  logic [NUM_BANKS-1:0] lock_prev;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (port_rsp[b]) if (port_rsp[b].done) engine_ops++;
+      foreach (lock_req[b]) if (lock_req[b].req && !lock_prev[b]) lock_requests++;
+      if (irq_repair) repair_irqs++;
+      if (irq_error) error_irqs++;
+      if (entry_load.valid) loads.push_back(entry_load);
+    end
+    foreach (lock_req[b]) lock_prev[b] <= rst_n && lock_req[b].req;
+  end
+
+  // Register access
+  task automatic reg_access(input logic write, input logic [UNIT_REG_W-1:0] offset,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+    @(posedge clk);
+    reg_req <= '{
+        valid: 1'b1,
+        write: write,
+        addr: REG_ONL_BASE | REG_ADDR_W'(offset),
+        wdata: wdata
+    };
+    do @(posedge clk); while (!reg_rsp.ack);
+    rdata = reg_rsp.rdata;
+    err   = reg_rsp.err;
+    reg_req <= '0;
+  endtask
+
+  task automatic reg_write(input logic [UNIT_REG_W-1:0] offset, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic err;
+    reg_access(1'b1, offset, wdata, rdata, err);
+    if (err) fail($sformatf("write of offset %0h refused", offset));
+  endtask
+
+  task automatic reg_read(input logic [UNIT_REG_W-1:0] offset, output logic [31:0] rdata);
+    logic err;
+    reg_access(1'b0, offset, '0, rdata, err);
+    if (err) fail($sformatf("read of offset %0h refused", offset));
+  endtask
+
+  // Expected log, filled by each scenario from the specification
+  typedef struct {
+    log_kind_e kind;
+    int id;
+    int addr;
+  } expect_t;
+
+  expect_t expected_log[$];
+
+  function automatic void expect_log(log_kind_e kind, int id, int addr);
+    expect_t e;
+    e.kind = kind;
+    e.id   = id;
+    e.addr = addr;
+    expected_log.push_back(e);
+  endfunction
+
+  task automatic check_log();
+    logic [31:0] word;
+    int index;
+    index = 0;
+    forever begin
+      reg_read(ONL_LOG, word);
+      if (!word[31]) break;
+      if (index >= expected_log.size()) begin
+        fail($sformatf(
+             "unexpected log entry kind %0d id %0d addr %0d", word[26:24], word[22:16], word[8:0]));
+      end else if (word[26:24] != 3'(expected_log[index].kind) ||
+                   int'(word[22:16]) != expected_log[index].id ||
+                   int'(word[8:0]) != expected_log[index].addr) begin
+        fail($sformatf(
+             "log entry %0d: kind %0d id %0d addr %0d, expected %0d %0d %0d",
+             index,
+             word[26:24],
+             word[22:16],
+             word[8:0],
+             expected_log[index].kind,
+             expected_log[index].id,
+             expected_log[index].addr
+             ));
+      end
+      index++;
+    end
+    if (index < expected_log.size()) begin
+      fail($sformatf("log held %0d entries, expected %0d", index, expected_log.size()));
+    end
+  endtask
+
+  // Configuration and run control
+  task automatic start_engine(int ids[$], int alg, int retry, int starve, int interval,
+                              int timeout);
+    logic [NUM_DAT_ARRAYS-1:0] mask;
+    mask = '0;
+    foreach (ids[i]) mask[ids[i]] = 1'b1;
+    for (int w = 0; w < 4; w++) reg_write(ONL_MASK0 + 5'(w), mask[32*w+:32]);
+    reg_write(ONL_INTERVAL, interval);
+    reg_write(ONL_STARVE, starve);
+    reg_write(ONL_RETRY, retry);
+    reg_write(ONL_TIMEOUT, timeout);
+    reg_write(ONL_CTRL, {29'd0, 2'(alg), 1'b1});
+  endtask
+
+  task automatic wait_slices(int count, int limit = 2_000_000);
+    logic [31:0] word;
+    longint unsigned start;
+    start = cyc;
+    do begin
+      repeat (50) @(posedge clk);
+      reg_read(ONL_SLICES, word);
+    end while (int'(word[15:0]) < count && cyc - start < limit);
+    if (int'(word[15:0]) < count)
+      fail($sformatf("only %0d of %0d slices ended", word[15:0], count));
+  endtask
+
+  task automatic stop_engine();
+    logic [31:0] word;
+    reg_write(ONL_CTRL, 32'd0);
+    do reg_read(ONL_STATUS, word); while (word[11]);
+  endtask
+
+  // Every word of the tested ways must hold its last functional write in
+  // true polarity once the engine has stopped
+  task automatic check_memory(int ids[$]);
+    int bank;
+    int way;
+    int key;
+    logic [DAT_BITS-1:0] word;
+    foreach (ids[i]) begin
+      bank = ids[i] / NUM_WAYS;
+      way  = ids[i] % NUM_WAYS;
+      if (REAL_BANK && bank == 0) begin
+        check_front(bank, way);
+        continue;
+      end
+      for (int r = 0; r < DEPTH; r++) begin
+        key = key_of(bank, way, r);
+        if (skip_check.exists(key) || !shadow.exists(key)) continue;
+        word = mem_get(bank, way, mem_phys(bank, way, r));
+        if (word !== shadow[key]) begin
+          fail($sformatf("array %0d row %0d holds %h, last write %h", ids[i], r, word, shadow[key]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // The real bank port is filled and checked through its data port
+  task automatic drain(int bank);
+    while (directed[bank].size() != 0 || dat_req[bank].valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic fill_front(int bank);
+    dat_req_t req;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int r = 0; r < DEPTH + 2; r++) begin
+        req = '{
+            valid: 1'b1,
+            write: 1'b1,
+            way: WAY_W'(w),
+            addr: ROW_W'(r),
+            wdata: {$urandom, $urandom, $urandom, $urandom}
+        };
+        directed[bank].push_back(req);
+      end
+    end
+    drain(bank);
+  endtask
+
+  task automatic check_front(int bank, int way);
+    for (int r = 0; r < DEPTH; r++) begin
+      directed[bank].push_back('{valid: 1'b1, write: 1'b0, way: WAY_W'(way), addr: ROW_W'(r),
+                               wdata: '0});
+    end
+    drain(bank);
+  endtask
+
+  task automatic reset_all(int num_banks);
+    rst_n <= 1'b0;
+    func_en <= 1'b0;
+    poweron_done <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    fill_memory(num_banks);
+    func_en <= 1'b1;
+    poweron_done <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (REAL_BANK) fill_front(0);
+  endtask
+
+  // Observation of one word of the array under test on the port side. After
+  // every engine operation on the word in a test pass a read of the word can
+  // be queued, and after the operation numbered hit_at (counted from the
+  // start of the attempt's test pass) a write of it too.
+  int mon_bank = -1;
+  int mon_way = 0;
+  int mon_word = 0;
+  bit snoop_after_op = 1'b0;
+  int hit_at = -1;
+  int hit_step = 0;
+  bit in_test;
+  bit in_restore;
+  int unsigned attempt;
+  int unsigned word_ops;
+  int unsigned restores;
+  int unsigned mid_rmw;
+  int unsigned mid_readback;
+  bit read_since_engine_read;
+  bit read_since_engine_write;
+  localparam int RESTORE_HIT_ALL = -2;
+  int restore_hit_word = -1;
+  int unsigned restore_hits;
+  bit restore_hit_done;
+  bit hit_pending = 1'b0;
+  bit write_pending;
+  int unsigned word_writes;
+  int unsigned blocked_writes;
+
+  // Sampled at the falling edge, so that queued requests go out at the next
+  // rising edge whatever order the simulator runs the processes in
+  always @(negedge clk) begin
+    dat_req_t req;
+    if (rst_n && mon_bank >= 0) begin
+      if (cmd.bank == BANK_W'(mon_bank)) begin
+        case (cmd.cmd)
+          PCMD_BEGIN: begin
+            in_test = 1'b0;
+            in_restore = 1'b0;
+            word_ops = 0;
+            word_writes = 0;
+          end
+          PCMD_ELEM: in_test = 1'b1;
+          PCMD_RESTORE: begin
+            if (in_test) begin
+              restores++;
+              attempt++;
+            end
+            in_test = 1'b0;
+            in_restore = 1'b1;
+          end
+          PCMD_END: begin
+            in_test = 1'b0;
+            in_restore = 1'b0;
+          end
+          default:   ;
+        endcase
+      end
+
+      // Functional reads of the word between engine operations
+      if (dat_req[mon_bank].valid && dat_ready[mon_bank] && !dat_req[mon_bank].write &&
+          int'(dat_req[mon_bank].way) == mon_way && int'(dat_req[mon_bank].addr) == mon_word) begin
+        read_since_engine_read  = 1'b1;
+        read_since_engine_write = 1'b1;
+      end
+
+      // A write hit while the engine's own write to the word waits: a burst
+      // of reads of another way keeps the port busy after each engine read,
+      // and the hit replaces the rest of the burst, so the cycle after it is
+      // free for the engine's write, which the port must then block
+      if (hit_pending && in_test && cmd.op_valid && cmd.op_write &&
+          int'(cmd.op_addr) == mon_word && !write_pending) begin
+        write_pending = 1'b1;
+        if (int'(word_writes) == hit_at + int'(attempt) && !lock_req[mon_bank].req) begin
+          req = '0;
+          req.valid = 1'b1;
+          req.write = 1'b1;
+          req.way = WAY_W'(mon_way);
+          req.addr = ROW_W'(mon_word);
+          req.wdata = {$urandom, $urandom, $urandom, $urandom};
+          directed[mon_bank].delete();
+          directed[mon_bank].push_back(req);
+        end
+        word_writes++;
+      end
+      if (port_rsp[mon_bank].dropped) blocked_writes++;
+
+      if (port_rsp[mon_bank].done && int'(cmd.op_addr) == mon_word && in_test) begin
+        write_pending = 1'b0;
+        if (hit_pending && !cmd.op_write) begin
+          req = '0;
+          req.valid = 1'b1;
+          req.way = WAY_W'((mon_way + 1) % NUM_WAYS);
+          repeat (8) directed[mon_bank].push_back(req);
+        end
+        if (cmd.op_write) begin
+          if (read_since_engine_read) mid_rmw++;
+          read_since_engine_write = 1'b0;
+        end else begin
+          if (read_since_engine_write) mid_readback++;
+          read_since_engine_read = 1'b0;
+        end
+        req = '0;
+        req.valid = 1'b1;
+        req.way = WAY_W'(mon_way);
+        req.addr = ROW_W'(mon_word);
+        if (snoop_after_op) directed[mon_bank].push_back(req);
+        if (!hit_pending && hit_at >= 0 && int'(word_ops) == hit_at + hit_step * int'(attempt) &&
+            !lock_req[mon_bank].req) begin
+          req.write = 1'b1;
+          req.wdata = {$urandom, $urandom, $urandom, $urandom};
+          directed[mon_bank].push_back(req);
+        end
+        word_ops++;
+      end
+
+      // A write to the word the restore has just read, before its write-back
+      if (in_restore && !restore_hit_done && port_rsp[mon_bank].done && !cmd.op_write &&
+          (int'(cmd.op_addr) == restore_hit_word || restore_hit_word == RESTORE_HIT_ALL)) begin
+        req = '0;
+        req.valid = 1'b1;
+        req.write = 1'b1;
+        req.way = WAY_W'(mon_way);
+        req.addr = cmd.op_addr;
+        req.wdata = {$urandom, $urandom, $urandom, $urandom};
+        directed[mon_bank].push_back(req);
+        restore_hit_done = (restore_hit_word != RESTORE_HIT_ALL);
+        restore_hits++;
+      end
+    end
+  end
+
+  // Pointer position of the first element, for a write hit after half the way
+  int half_hit_word = -1;
+  bit half_hit_done;
+  int unsigned elements;
+
+  always @(negedge clk) begin
+    dat_req_t req;
+    if (rst_n && mon_bank >= 0 && half_hit_word >= 0 && cmd.bank == BANK_W'(mon_bank)) begin
+      if (cmd.cmd == PCMD_BEGIN) elements = 0;
+      if (cmd.cmd == PCMD_ELEM) elements++;
+      if (cmd.cmd == PCMD_STEP && elements == 1 && int'(cmd.ptr) == DEPTH / 2 && !half_hit_done) begin
+        req = '0;
+        req.valid = 1'b1;
+        req.write = 1'b1;
+        req.way = WAY_W'(mon_way);
+        req.addr = ROW_W'(half_hit_word);
+        req.wdata = {$urandom, $urandom, $urandom, $urandom};
+        directed[mon_bank].push_back(req);
+        half_hit_done = 1'b1;
+      end
+    end
+  end
+
+  // Scenarios
+  // Reads and writes per word of the transparent algorithms: the initial
+  // write element is dropped from MATS+ (5n), March X (6n), March C- (10n)
+  // and March B (17n)
+  function automatic int reads_per_word(int alg);
+    case (alg)
+      0: return 2;
+      1: return 3;
+      2: return 5;
+      default: return 6;
+    endcase
+  endfunction
+
+  function automatic int writes_per_word(int alg);
+    case (alg)
+      0: return 2;
+      1: return 2;
+      2: return 4;
+      default: return 10;
+    endcase
+  endfunction
+
+  // A clean slice takes the prediction reads, the test reads and writes, and
+  // one read-back per write, for every word
+  task automatic run_clean(int alg);
+    int ids[$] = '{3, 16 + 10, 32};
+    int per_slice;
+    logic [31:0] word;
+    foreach (ids[i]) begin
+      traffic_on[ids[i]/NUM_WAYS] = 1'b1;
+      target_way[ids[i]/NUM_WAYS] = ids[i] % NUM_WAYS;
+    end
+    start_engine(ids, alg, 3, 2, 16, 1000);
+    wait_slices(6);
+    stop_engine();
+    check_log();
+    check_memory(ids);
+    reg_read(ONL_SLICES, word);
+    per_slice = DEPTH * (2 * reads_per_word(alg) + 2 * writes_per_word(alg));
+    if (engine_ops != int'(word[15:0]) * per_slice || word[31:16] != 0) begin
+      fail($sformatf(
+           "%0d engine operations in %0d slices with %0d aborts, expected %0d a slice",
+           engine_ops,
+           word[15:0],
+           word[31:16],
+           per_slice
+           ));
+    end
+    if (lock_requests != 0) fail("lock requested in a clean run");
+  endtask
+
+  task automatic hard_fault_case(int id, int row, fault_e kind, int bit_idx, log_kind_e outcome,
+                                 int spare);
+    int bank = id / NUM_WAYS;
+    int way = id % NUM_WAYS;
+    int ids[$] = '{id};
+    logic [DAT_BITS-1:0] word;
+    word = shadow[key_of(bank, way, row)];
+    // The fault agrees with the word now, so only the inverted word shows it
+    if (REAL_BANK && bank == 0) begin
+      if (kind == F_STUCK) void'(cnm_fault_pkg::add_stuck_at(id, row, bit_idx, word[bit_idx]));
+      else void'(cnm_fault_pkg::add_transition(id, row, bit_idx, !word[bit_idx]));
+    end else if (kind == F_STUCK) begin
+      add_fault(F_STUCK, bank, way, row, bit_idx, word[bit_idx]);
+    end else begin
+      add_fault(F_TRANSITION, bank, way, row, bit_idx, !word[bit_idx]);
+    end
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(outcome, id, row);
+    check_log();
+    if (outcome == LOG_REPAIRED) begin
+      if (!image[id].spare[spare].valid || int'(image[id].spare[spare].row) != row ||
+          !image[id].spare[spare].cand || image[id].spare[spare].fused) begin
+        fail($sformatf("image spare %0d is %p", spare, image[id].spare[spare]));
+      end
+      if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
+      if (loads.size() != 1 || int'(loads[0].spare) != spare || loads[0].clear ||
+          int'(loads[0].row) != row) begin
+        fail($sformatf("entry loads %p", loads));
+      end
+      if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != DAT_ROWS + spare) begin
+        fail("row not remapped to the spare");
+      end
+    end
+    check_memory(ids);
+  endtask
+
+  task automatic check_aborts(int expected);
+    logic [31:0] word;
+    reg_read(ONL_SLICES, word);
+    if (int'(word[31:16]) != expected)
+      fail($sformatf("%0d aborts, expected %0d", word[31:16], expected));
+  endtask
+
+  // A fault that damages another word than the one the engine holds: the
+  // hash locates the victim, and two equal retests make it hard
+  task automatic victim_case(int id, int victim, int aggressor, fault_e kind);
+    int bank = id / NUM_WAYS;
+    int way = id % NUM_WAYS;
+    int ids[$] = '{id};
+    logic [DAT_BITS-1:0] word;
+    if (kind == F_COUPLING) begin
+      // Aggressor bit 0 rises on the first inverting write
+      word = shadow[key_of(bank, way, aggressor)];
+      word[0] = 1'b0;
+      add_fault(F_COUPLING, bank, way, victim, 5, 0, aggressor);
+    end else begin
+      // The victim holds the aggressor's word, so the alias writes it inverted
+      word = shadow[key_of(bank, way, aggressor)];
+      shadow[key_of(bank, way, victim)] = word;
+      mem_set(bank, way, victim, word);
+      add_fault(F_ALIAS, bank, way, victim, 0, 0, aggressor);
+    end
+    shadow[key_of(bank, way, aggressor)] = word;
+    mem_set(bank, way, aggressor, word);
+    skip_check[key_of(bank, way, victim)] = 1'b1;
+    avoid_row[bank] = victim;
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_REPAIRED, id, victim);
+    check_log();
+    if (mem_phys(bank, way, victim) != DAT_ROWS) fail("victim row not on spare 0");
+    check_memory(ids);
+  endtask
+
+  // A read that returns one bit inverted once, in the closing read element
+  // of March C- (read 14 of the word: 5 prediction reads, then r, read-back
+  // four times, then the last read)
+  task automatic transient_case();
+    int id = 16 + 14;
+    int ids[$] = '{id};
+    add_fault(F_TRANSIENT, 1, 14, 6, 77, 0, 0, 14);
+    avoid_row[1]  = 6;
+    traffic_on[1] = 1'b1;
+    target_way[1] = 14;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_TRANSIENT, id, 6);
+    check_log();
+    if (loads.size() != 0 || repair_irqs != 0) fail("a transient was repaired");
+    check_memory(ids);
+  endtask
+
+  // Snoops of one word right after each engine operation on it, so that
+  // some land inside a read-invert-write and before a read-back
+  task automatic snoop_case();
+    int ids[$] = '{2};
+    mon_bank = 0;
+    mon_way = 2;
+    mon_word = 5;
+    snoop_after_op = 1'b1;
+    traffic_on[0] = 1'b1;
+    target_way[0] = 2;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(2);
+    stop_engine();
+    check_log();
+    check_aborts(0);
+    if (mid_rmw < 8 || mid_readback < 8) begin
+      fail($sformatf(
+           "only %0d reads inside a read-invert-write and %0d before a read-back",
+           mid_rmw,
+           mid_readback
+           ));
+    end
+    check_memory(ids);
+  endtask
+
+  // A write hit when the first element has inverted half the way, and in
+  // the restore a write to the word just read for its write-back: once, or
+  // to every inverted word the restore reads (R16)
+  task automatic write_half_case(bit storm);
+    int ids[$] = '{16};
+    mon_bank = 1;
+    mon_way = 0;
+    half_hit_word = 3;
+    restore_hit_word = storm ? RESTORE_HIT_ALL : 5;
+    traffic_on[1] = 1'b1;
+    target_way[1] = 0;
+    start_engine(ids, 2, 2, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    check_log();
+    check_aborts(1);
+    if (!half_hit_done || restore_hits == 0) fail("a directed write was not issued");
+    if (storm && restore_hits < DEPTH / 2)
+      fail($sformatf("%0d writes into the restore", restore_hits));
+    if (restores != 1) fail($sformatf("%0d restores, expected 1", restores));
+    check_memory(ids);
+  endtask
+
+  // March B with a snoop after every engine operation on one word and a
+  // write hit after operation offset + attempt. The test pass holds 26
+  // operations on a word (6 reads, 10 writes, 10 read-backs), so attempts
+  // abort until that count or the retry limit of 15 is reached.
+  task automatic marchb_case(int offset);
+    int ids[$] = '{32 + 6};
+    int aborts;
+    mon_bank = 2;
+    mon_way = 6;
+    mon_word = 4;
+    snoop_after_op = 1'b1;
+    hit_at = offset;
+    hit_step = 1;
+    traffic_on[2] = 1'b1;
+    target_way[2] = 6;
+    start_engine(ids, 3, 15, 2, 16, 100000);
+    wait_slices(1);
+    stop_engine();
+    aborts = (26 - offset < 15) ? 26 - offset : 15;
+    check_log();
+    check_aborts(aborts);
+    if (lock_requests != ((aborts == 15) ? 1 : 0))
+      fail($sformatf("%0d lock requests", lock_requests));
+    check_memory(ids);
+  endtask
+
+  // A write hit while the engine's write to the word is waiting for the
+  // port, at each of the ten writes of March B in turn
+  task automatic pending_hit_case();
+    int ids[$] = '{32 + 6};
+    mon_bank = 2;
+    mon_way = 6;
+    mon_word = 4;
+    hit_pending = 1'b1;
+    hit_at = 0;
+    target_way[2] = 6;
+    start_engine(ids, 3, 15, 2, 16, 100000);
+    wait_slices(1);
+    stop_engine();
+    check_log();
+    check_aborts(10);
+    if (blocked_writes < 10) fail($sformatf("only %0d engine writes blocked", blocked_writes));
+    check_memory(ids);
+  endtask
+
+  // Random write hits on the way under test, several slices
+  task automatic random_hits_case();
+    int ids[$] = '{5, 16 + 5};
+    logic [31:0] word;
+    traffic_on[0] = 1'b1;
+    traffic_on[1] = 1'b1;
+    target_way[0] = 5;
+    target_way[1] = 5;
+    target_writes = 1'b1;
+    pct_write = 10;
+    start_engine(ids, 2, 4, 3, 16, 100000);
+    wait_slices(6);
+    stop_engine();
+    check_log();
+    reg_read(ONL_SLICES, word);
+    if (word[31:16] == 0 || lock_requests == 0) begin
+      fail($sformatf("%0d aborts and %0d lock requests", word[31:16], lock_requests));
+    end
+    check_memory(ids);
+  endtask
+
+  // Soft repair where the first free spare fails its test
+  task automatic spare_fault_case();
+    int bank = REAL_BANK ? 0 : 3;
+    int id = bank * NUM_WAYS + 3;
+    int ids[$] = '{id};
+    logic [DAT_BITS-1:0] word;
+    word = shadow[key_of(bank, 3, 7)];
+    if (REAL_BANK) begin
+      void'(cnm_fault_pkg::add_stuck_at(id, 7, 17, word[17]));
+      void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS, 40, 1'b0));
+    end else begin
+      add_fault(F_STUCK, bank, 3, 7, 17, word[17]);
+      add_fault(F_STUCK, bank, 3, DAT_ROWS, 40, 0);
+    end
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = 3;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_REPAIRED, id, 7);
+    check_log();
+    if (image[id].spare[0].valid || !image[id].retired[0] || !image[id].spare[0].cand) begin
+      fail($sformatf("failed spare not retired: %p", image[id]));
+    end
+    if (image[id].spare[1] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
+      fail($sformatf("spare 1 is %p", image[id].spare[1]));
+    end
+    if (loads.size() != 2 || loads[0].spare != 0 || loads[0].clear || loads[1].spare != 1 ||
+        !loads[1].clear || loads[1].clear_spare != 0) begin
+      fail($sformatf("%0d entry loads, %p", loads.size(), loads));
+    end
+    if (!REAL_BANK && mem_phys(bank, 3, 7) != DAT_ROWS + 1) fail("row 7 not on spare 1");
+    check_memory(ids);
+  endtask
+
+  // A fused row whose spare fails in the field moves to another spare
+  task automatic respare_case();
+    int id = 32 + 12;
+    int ids[$] = '{id};
+    logic [DAT_BITS-1:0] word;
+    image[id].spare[0] = '{valid: 1'b1, row: 9'd7, fused: 1'b1, cand: 1'b0};
+    mem_spare(2, 12, 0, 1'b1, 7);
+    word = shadow[key_of(2, 12, 7)];
+    mem_set(2, 12, DAT_ROWS, word);
+    add_fault(F_STUCK, 2, 12, DAT_ROWS, 9, word[9]);
+    traffic_on[2] = 1'b1;
+    target_way[2] = 12;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_REPAIRED, id, 7);
+    check_log();
+    if (!image[id].retired[0] || !image[id].spare[0].cand || !image[id].spare[0].fused) begin
+      fail($sformatf("old spare not retired: %p", image[id]));
+    end
+    if (image[id].spare[1] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
+      fail($sformatf("spare 1 is %p", image[id].spare[1]));
+    end
+    if (loads.size() != 1 || loads[0].spare != 1 || !loads[0].clear || loads[0].clear_spare != 0) begin
+      fail($sformatf("%0d entry loads, %p", loads.size(), loads));
+    end
+    if (mem_phys(2, 12, 7) != DAT_ROWS + 1) fail("row 7 not on spare 1");
+    check_memory(ids);
+  endtask
+
+  // Every spare already holds another row
+  task automatic no_spare_case();
+    int id = 16 + 7;
+    int ids[$] = '{id};
+    img_entry_t original;
+    logic [DAT_BITS-1:0] word;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+      mem_spare(1, 7, i, 1'b1, 100 + i);
+    end
+    original = image[id];
+    word = shadow[key_of(1, 7, 7)];
+    add_fault(F_STUCK, 1, 7, 7, 3, word[3]);
+    traffic_on[1] = 1'b1;
+    target_way[1] = 7;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_UNREPAIRABLE, id, 7);
+    check_log();
+    if (loads.size() != 0 || image[id] != original || repair_irqs != 0)
+      fail("repair without a spare");
+    if (error_irqs != 1) fail($sformatf("%0d error interrupts", error_irqs));
+    check_memory(ids);
+  endtask
+
+  // Reset, or an offline operation, in the middle of a test pass
+  task automatic interrupt_case(bit offline);
+    int id = offline ? 16 + 1 : 9;
+    int bank = id / NUM_WAYS;
+    int ids[$] = '{id};
+    logic [31:0] word;
+    mon_bank = bank;
+    mon_way = id % NUM_WAYS;
+    mon_word = 0;
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = id % NUM_WAYS;
+    start_engine(ids, 2, 3, 2, offline ? 3000 : 16, 1000);
+    wait (in_test);
+    repeat (40) @(posedge clk);
+    if (offline) begin
+      func_en <= 1'b0;
+    end else begin
+      rst_n <= 1'b0;
+      func_en <= 1'b0;
+      poweron_done <= 1'b0;
+    end
+    repeat (6) begin
+      @(posedge clk);
+      if (dat_ready[bank] || lock_req[bank].req) fail("port ready or lock held while taken over");
+    end
+    // A request in the first cycle after the reset must wait for the flow
+    directed[bank].push_back('{valid: 1'b1, write: 1'b0, way: 4'(id % NUM_WAYS), addr: '0,
+                             wdata: '0});
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (dat_ready[bank]) fail("port ready in the first cycle after the takeover");
+    repeat (10) @(posedge clk);
+    fill_memory(4);
+    func_en <= 1'b1;
+    poweron_done <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (offline) begin
+      // The offline operation cleared the initialized vector
+      do begin
+        repeat (20) @(posedge clk);
+        reg_read(ONL_LOG_STATUS, word);
+      end while (word[3:0] == 0);
+      expect_log(LOG_NOT_INIT, id, 0);
+      reg_write(ONL_INIT0, 32'(1) << id);
+      wait_slices(2);
+    end else begin
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+    end
+    stop_engine();
+    check_log();
+    check_memory(ids);
+  endtask
+
+  // Lock timeouts: no grant, then a grant in the cycle the request falls,
+  // then a grant in time
+  int unsigned req_cycles[$];
+  int unsigned req_len;
+  int unsigned gnt_crossed;
+  bit granted;
+
+  always @(posedge clk) begin
+    if (lock_req[2].req) begin
+      req_len++;
+      granted = granted || lock_gnt[2];
+    end else if (req_len != 0) begin
+      req_cycles.push_back(req_len);
+      req_len = 0;
+      if (lock_gnt[2] && !granted) gnt_crossed++;
+      granted = 1'b0;
+    end
+  end
+
+  task automatic lock_timeout_case();
+    int id = 32 + 2;
+    int ids[$] = '{id};
+    traffic_on[2] = 1'b1;
+    target_way[2] = 2;
+    grant_on[2]   = 1'b0;
+    start_engine(ids, 2, 0, 2, 100, 40);
+    wait_slices(1);
+    grant_on[2] = 1'b1;
+    grant_delay = 39;
+    wait_slices(2);
+    grant_delay = 5;
+    wait_slices(3);
+    stop_engine();
+    expect_log(LOG_LOCK_TIMEOUT, id, 0);
+    expect_log(LOG_LOCK_TIMEOUT, id, 0);
+    check_log();
+    if (req_cycles.size() < 3 || req_cycles[0] != 40 || req_cycles[1] != 40 ||
+        req_cycles[2] <= 40) begin
+      fail($sformatf("lock request lengths %p", req_cycles));
+    end
+    if (gnt_crossed != 1) fail($sformatf("%0d grants crossed a release", gnt_crossed));
+    check_memory(ids);
+  endtask
+
+  // Register block: reset values, a bad offset, stored limits, the log
+  // FIFO with its loss count, counters and the initialized vector
+  task automatic regs_case();
+    logic [31:0] word;
+    logic err;
+    int ids[$];
+    reg_read(ONL_CTRL, word);
+    if (word != 32'h4) fail($sformatf("CTRL reset %h", word));
+    reg_read(ONL_MASK0 + 5'd2, word);
+    if (word != '1) fail($sformatf("MASK2 reset %h", word));
+    reg_read(ONL_INTERVAL, word);
+    if (word != 4096) fail($sformatf("INTERVAL reset %0d", word));
+    reg_read(ONL_STARVE, word);
+    if (word != 4) fail($sformatf("STARVE reset %0d", word));
+    reg_read(ONL_RETRY, word);
+    if (word != 3) fail($sformatf("RETRY reset %0d", word));
+    reg_read(ONL_TIMEOUT, word);
+    if (word != 32'h10_0000) fail($sformatf("TIMEOUT reset %h", word));
+    reg_read(ONL_INIT0 + 5'd3, word);
+    if (word != '1) fail($sformatf("INIT3 after the power-on flow %h", word));
+    reg_access(1'b0, 5'h0E, '0, word, err);
+    if (!err) fail("offset 0x0E answered");
+    reg_access(1'b1, 5'h1F, 32'h1, word, err);
+    if (!err) fail("write of offset 0x1F answered");
+    reg_write(ONL_STARVE, 0);
+    reg_read(ONL_STARVE, word);
+    if (word != 1) fail($sformatf("STARVE 0 reads %0d", word));
+    reg_write(ONL_STATUS, '1);
+    reg_read(ONL_STATUS, word);
+    if (word != 0) fail($sformatf("STATUS after a write %h", word));
+
+    // Ten arrays not initialized: the first eight entries stay in the log
+    for (int i = 0; i < 4; i++) reg_write(ONL_INIT0 + 5'(i), 0);
+    for (int i = 0; i < 10; i++) ids.push_back(i);
+    start_engine(ids, 2, 3, 2, 4, 1000);
+    repeat (400) @(posedge clk);
+    stop_engine();
+    for (int i = 0; i < 8; i++) expect_log(LOG_NOT_INIT, i, 0);
+    reg_read(ONL_LOG_STATUS, word);
+    if (word[3:0] != 8 || word[15:8] < 2) fail($sformatf("LOG_STATUS %h", word));
+    reg_read(ONL_COUNTS, word);
+    if (word[31:24] < 10 || int'(word[31:24]) != error_irqs) begin
+      fail($sformatf("COUNTS %h with %0d error interrupts", word, error_irqs));
+    end
+    check_log();
+    reg_write(ONL_COUNTS, 0);
+    reg_write(ONL_LOG_STATUS, 0);
+    reg_read(ONL_COUNTS, word);
+    if (word != 0) fail($sformatf("COUNTS after clearing %h", word));
+    reg_read(ONL_LOG_STATUS, word);
+    if (word != 0) fail($sformatf("LOG_STATUS after clearing %h", word));
+    registers_checked = 1'b1;
+  endtask
+
+  initial begin
+    int ids[$];
+    logic [31:0] word;
+    logic err;
+
+    errors = 0;
+    cyc = 0;
+    reg_req = '0;
+    fuse_busy = 1'b0;
+    grant_on = '1;
+    foreach (dat_req[b]) dat_req[b] = '0;
+    rd_pending = '0;
+    foreach (image[i]) image[i] = '0;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "clean_marchc";
+    test_name = {REAL_BANK ? "online_bank_" : "online_", case_name};
+    clear_faults();
+    reset_all(4);
+
+    case (case_name)
+      "clean_mats": run_clean(0);
+      "clean_marchx": run_clean(1);
+      "clean_marchc": run_clean(2);
+      "clean_marchb": run_clean(3);
+      "stuck": hard_fault_case(REAL_BANK ? 5 : 16 + 5, 7, F_STUCK, 17, LOG_REPAIRED, 0);
+      "transition":
+      hard_fault_case(REAL_BANK ? 9 : 2 * 16 + 9, 3, F_TRANSITION, 100, LOG_REPAIRED, 0);
+      "coupling": victim_case(48 + 1, 9, 4, F_COUPLING);
+      "decoder": victim_case(48 + 8, 11, 2, F_ALIAS);
+      "transient": transient_case();
+      "snoop_rmw": snoop_case();
+      "write_half": write_half_case(1'b0);
+      "restore_storm": write_half_case(1'b1);
+      "marchb_hits_a": marchb_case(0);
+      "marchb_hits_b": marchb_case(15);
+      "pending_hit": pending_hit_case();
+      "random_hits": random_hits_case();
+      "spare_fault": spare_fault_case();
+      "respare": respare_case();
+      "no_spare": no_spare_case();
+      "reset": interrupt_case(1'b0);
+      "offline": interrupt_case(1'b1);
+      "lock_timeout": lock_timeout_case();
+      "regs": regs_case();
+      default: begin
+        $display("FAIL %s: unknown case", test_name);
+        $finish;
+      end
+    endcase
+
+    repeat (10) @(posedge clk);
+    // Every case checks functional reads, except the register case
+    if (errors == 0 && (reads_checked > 0 || registers_checked)) begin
+      $display("PASS %s (%0d reads checked)", test_name, reads_checked);
+    end else begin
+      $display("FAIL %s: %0d errors, %0d reads checked", test_name, errors, reads_checked);
+    end
+    $finish;
+  end
+
+endmodule
