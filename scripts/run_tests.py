@@ -321,6 +321,8 @@ def main():
     runner = Runner(args)
     tests, errors = parse_tests(runner.root, args.tests)
     if args.only:
+        for name in sorted(set(args.only) - {test.name for test in tests}):
+            errors.append(f"test {name} is not listed")
         tests = [test for test in tests if test.name in args.only]
     names = [test.name for test in tests]
     for name in sorted({name for name in names if names.count(name) > 1}):

@@ -1262,7 +1262,7 @@ module tb_cnm_online
     rd_pending = '0;
     foreach (image[i]) image[i] = '0;
     if (!$value$plusargs("case=%s", case_name)) case_name = "clean_marchc";
-    test_name = {REAL_BANK ? "online_bank_" : "online_", case_name};
+    test_name = {REAL_BANK ? "online_bank_" : "online_unit_", case_name};
     clear_faults();
     reset_all(4);
 
