@@ -8,6 +8,7 @@ NPROC ?= $(shell nproc)
 BUILD_DIR ?= build
 SEED ?= 1
 TEST_TIMEOUT ?= 1800
+BUILD_TIMEOUT ?= 2400
 TEST_JOBS ?= $(NPROC)
 TESTS ?= dv/*/tests.txt
 
@@ -71,7 +72,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(BUILD_DIR)/test \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --results $(BUILD_DIR)/test/results.tsv
+	  --build-timeout $(BUILD_TIMEOUT) --results $(BUILD_DIR)/test/results.tsv
 
 # Measured targets: power-on cycles at budget 16 with two fault
 # populations, and the 10,000 seeded fault maps of the analysis

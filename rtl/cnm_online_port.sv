@@ -59,28 +59,29 @@ module cnm_online_port
   logic eng_flip;
   logic eng_rflip;
 
-  // Polarity of a word. During a restore, words below the restore pointer
-  // are back in true polarity and the rest keep the element's polarity.
-  function automatic logic word_pol(input logic [ROW_W-1:0] addr);
-    logic pol;
-    if (!FULL_DEPTH && addr > LAST_WORD) begin
-      pol = 1'b0;
-    end else if (addr == ptr_r) begin
-      pol = cur_pol_r;
-    end else if (addr < ptr_r) begin
-      pol = low_pol_r;
+  // Polarity of the addressed word. During a restore, words below the
+  // restore pointer are back in true polarity and the rest keep the
+  // element's polarity.
+  logic addr_pol;
+
+  always_comb begin
+    if (!FULL_DEPTH && i_dat_req.addr > LAST_WORD) begin
+      addr_pol = 1'b0;
+    end else if (i_dat_req.addr == ptr_r) begin
+      addr_pol = cur_pol_r;
+    end else if (i_dat_req.addr < ptr_r) begin
+      addr_pol = low_pol_r;
     end else begin
-      pol = high_pol_r;
+      addr_pol = high_pol_r;
     end
     if (restoring_r) begin
-      if (addr < rptr_r) begin
-        pol = 1'b0;
-      end else if (addr == rptr_r) begin
-        pol = rcur_pol_r;
+      if (i_dat_req.addr < rptr_r) begin
+        addr_pol = 1'b0;
+      end else if (i_dat_req.addr == rptr_r) begin
+        addr_pol = rcur_pol_r;
       end
     end
-    return pol;
-  endfunction
+  end
 
   assign for_us = (i_cmd.bank == BANK_W'(BANK));
   assign eng_pending = for_us && active_r && i_cmd.op_valid;
@@ -98,7 +99,7 @@ module cnm_online_port
       (restoring_r ? (cancel_r && i_cmd.op_addr == rptr_r) : abort_r);
 
   assign func_target = active_r && (i_dat_req.way == way_r);
-  assign func_pol = func_target && word_pol(i_dat_req.addr);
+  assign func_pol = func_target && addr_pol;
   assign hit = func_go && i_dat_req.write && func_target;
   assign hit_current = hit && restoring_r && (i_dat_req.addr == rptr_r);
   assign eng_flip = eng_go && !eng_blocked && i_cmd.op_write && !restoring_r &&

@@ -256,9 +256,22 @@ module cnm_sched
   logic [NUM_LANES-1:0] solo_pick;
 
   logic [2**MAP_W-1:0][NUM_LANES-1:0] map_ext;
+  logic [NUM_LANES-1:0] rerun_word_q;
+  logic scan_wait_q;
 
+  // The scanned map word is registered to keep the word select off the two
+  // lowest-bit picks, so the scan waits a cycle after each move.
   assign map_ext = $bits(map_ext)'(ovf_map_q);
-  assign rerun_word = map_ext[rerun_w_q];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rerun_word_q <= '0;
+    end else begin
+      rerun_word_q <= map_ext[rerun_w_q];
+    end
+  end
+
+  assign rerun_word = rerun_word_q;
   assign rerun_low = lowest_bit(rerun_word);
   assign rerun_same = lowest_bit(rerun_word & ~rerun_low);
   assign partner_cand = lowest_bit(map_ext[partner_w_q] & ~rerun_first_q);
@@ -336,6 +349,7 @@ module cnm_sched
       res_ovf_q <= '0;
       ovf_map_q <= '0;
       rerun_w_q <= '0;
+      scan_wait_q <= 1'b1;
       partner_w_q <= '0;
       rerun_first_q <= '0;
       rerun_partner_q <= '0;
@@ -427,6 +441,7 @@ module cnm_sched
             end else if (type_q == ARR_TAG) begin
               type_q <= ARR_SF;
             end else begin
+              scan_wait_q <= 1'b1;
               state_q <= with_ra_q ? ST_RERUN_SCAN : ST_CHAIN_START;
             end
           end else if (walk_sel) begin
@@ -545,10 +560,13 @@ module cnm_sched
 
         // Overflow reruns in pairs on distinct lanes
         ST_RERUN_SCAN: begin
-          if (32'(rerun_w_q) >= NUM_MAP_WORDS) begin
+          if (scan_wait_q) begin
+            scan_wait_q <= 1'b0;
+          end else if (32'(rerun_w_q) >= NUM_MAP_WORDS) begin
             state_q <= ST_CHAIN_START;
           end else if (rerun_word == '0) begin
             rerun_w_q <= rerun_w_q + MAP_W'(1);
+            scan_wait_q <= 1'b1;
           end else if (budget_q == BUDGET_W'(1)) begin
             rerun_first_q <= rerun_low;
             rerun_partner_q <= '0;
@@ -608,6 +626,7 @@ module cnm_sched
             phase_q <= PH_SOLO;
             state_q <= ST_ACT_CLEAR;
           end else begin
+            scan_wait_q <= 1'b1;
             state_q <= ST_RERUN_SCAN;
           end
         end
