@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
-they could show. A second review of the plan added R12 to R17. Each row gives
+they could show. A second review of the plan added R12 to R17, and a review of
+the shared compare slots and gated repair registers added R18 to R20. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -27,8 +28,10 @@ Findings
      - high
      - The bank port keeps a current-word register whose polarity flips on
        every engine write, ahead of the element pointer.
-     - Not built yet (online test, field build). Planned: online March B slice
-       with a snoop and a write hit between every pair of operations.
+     - ``online_unit_marchb_hits_a``, ``online_unit_marchb_hits_b`` and
+       ``online_march_b`` (a snoop and a write hit between every pair of
+       operations), ``online_cx_snoop_march_b``, and the Murphi model of the
+       online port.
    * - R2
      - One hard multi-bit row fail and one one-off fail in another row. Judged
        per array, the differing runs call the whole array transient and the
@@ -43,8 +46,9 @@ Findings
      - high
      - Loading a row map clears any older entry for the same row. The collar
        asserts that at most one valid entry matches a row.
-     - ``tb_cnm_fuse_ctrl`` and ``top_row_map_override``. Online soft repair
-       is not built yet.
+     - ``tb_cnm_fuse_ctrl`` and ``top_row_map_override``. Online soft repair:
+       ``online_unit_respare`` and ``online_respare`` (through fuse
+       programming and a second power-on).
    * - R4
      - The RA lane state does not fit the planned RAM, and a single-port RAM
        gives half an event per cycle, so column faults in lockstep overflow.
@@ -91,14 +95,20 @@ Findings
      - medium
      - A loss run counts every event as lost until its loss record is queued,
        and the loss record takes the first free slot ahead of new events.
-     - Not built yet (recorder, field build).
+     - ``rec_r9`` and ``rec_overload`` (``dv/recorder``), which check the
+       record stream against a model and the numbering assertion of the
+       queue. ``dv/recorder/formal/rec_contiguous.sby`` proves the numbering
+       invariant by k-induction at 2 banks and 4 slots. It has no make
+       target yet.
    * - R10
      - Steady writes keep one write to the way pending, so the way lock is
        never granted and online test stops.
      - medium
      - The lock request stops new writes, the grant follows the bounded
        in-flight writes, and a lock timeout ends the slice.
-     - Not built yet (online test, field build).
+     - ``online_lock_writes`` (continuous writes to the way under test),
+       ``online_unit_lock_timeout``, ``online_cx_grant_timeout`` and the Murphi
+       model of the way lock with unbounded writes.
    * - R11
      - Arrays repaired from fuses fail every power-on March, since tests run
        physically. They are retested and re-fused at each power-on.
@@ -124,7 +134,8 @@ Findings
      - Rule for the online engine: every engine write is read back while the
        true word is still held. On a mismatch the word is kept, serves
        functional reads of its address and is the source for the spare row.
-     - Not built yet (online test, field build). In the test plan.
+     - ``online_unit_transition`` and ``online_transition`` (a cell that rises but
+       does not fall, spare row loaded with the true word).
    * - R14
      - Comparing allocations between runs: hard cells (10,5), (20,5), (30,7)
        plus transients (40,7), (50,7) in run 1 give allocations that share
@@ -141,7 +152,8 @@ Findings
      - Rule for the online engine: every fold output bit XORs an odd number
        of data bits, and a signature mismatch without a located address starts
        a locating rerun and is logged.
-     - Not built yet (online test, field build). In the test plan.
+     - ``online_unit_decoder`` and ``online_decoder`` (a word read fully inverted,
+       located and repaired).
    * - R16
      - During a restore, a word written by the device at least once per
        starvation interval is re-read forever, and the slice never ends.
@@ -149,7 +161,7 @@ Findings
      - Rule for the online engine: during restore a functional write to the
        current word is stored in true polarity, cancels the engine's pending
        write and counts the word as restored.
-     - Not built yet (online test, field build). In the test plan.
+     - ``online_unit_restore_storm`` and ``online_cx_restore_writes``.
    * - R17
      - A synchronous TRST does nothing while TCK is stopped. The crossing's
        request flop can wake at 1 and cause a random register write when
@@ -159,3 +171,37 @@ Findings
        request flop are reset asynchronously by ``trst_n``, as IEEE 1149.1
        requires.
      - ``access_path`` (TCK stopped during ``trst_n``).
+   * - R18
+     - Bank 3 way 7 holds a spare row and a column repair. An online soft
+       repair of way 5 opens one clock gate for the whole segment, every flop
+       of the segment takes its chain neighbour, and way 7's live traffic reads
+       a wrong row through a wrong I/O shift.
+     - high
+     - The entry load opens only the addressed collar's own spare-entry
+       gates, with load multiplexers on the spare-entry flops of data collars
+       only. Shift and reset use one repair clock per bank. An assertion
+       checks that an entry load changes no other collar's repair register.
+     - ``bank_port_load`` (loads under traffic on the other ways, every
+       collar shifted out and compared) and the assertion
+       ``a_load_other_collar``. Top level: ``online_repair_traffic``.
+   * - R19
+     - At budget 16, arrays at session positions 0 and 33 (lanes 0 and 1)
+       fail. A retest broadcast as a lane mask with one base position
+       activates the wrong array for lane 1, so its hard fault looks
+       transient.
+     - high
+     - Arrays are activated by id, one per cycle, so any set with one array
+       per lane can be activated. The retest of a session follows it at once
+       and holds only its failing arrays.
+     - ``top_r19_retest`` and ``top_r19_overflow`` (positions 0 and 64
+       overflowing), ``sched_flow``.
+   * - R20
+     - Recomputed from the plan's own figures, collars and bank ports alone
+       exceed the factory build's 11,609 um2, and the field build lands
+       above its 23,217 um2 before the entry load is counted.
+     - high
+     - None for the factory build, whose 2.5% is a structural miss reported
+       with its measured figure. The field build has a per-unit area budget,
+       and a unit over its line is reworked.
+     - ``make synth`` and ``make synth BUILD=field``, with the figures by
+       unit in the README.

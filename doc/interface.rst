@@ -8,12 +8,14 @@ March C- over every array when the ``bist_on_reset`` strap is set, analyses the
 fails against four spare rows and one spare I/O per array, loads the repair
 into the arrays' collars through a serial chain and then raises ``func_ready``.
 Later tests, fuse programming and all status reads go through the IEEE 1149.1
-TAP.
+TAP, and in the field build also through the APB4 slave.
 
-This document covers the factory build, top module ``cnm_mbist_factory``. The
-field build (``cnm_mbist_field``) adds an APB4 slave, an interrupt, the online
-test engine, a way-lock port and the coherence-event recorder. Those units and
-their ports are not built yet, so they are not specified here.
+Two builds are shipped on one core. The factory build (top module
+``cnm_mbist_factory``) is reached through the TAP only. The field build
+(``cnm_mbist_field``) has every port of the factory build and adds an APB4
+slave, an interrupt, the online test engine with a way-lock port per bank and
+the coherence-event recorder with an event input per bank. Everything below
+holds for both builds unless a section says otherwise.
 
 Everything is visible at the ports and registers listed below. Numbers that a
 testbench needs are given once, in the section that owns them. The package
@@ -71,6 +73,22 @@ Port                    Dir    Description
 ``i_efuse``             in     eFuse response (``efuse_rsp_t``)
 ======================= ====== ===================================================
 
+The field build adds these ports. All of them are synchronous to ``i_clk``.
+
+======================= ====== ===================================================
+Port                    Dir    Description
+======================= ====== ===================================================
+``i_apb_req``           in     APB4 request (``apb_req_t``): PSEL, PENABLE,
+                               PWRITE, PADDR[13:0], PPROT, PSTRB, PWDATA
+``o_apb_rsp``           out    APB4 response (``apb_rsp_t``): PREADY, PSLVERR,
+                               PRDATA
+``o_irq``               out    Interrupt, active high level
+``o_lock_req[b]``       out    Way-lock request of bank *b* (``lock_req_t``)
+``i_lock_gnt[b]``       in     Way-lock grant of bank *b*
+``i_coh_evt[b]``        in     Coherence event of bank *b* (``coh_evt_t``), at
+                               most one per cycle, never stalled
+======================= ====== ===================================================
+
 Arrays
 ------
 
@@ -85,8 +103,14 @@ snoop filter     16    128 x 60          132 x 61           ``160 + bank*2 + s``
 A tag array holds four ways of 26 bits. Physical rows at and above the logical
 depth are the spare rows, so spare row *i* of a data array is physical row
 512 + *i*, and of a tag or snoop-filter array physical row 128 + *i*. The top
-physical bit (128, 104 or 60) is the spare I/O. Each array has a fail lane,
-lane = id mod 32.
+physical bit (128, 104 or 60) is the spare I/O.
+
+Each bank has four compare slots, and slot *k* of bank *b* is fail lane
+``4*b + k``. Data way *w* of bank *b* is on lane ``4*b + (w mod 4)``, tag array
+*t* on lane ``4*b + t`` and snoop-filter array *s* on lane ``4*b + s``. A lane
+therefore serves four data arrays, one tag array and at most one snoop-filter
+array. For example, lane 5 serves data arrays 17, 21, 25 and 29 (bank 1, ways
+1, 5, 9 and 13), tag array 133 and snoop-filter array 163.
 
 Bank ports
 ----------
@@ -126,6 +150,82 @@ Logical to physical mapping, for a repaired array:
   stored in physical bit *j* for *j* < *k* and in *j* + 1 for *j* >= *k*. Without
   one, logical bit *j* is physical bit *j*, and the spare I/O is written 0.
 
+Repair registers
+~~~~~~~~~~~~~~~~
+
+Every collar holds the repair of its array in a repair register, laid out as
+``repair_reg_t``: four spare entries (valid, retired, row) and one column entry
+(valid, failing I/O). A data array's register has 52 bits and a tag or
+snoop-filter array's 44, because their rows are 7 bits wide. The register is
+one segment of the serial repair chain. Bit 0, the low bit of the column
+index, leaves the collar first, and the chain input enters at the valid bit of
+spare entry 3. The remap and the I/O shift read the register directly.
+
+The register flops have no hold multiplexer. Every repair register of a bank
+runs on one repair clock, made in the bank port by the clock-gate wrapper,
+whose enable is latched while the clock is low. The gate is open only in a
+chain shift cycle (the repair distribution's shift, common to all collars) and
+in a reset cycle of the collars. In the field build the four spare entries of
+a data collar each have a gate of their own, which opens in the same cycles
+and also in a cycle in which an entry load names that entry of that collar.
+
+Reset reaches the gated flops because reset opens the gates. The collars take
+their reset from a flop in the bank port, so they see ``i_rst_n`` one cycle
+later than the rest of the ``clk`` domain, while the ports are still not ready.
+At every edge of the collars' reset the valid bits of the four spare entries
+and of the column entry are cleared, and in the field build the spare entries
+of a data collar are cleared whole. The other fields (row, retired and failing
+I/O) keep shifting along the chain during reset, so they hold undefined values
+until the next chain load, which is harmless while the valid bits are clear.
+We leave them unreset because an AND gate on each of about 7,900 flops would
+cost more than 10% of the collars' area. The field build's data entries get
+their reset for free from the AND-OR that the entry load needs anyway.
+
+Entry load (field build)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The online engine repairs a live data array with a one-cycle entry load
+(``entry_load_t``), broadcast to every bank port. It is taken in every cycle in
+which ``valid`` is high. There is no handshake and the port's ``ready`` does
+not matter.
+
+=============== ============================================================
+Field           Meaning
+=============== ============================================================
+``valid``       the load is taken in this cycle
+``bank``        bank of the data array
+``way``         way of the data array
+``spare``       entry set to {valid 1, retired 0, ``row``}
+``row``         logical row for entry ``spare``
+``clear``       also clear entry ``clear_spare`` (valid 0, retired 0)
+``clear_spare`` entry to clear
+=============== ============================================================
+
+The bank port registers the load and the addressed collar's entries change at
+the next edge. A request taken in the cycle after the load therefore still uses
+the old entries, and requests from the second cycle after the load use the new
+ones. For example, a load in cycle 10 that sets spare 1 to row 37 sends a read
+of row 37 taken in cycle 11 to main row 37, and one taken in cycle 12 to spare
+row 1. After the load a row whose mapping changed reads whatever its new
+physical row holds.
+
+Because each spare entry of a field-build data collar has its own clock gate,
+a load writes the one or two entries it names and holds everything else without
+multiplexers. Every other repair register of the subsystem, including the
+column entry and the other two spare entries of the addressed collar, is left
+as it was.
+
+================================================== ==============================
+Case                                               Outcome
+================================================== ==============================
+``clear`` with ``clear_spare`` equal to ``spare``  the entry is set, the clear is
+                                                   ignored
+Load while another valid entry of the collar holds not allowed, the load must
+``row`` and is not cleared                         clear that entry
+Load in a chain shift cycle                        not allowed
+Load in a cycle with ``i_rst_n`` low               ignored
+================================================== ==============================
+
 Offline test
 ------------
 
@@ -134,6 +234,43 @@ so the spare rows and the spare I/O are tested as ordinary cells. A run tests a
 set of arrays of one type in sessions. All arrays of a session execute the same
 operation in the same cycle, at most ``BUDGET`` arrays at once (1 to 32,
 default 16).
+
+Sessions
+~~~~~~~~
+
+A session never holds two arrays on the same lane, and it holds arrays of one
+type only. We walk each type in its session order. Data position *p* is bank
+``(p mod 32)/4`` and way ``4*(p/32) + (p mod 4)``, with integer division, so
+positions 0 to 3 are ways 0 to 3 of bank 0, positions 4 to 7 are ways 0 to 3
+of bank 1, and position 32 is way 4 of bank 0. Tag and snoop-filter positions
+follow the id. Any 32 consecutive positions of a type are on different lanes.
+
+A run tests the arrays whose ids lie in RANGE (0 to 175 at power-on). The
+types are taken in the order data, tag, snoop filter. A first-run session
+starts at the first position not yet walked whose array is in the range. It
+then takes the arrays of the range at the following positions, in order, until
+it holds ``BUDGET`` arrays, the type ends or the next position is 32 past its
+first array. The next session starts after the last position walked. With the
+full range and a budget of 16, the first data session holds ways 0 to 3 of
+banks 0 to 3 and the eleventh session holds all 16 snoop-filter arrays. With
+RANGE 0 to 19 and a budget of 16, four sessions are needed, because ids 0, 4,
+8 and 12 are all on lane 0: ids 0 to 3 and 16 to 19, then 4 to 7, 8 to 11 and
+12 to 15.
+
+When the analysis runs, every session is followed at once by its retest if
+any of its arrays needs one. The retest holds exactly the arrays of the
+session that the repeat-run rule sends to a second run and that did not
+overflow.
+
+Arrays that overflow in a first run or its retest are rerun after the last
+first-run session, in the type order and session order above. A rerun session
+takes the first waiting array and, if ``BUDGET`` is 2 or more, the next waiting
+array of the same type that is on another lane. Otherwise the first array runs
+alone. If a pair overflows again, each array of the pair that overflowed is
+then run alone, the earlier one first, before the next pair is formed. Reruns
+get their retests like first runs. For example, at a budget of 16 with
+overflows at data positions 0, 64 and 65 (ids 0, 8 and 9), id 0 pairs with id
+9, and id 8, which shares lane 0 with id 0, is rerun alone after them.
 
 Algorithms
 ~~~~~~~~~~
@@ -218,9 +355,14 @@ run is kept. A cell that fails in both runs is hard. Every allocation of the
 kept result that covers at least one hard cell and is not already fused becomes
 a fuse candidate. An allocation that covers no hard cell is transient. It stays
 in the repair, so that the cache never uses a failing cell, but it is never a
-fuse candidate, and the array is flagged transient. Arrays of a retest or rerun
-session always have distinct lanes, so no two arrays of a session share analysis
-state.
+fuse candidate, and the array is flagged transient. The array is also flagged
+transient when an allocation of the first run that the fused repair did not
+hold (a spare row for a logical row, or the excluded column) is missing from
+the kept result. This comparison is made only when both runs found a repair.
+For example, a cell that fails in the first run only gets a spare row there,
+the second run is clean, and the array ends with no new allocation and the
+transient flag set. No two arrays of a session share a lane, so no two share
+analysis state.
 
 If a fused spare row is found to fail in an included column, it is retired: the
 image marks it retired and a fuse candidate for a retire record, and its row is
@@ -244,9 +386,9 @@ repairs with the fewest spares, the analysis prefers no column repair, then
 the lowest column.
 
 A lane that cannot keep up with its fails overflows. The array's result for
-that run is discarded, and the array is run again after the pass in a session of
-at most two arrays. An array that overflows when run alone is reported with
-``overflow`` and ``unrepairable`` set.
+that run is discarded, and the array is rerun after the pass in a session of
+at most two arrays (see Sessions). An array that overflows when run alone is
+reported with ``overflow`` and ``unrepairable`` set.
 
 Power-on flow
 -------------
@@ -256,9 +398,9 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
 1. clears the result file and the repair image,
 2. loads the fuse records into the image,
 3. if ``i_bist_on_reset`` is 1, runs March C- with the solid background over all
-   176 arrays in sessions of at most BUDGET arrays of one type in id order, with
-   the analysis, the retest sessions and the overflow reruns; if it is 0, writes
-   0 to every word of every array in sessions at the budget, without analysis,
+   176 arrays in the sessions of the Offline test section, with the analysis,
+   the retest sessions and the overflow reruns; if it is 0, writes 0 to every
+   word of every array in the same first-run sessions, without analysis,
 4. loads the repair image into the collars through the serial chain and reads it
    back to check it,
 5. raises ``o_func_ready`` and every port's ``ready``.
@@ -269,6 +411,18 @@ from the first cycle after ``i_rst_n`` rises until the flow ends, which is
 one cycle before ``o_func_ready`` rises. ``o_func_ready`` and the ports'
 ``ready`` rise in the same cycle and fall in the same cycle. With a budget of 16 this is at most 150,000 cycles for
 the fault populations of the power-on test.
+
+At a budget of 16 the first runs take 11 sessions: 8 data sessions of 5,160
+cycles (March C- is 10n with n = 516) and 3 tag and snoop-filter sessions of
+1,320 cycles, 45,240 cycles of March operations in all. A retest costs one more
+session of the same length for each first-run session that has a failing
+array. The worst case without overflow, with every first-run session followed
+by its retest, is therefore 22 sessions and 90,480 cycles of March operations.
+The chain load and check add about 17,600 cycles, the fuse load about 700, and
+the analysis about 35 cycles per array at the end of each run, which gives
+about 122,000 cycles in all. An overflow rerun of data arrays adds a session
+of 5,160 cycles and, if it needs one, a retest of the same length, so in that
+worst case the limit leaves room for two such reruns.
 
 Result file
 -----------
@@ -282,7 +436,7 @@ Bits      Field            Meaning
 0         tested           the array was tested since power-on
 1         failed           the kept run saw at least one failing read
 2         unrepairable     no valid repair was found
-3         transient        the kept repair holds an allocation that covers no hard cell
+3         transient        the repeat-run rule found a transient failure
 4         overflow         the array's lane overflowed in its last run
 5         repaired         at least one spare row or the spare I/O is in use
 8:6       rows_used        spare rows in use, fused ones included
@@ -303,14 +457,14 @@ It is read through SEL, IMAGE_LO and IMAGE_HI.
 ========= ================ ======================================================
 Bits      Field            Meaning
 ========= ================ ======================================================
-12i+0     spare[i].valid   spare row *i* replaces ``row``
-12i+9:1   spare[i].row     logical row (7 bits used for tag and snoop filter)
-12i+10    spare[i].fused   the entry comes from a fuse record
-12i+11    spare[i].cand    fuse candidate (row map, or retire when ``retired``)
-48        col.valid        the spare I/O replaces ``idx``
-55:49     col.idx          failing main I/O
-56        col.fused        the entry comes from a fuse record
-57        col.cand         fuse candidate
+12i+0     spare[i].cand    fuse candidate (row map, or retire when ``retired``)
+12i+1     spare[i].fused   the entry comes from a fuse record
+12i+10:2  spare[i].row     logical row (7 bits used for tag and snoop filter)
+12i+11    spare[i].valid   spare row *i* replaces ``row``
+48        col.cand         fuse candidate
+49        col.fused        the entry comes from a fuse record
+56:50     col.idx          failing main I/O
+57        col.valid        the spare I/O replaces ``idx``
 61:58     retired[i]       spare row *i* is retired and never used
 62        spio_retired     the spare I/O is retired
 63        reserved         0
@@ -426,33 +580,126 @@ TCK cycles, and shifts again to collect the result. An access is refused with
 ``err`` when the ``clk`` domain is in reset, or when the register address is
 unknown. Writes to read-only registers are ignored and are not errors.
 
+APB4 slave
+----------
+
+The field build gives the board controller the registers through an AMBA APB4
+slave on ``i_clk``. PADDR is a byte address and register *w* sits at
+PADDR = 4\ *w*, so STATUS is at 0x008 and IRQ_STATUS at 0x080. The header
+``sw/cnm_mbist_regs.h`` gives software the same map as byte offsets, and a
+test in ``make test`` keeps it equal to ``cnm_pkg``.
+
+A transfer is checked in its setup phase. One that passes is issued to the
+register file, and PREADY stays low until the register file answers. With the
+TAP idle a direct register takes exactly 3 wait states. RESULT, IMAGE_LO,
+IMAGE_HI and the unit blocks take longer, and an access of the TAP in progress
+adds the rest of that access, so a master must not count on a number.
+
+========================================== ========================================
+Transfer                                   Outcome
+========================================== ========================================
+read of a known register                   PRDATA holds the register, PSLVERR 0
+write with PSTRB 1111 and PPROT[0] = 1 to  written, PSLVERR 0
+a known register
+PADDR[1:0] not 00                          PSLVERR, nothing issued, no wait state
+write with PSTRB other than 1111,          PSLVERR, nothing issued, no wait state
+0000 included
+write with PPROT[0] = 0 (unprivileged)     PSLVERR, nothing issued, no wait state
+unknown register, or a field register in   PSLVERR
+the factory build
+ELEM\ *e* write while BUSY                 PSLVERR, nothing written
+access that a unit block refuses           PSLVERR
+========================================== ========================================
+
+Reads are allowed at every PPROT value and ignore PSTRB. PPROT[1] (non-secure)
+and PPROT[2] (instruction) are ignored, because the block has no secure or
+instruction space. A partial write is refused rather than merged, because
+several registers start commands or clear bits, and a read-modify-write there
+would not be atomic. PRDATA is 0 in a write and in every transfer that ends
+with PSLVERR.
+
+The APB and the TAP share one register bus through a fixed-priority arbiter.
+It carries one access at a time from start to answer, so every access is
+atomic and sees a register either before or after another access, never in
+between. When both are pending the order is free as seen at the ports, because
+it depends on when the TCK crossing issues the TAP access. Inside the bus the
+TAP wins when both are presented in the same cycle. For example, if the TAP
+writes 5 to BUDGET while the APB reads BUDGET, the APB read returns either the
+old value or 5, and it returns 5 when the two reach the arbiter together.
+
+Interrupt
+---------
+
+``o_irq`` (field build) is a level. It is high exactly while
+IRQ_STATUS AND IRQ_ENABLE is not zero. An event sets its IRQ_STATUS bit in the
+cycle after it happens, whether or not the bit is enabled, and ``o_irq`` rises
+in that same cycle when the bit is enabled. Writing 1 to an IRQ_STATUS bit
+clears it. Unless another enabled bit is set, ``o_irq`` is then low by the
+cycle in which the clearing APB transfer completes, and the same holds for
+raising it by an IRQ_ENABLE write. An event in the same cycle as the clearing
+write wins. ``o_irq`` is low in reset and after it until an enabled bit is
+set.
+
+==== ================= =========================================================
+Bit  Name              Set when
+==== ================= =========================================================
+0    POWERON_DONE      the power-on flow ends (STATUS.POWERON_DONE rises)
+1    RUN_DONE          a RUN or RELOAD ends
+2    UNREPAIRABLE      an array is found unrepairable
+3    CHAIN_ERR         a chain check fails
+4    FUSE_DONE         fuse programming ends
+5    FUSE_ERR          a fuse read-back differs
+6    PORT_ERR          a tag or snoop-filter request has more than one strobe
+7    CMD_ERR           a command is refused
+8    ONL_REPAIR        an online soft repair is loaded
+9    ONL_ERROR         the online engine writes a log entry
+10   REC_TRIGGER       the recorder triggers
+11   REC_FROZEN        the recorder freezes
+==== ================= =========================================================
+
+Bits 0 to 7 are set by the same events as the STATUS bits of the same name.
+TRANSIENT and FUSE_FULL have no interrupt of their own. FUSE_FULL ends
+programming, so FUSE_DONE is set with it.
+
 Registers
 ---------
 
 32-bit registers at word addresses. Writes to read-only fields are ignored.
+The field build adds IRQ_STATUS, IRQ_ENABLE and the unit blocks. In the
+factory build these addresses are unknown and are refused with ``err``.
 
-======= =========== ===== ====================================================
-Address Name        Reset Fields
-======= =========== ===== ====================================================
-0x000   ID          fixed 0xC0A70100
-0x001   CTRL        0     [0] RUN, [1] FUSE_PROG, [2] RELOAD. Writing 1 starts
-                          the command. Reads 0.
-0x002   STATUS      0     see below
-0x003   BUDGET      16    [5:0] arrays per session. A field value of 0 reads
-                          back 1, above 32 reads back 32.
-0x004   ALGO        2     [2:0] algorithm code, [3] row-fast, [8:4] table
-                          elements (1 to 16)
-0x005   BGSEL       1     [12:0] backgrounds, bit = code
+======= =========== ====== ====================================================
+Address Name        Reset  Fields
+======= =========== ====== ====================================================
+0x000   ID          fixed  0xC0A70100
+0x001   CTRL        0      [0] RUN, [1] FUSE_PROG, [2] RELOAD. Writing 1 starts
+                           the command. Reads 0.
+0x002   STATUS      0      see below
+0x003   BUDGET      16     [5:0] arrays per session. A field value of 0 reads
+                           back 1, above 32 reads back 32.
+0x004   ALGO        2      [2:0] algorithm code, [3] row-fast, [8:4] table
+                           elements (1 to 16)
+0x005   BGSEL       1      [12:0] backgrounds, bit = code
 0x006   RANGE       0xAF00 [7:0] first array id, [15:8] last array id
-0x007   POWERON     0     cycles of the last power-on flow (read-only)
-0x008   FUSE        0     [7:0] slots used, [15:8] bad records (read-only)
-0x009   SEL         0     [7:0] array id for RESULT and IMAGE (above 175
-                          they read undefined values)
-0x00A   RESULT      -     result entry of SEL (read-only)
-0x00B   IMAGE_LO    -     image entry of SEL, bits 31:0 (read-only)
-0x00C   IMAGE_HI    -     image entry of SEL, bits 63:32 (read-only)
-0x010+e ELEMe       0     table element *e* = 0 to 15, layout below
-======= =========== ===== ====================================================
+0x007   POWERON     0      cycles of the last power-on flow (read-only)
+0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
+0x009   SEL         0      [7:0] array id for RESULT and IMAGE (above 175
+                           they read undefined values)
+0x00A   RESULT      -      result entry of SEL (read-only)
+0x00B   IMAGE_LO    -      image entry of SEL, bits 31:0 (read-only)
+0x00C   IMAGE_HI    -      image entry of SEL, bits 63:32 (read-only)
+0x010+e ELEMe       0      table element *e* = 0 to 15, layout below
+0x020   IRQ_STATUS  0      [11:0] interrupt status, write 1 to clear (field
+                           build, see `Interrupt`_)
+0x021   IRQ_ENABLE  0      [11:0] interrupt enable (field build)
+0x040   online      -      online engine block, 0x040 to 0x05F (field build)
+0x060   recorder    -      recorder block, 0x060 to 0x07F (field build)
+======= =========== ====== ====================================================
+
+An access to a unit block is passed to that unit with the word offset
+(address bits 4:0), and the unit's read data and ``err`` are returned. Each
+unit's section lists its registers. An offset that a unit does not list is
+refused with ``err``.
 
 STATUS bits. BUSY, FUNC_READY, POWERON_DONE and FUSE_BUSY show the present
 state. The others are sticky and are cleared by writing 1.
@@ -488,6 +735,276 @@ is refused with CMD_ERR while BUSY or FUSE_BUSY is set, or when first > last or
 last > 175. CTRL.RELOAD loads and checks the chain only. CTRL.FUSE_PROG is
 refused while BUSY or FUSE_BUSY is set.
 
+A RUN and its retests use the element table as it was when the RUN started.
+While BUSY is set, and in the cycles between a RUN or RELOAD write and BUSY
+rising, a write to ELEM\ *e* is refused with ``err`` and changes nothing. The
+table can be read at any time. ALGO can be written while BUSY is set and reads
+back the new value, but a running RUN keeps the algorithm, row-fast choice and
+element count it started with. This holds in both builds.
+
+Coherence-event recorder
+------------------------
+
+The recorder is part of the field build. Each bank presents at most one
+coherence event per cycle on ``i_coh_evt[b]`` (``coh_evt_t``: ``valid``,
+``kind[2:0]``, ``set[6:0]``, ``way[3:0]``, ``own[1:0]``), and the recorder
+never stalls the cache controller. Selected events get sequence numbers, are
+folded into a 32-bit signature and go through a 16-entry FIFO into a record
+RAM of 1,024 records of 64 bits. When the FIFO cannot take an event, the event
+is lost and the recorder writes a loss record in its place, so a reader can
+always tell what is missing. A trigger and a freeze stop recording around an
+interesting point, and software then reads the records through registers.
+
+The unit is ``cnm_recorder``. Its ports are listed here for the unit
+testbench. At the top level the event inputs are ``i_coh_evt`` and the
+interrupts go to IRQ_STATUS bits REC_TRIGGER and REC_FROZEN.
+
+=================== ====== ====================================================
+Port                Dir    Description
+=================== ====== ====================================================
+``i_clk``           in     Cache clock
+``i_rst_n``         in     Reset, active low, synchronous
+``i_evt[b]``        in     Event of bank *b* (``coh_evt_t``)
+``i_reg_req``       in     Register request (``reg_req_t``), word offset in
+                           ``addr[4:0]``, higher address bits ignored
+``o_reg_rsp``       out    Register response (``reg_rsp_t``)
+``o_irq_trigger``   out    One-cycle pulse, the cycle after the trigger point
+``o_irq_frozen``    out    One-cycle pulse, the cycle after the freeze cycle
+=================== ====== ====================================================
+
+Parameters ``EVT_BANKS`` (8), ``FIFO_DEPTH`` (16) and ``RAM_DEPTH`` (1,024)
+set the sizes. Smaller values exist for formal proofs. Both depths must be
+powers of two, and ``FIFO_DEPTH`` must be larger than ``EVT_BANKS``.
+Everything below uses the full sizes.
+
+Capture and numbering
+~~~~~~~~~~~~~~~~~~~~~
+
+Cycle *t* below is the cycle in which an event is on ``i_evt``. The event of
+bank *b* is selected when ``valid`` is high, REC_CTRL.ENABLE is set, and it
+passes every filter:
+
+* bit ``kind`` of the kind mask is set,
+* bit *b* of the bank mask is set,
+* bit ``way`` of the way mask is set,
+* (``set`` XOR REC_SET.VALUE) AND REC_SET.MASK is 0.
+
+A selected event is captured unless the recorder has frozen, that is unless
+*t* is the freeze cycle or later. Captured events receive consecutive 16-bit
+sequence numbers in cycle order and, within a cycle, in bank order (bank 0
+first). The first event captured after reset or RESTART gets 0, and the
+numbers wrap from 65,535 to 0. Lost events use up their numbers like any
+other captured event.
+
+Queueing and loss
+~~~~~~~~~~~~~~~~~
+
+The events captured in cycle *t* are queued in cycle *t* + 1. The room in a
+cycle is 16 minus the entries the FIFO holds at the start of that cycle, so a
+record written in the same cycle does not free its slot until the next one.
+Each cycle the FIFO fills its room in this order:
+
+#. If a loss run is open and the room is at least 1, the loss record of the
+   run takes the first slot, and the run is closed.
+#. The captured events take the remaining slots in bank order.
+#. If the room is 0 while a run is open, every captured event of the cycle
+   joins that run. Otherwise the first event that does not fit opens a new
+   run, and it and every later event of the cycle are lost.
+
+So once a run is open, every event counts as lost until its loss record has
+been queued, even if room appears in between. The loss record carries the
+sequence number of the first lost event and the number of lost events. The
+sequence numbers in the record RAM are therefore contiguous once each loss
+record is expanded into its count. Because the FIFO writes a record every
+cycle while it is not frozen, a run is closed in the cycle after it opens,
+and its count is 1 to 8.
+
+For example, with all eight banks sending every cycle and one free slot
+(room 1) in cycle *q*, event 100 of bank 0 takes the slot and events 101 to
+107 open a run. In cycle *q* + 1 the room is 1 again, the loss record
+(first 101, count 7) takes it, and events 108 to 115 open the next run.
+
+Each entry has a date. A normal record is dated to the cycle its event was
+presented, and a loss record to the cycle after the last event of its run.
+The delta of an entry is its date minus the date of the previous entry queued,
+of either kind, saturating at 4,095. The first entry after reset or RESTART
+has delta 0, and so does every entry after the first among those queued in one
+cycle.
+
+Writing records
+~~~~~~~~~~~~~~~
+
+In every cycle in which the FIFO holds an entry at its start and the recorder
+is not frozen, the oldest entry is written as a record at RAM index WR_PTR,
+and WR_PTR advances by one, from 1,023 to 0. An event captured in cycle *t*
+into an empty FIFO is therefore written in cycle *t* + 2. Two cases stop the
+write of a cycle even though an entry is waiting: the post-trigger count is
+used up (see below), and a FREEZE command takes effect in that cycle. A write
+at index 1,023 sets REC_STATUS.WRAPPED. The RAM is a ring, so after a wrap the
+oldest records are overwritten.
+
+==================== ========== ============================================
+Bits                 Normal     Loss record
+==================== ========== ============================================
+15:0                 sequence   sequence number of the first lost event
+27:16                delta      delta
+31:28                0          0
+39:32                0          count of lost events
+43:40                0          0
+45:44                ``own``    0
+49:46                ``way``    0
+56:50                ``set``    0
+59:57                ``kind``   0
+62:60                bank       0
+63                   0          1
+==================== ========== ============================================
+
+Bits 62:44 of a normal record hold the event in the layout that REC_TRIG_VAL
+and REC_TRIG_MSK use in their bits 18:0.
+
+Signature
+~~~~~~~~~
+
+In every cycle in which at least one event is captured (lost events
+included), the MISR of the signature unit folds one 32-bit word *w*. For each
+captured event, a 20-bit value is formed with bit 19 set to 1 and bits 18:0
+holding the event in the REC_TRIG_VAL layout (bank, kind, set, way, own). The
+value is zero-extended to 32 bits and rotated left by 4 times the bank number,
+and *w* is the XOR of these words over the cycle's captured events. Bit *i*
+of *w* is MISR input y\ *i*, as in `Signature unit`_. The polynomial is
+x^32 + x^22 + x^2 + x + 1 (0x8020_0003 in the tap form of ``cnm_misr``), the
+start value after reset and RESTART is 0, and bit *i* of the MISR register is
+stage q(\ *i* + 1). Cycles without a captured event leave the MISR unchanged.
+Two runs that present the same events, grouped into cycles in the same way,
+give the same MISR whatever idle cycles lie between the groups.
+
+Trigger and freeze
+~~~~~~~~~~~~~~~~~~
+
+The trigger event is the first captured event, in sequence order, that matches
+REC_TRIG_VAL under REC_TRIG_MSK (every bit set in the mask must equal the
+value) while REC_CTRL.TRIG_EN is set in the cycle the event is presented.
+Later matches are ignored until RESTART. The trigger record is the record of
+that event, or the loss record of its run if the event was lost.
+
+The trigger point is the first of these, after reset or RESTART and while the
+recorder is not frozen:
+
+* the cycle in which the trigger record is about to be written (it is the
+  oldest entry, and no FREEZE command takes effect in that cycle),
+* the cycle in which a TRIGGER command takes effect.
+
+At the trigger point REC_STATUS.TRIGGERED is set, the recorder keeps the
+number of pre-trigger records, min(PRE, records written so far), and takes
+POST. It then writes POST more records, counting the trigger record as the
+first, and freezes in the cycle in which it writes the last. With POST = 0 it
+freezes at the trigger point and writes nothing in that cycle. PRE and POST
+are read at the trigger point only.
+
+A FREEZE command freezes the recorder in the cycle in which it takes effect,
+and no record is written in that cycle. After the freeze cycle no record is
+written, events are not captured, and the sequence number, the MISR and
+REC_LOSS stay as they are. Entries still in the FIFO and an open loss run
+are never written. REC_STATUS.FROZEN reads 1 from the cycle after the freeze
+cycle. Only RESTART or reset leaves the frozen state.
+
+Clearing REC_CTRL.ENABLE stops capture but not the FIFO: queued entries and a pending
+loss record are still written, and they count towards POST.
+
+Readout
+~~~~~~~
+
+While frozen, the readout window holds the last *W* records written, oldest
+first. If the recorder triggered, *W* = min(pre-trigger records kept + records
+written from the trigger point on, 1,024). Otherwise *W* = min(records
+written, 1,024). The window entry *i* is the record at RAM index (WR_PTR - *W*
++ *i*) mod 1,024, so with a trigger record, entry number "pre-trigger records
+kept" is the trigger record. REC_COUNT.WINDOW shows *W* at any time. RD_LO and
+RD_HI return bits 31:0 and 63:32 of window entry RD_INDEX. They answer with
+``err`` and data 0 when the recorder is not frozen or RD_INDEX is *W* or more.
+
+For example, with PRE = 4 and POST = 3, after 10 records (indices 0 to 9) the
+record at index 10 is the trigger record. The recorder writes indices 10, 11
+and 12 and freezes. *W* = 4 + 3 = 7, and window entries 0 to 6 are indices 6
+to 12.
+
+Registers
+~~~~~~~~~
+
+The recorder answers the register addresses 0x060 to 0x07F itself. Every
+access is acknowledged one cycle after the recorder sees the request, or two
+cycles for RD_LO and RD_HI. A write takes effect in the cycle of its
+acknowledge: filters and enables apply to events presented in that cycle and
+later, and a TRIGGER or FREEZE command takes effect in that cycle. A read
+returns the value in the cycle the request is seen. Writes to read-only
+registers are ignored. An unknown offset (0x0F to 0x1F) is answered with
+``err``. No access is acknowledged during reset.
+
+======= ============ ========== =================================================
+Address Name         Reset      Fields
+======= ============ ========== =================================================
+0x060   REC_CTRL     0          [0] ENABLE, [1] TRIG_EN, [4] TRIGGER, [5] FREEZE,
+                                [6] RESTART. Bits 4 to 6 start the command when
+                                written 1 and read 0.
+0x061   REC_STATUS   0          [0] FROZEN, [1] TRIGGERED, [2] WRAPPED, [3] LOSS
+                                (an event was lost), [25:16] WR_PTR (read-only)
+0x062   REC_FILTER   0xFFFFFFFF [7:0] kind mask, [15:8] bank mask, [31:16] way
+                                mask
+0x063   REC_SET      0          [6:0] VALUE, [14:8] MASK
+0x064   REC_TRIG_VAL 0          [1:0] own, [5:2] way, [12:6] set, [15:13] kind,
+                                [18:16] bank
+0x065   REC_TRIG_MSK 0          the same fields, 1 = compare this bit
+0x066   REC_PRE      0          [9:0] pre-trigger records
+0x067   REC_POST     0          [9:0] post-trigger records
+0x068   REC_COUNT    0          [10:0] RECORDS written, saturating at 1,024,
+                                [26:16] WINDOW *W* (read-only)
+0x069   REC_LOSS     0          [15:0] lost events, saturating at 65,535
+                                (read-only)
+0x06A   REC_SEQ      0          [15:0] next sequence number (read-only)
+0x06B   REC_MISR     0          signature (read-only)
+0x06C   REC_RD_INDEX 0          [9:0] window entry for RD_LO and RD_HI
+0x06D   REC_RD_LO    -          bits 31:0 of the window entry (read-only)
+0x06E   REC_RD_HI    -          bits 63:32 of the window entry (read-only)
+======= ============ ========== =================================================
+
+RESTART clears the FIFO, the open loss run, the sequence number, the MISR,
+WR_PTR, RECORDS, the window, REC_LOSS and the FROZEN, TRIGGERED, WRAPPED and
+LOSS bits at the end of its acknowledge cycle, and re-arms the trigger. It
+keeps the other registers and does not clear the RAM. The first event of the
+new run is one presented in the cycle after the acknowledge. Reset does the
+same and also returns every register to its reset value.
+
+When several things happen in one cycle, the outcome is this.
+
+====================================================== ==========================================
+Case                                                   Outcome
+====================================================== ==========================================
+TRIGGER command while the trigger record is the oldest one trigger point, the same in both cases
+entry
+FREEZE command while the trigger record is the oldest  freeze, nothing written, not triggered
+entry
+TRIGGER and FREEZE in one REC_CTRL write               trigger point and freeze in that cycle,
+                                                       *W* = pre-trigger records kept
+RESTART with TRIGGER or FREEZE in one write            RESTART alone, ENABLE and TRIG_EN take
+                                                       the written values
+Trigger point with POST = 0                            freeze at once, nothing written, both
+                                                       interrupts in the next cycle
+Last post-trigger record written at index 1,023        written, WRAPPED and FROZEN set, WR_PTR 0,
+                                                       the window ends at index 1,023
+Trigger event lost                                     its loss record is the trigger record
+Loss run open at the freeze                            its loss record is never written,
+                                                       REC_LOSS counts its events
+Events presented in the freeze cycle                   not captured, no sequence number or MISR
+TRIGGER or FREEZE while frozen, TRIGGER after the      ignored, no interrupt
+trigger point
+Filter, SET or ENABLE write in the cycle of an event   the new value applies to that event
+RD_LO or RD_HI read while not frozen                   ``err``, data 0
+====================================================== ==========================================
+
+Sizes. The sequence number has 16 bits and wraps, the delta has 12 bits and
+saturates, REC_LOSS has 16 bits and saturates, and WR_PTR, PRE and POST have
+10 bits. The record RAM is four 256 x 64 macros behind the RAM wrapper.
+
 Where requests meet
 -------------------
 
@@ -506,6 +1023,17 @@ TAP reset while its access is in flight in ``clk``    dropped if not yet issued,
 RUN, RELOAD or FUSE_PROG while busy                   refused, CMD_ERR
 Register write to STATUS sticky bit while it is set   the write of 1 clears it; an event in the
 again in the same cycle                               same cycle wins and keeps it set
+TAP and APB accesses pending at once                  carried out one after the other, each
+                                                      atomic, order free
+TAP and APB accesses presented to the register bus    the TAP access first, the APB access
+in the same cycle                                     directly after it
+APB transfer while ``clk`` is in reset                PREADY low until the reset ends, then
+                                                      PSLVERR, nothing issued
+ELEM\ *e* write while BUSY                            refused with ``err`` or PSLVERR, the table
+                                                      is unchanged
+ALGO write while BUSY                                 stored, used from the next RUN
+IRQ_STATUS write of 1 to a bit whose event comes in   the event wins and the bit stays set
+the same cycle
 ===================================================== =========================================
 
 Resets of one domain
@@ -518,15 +1046,252 @@ record. The TAP keeps its state. TAP accesses during the reset and until the
 ``clk`` side has left it are refused with ``err``. The first TAP access whose
 Update-DR comes after the reset has ended is carried out.
 
+In the field build the APB slave is part of the ``clk`` domain. It holds
+PREADY low while ``i_rst_n`` is low, so no transfer is accepted then. A
+transfer that was in its access phase when the reset began, or whose setup
+phase fell in the reset, completes with PSLVERR in the first cycles after the
+reset and is not issued. A write that the register file had taken before the
+reset is undone by the reset. A transfer whose setup phase is in the first
+cycle after ``i_rst_n`` rises, or later, is carried out. ``o_irq`` is low
+during the reset, IRQ_ENABLE and IRQ_STATUS are cleared, and the online
+engine and the recorder are reset with their register blocks.
+
 ``i_trst_n`` alone. The TAP controller goes to Test-Logic-Reset with IDCODE
 selected, without needing TCK. A register access that has not yet been issued
-on ``clk`` is dropped. The ``clk`` domain and the ports are not affected.
+on ``clk`` is dropped. The ``clk`` domain and the ports are not affected, and
+APB transfers go on as before.
 
-Online test rules for the field build
--------------------------------------
+Online test
+-----------
 
-The online test engine is not built yet. These rules are settled now because
-they change what a user of the field build can observe.
+In the field build the online engine tests the data arrays while the cache
+runs. It tests one array at a time, and the array under test is called the
+slice: one way of one bank. Tag and snoop-filter arrays are tested offline
+only. The engine reaches the array through the bank's data port, in cycles
+the controller leaves idle or, after a wait, in one stolen cycle, so the cache
+keeps its contents and keeps running. The engine works only while the ports
+are functional, from ``o_func_ready`` on.
+
+Slice selection
+~~~~~~~~~~~~~~~
+
+The engine scans the array ids 0 to 127 (``bank*16 + way``) upwards and
+wraps around, one id per cycle, and stops on an id whose bit is set in
+``ONL_MASK``. When ``ONL_INTERVAL`` cycles have passed since the previous
+slice ended (or since ``ONL_CTRL.EN`` was set), it takes that array and moves
+the scan on by one. An array that is not initialized is skipped with a
+``NOT_INIT`` log entry, and the skip counts as a slice start for the interval.
+With no bit set in the mask the engine stays idle.
+
+An array counts as initialized when every word holds data that was written to
+it. All 128 arrays become initialized when the power-on flow ends, because
+the flow writes every word. Any later offline operation (CTRL.RUN or
+CTRL.RELOAD) leaves the contents undefined, so it clears every bit.
+Software sets bits again through ``ONL_INIT`` once it has rewritten a way.
+Writing ``ONL_INIT`` while an offline operation starts is not useful, since
+the operation wins.
+
+Transparent algorithms
+~~~~~~~~~~~~~~~~~~~~~~
+
+A slice runs the transparent form of the algorithm in ``ONL_CTRL.ALG``. The
+initial write element is dropped, and every operation reads or writes the
+word's own content *x* or its inverse. Either-direction elements run
+upwards.
+
+=========== ================================================== ====== ======
+ALG         Transparent elements                               Reads  Writes
+=========== ================================================== ====== ======
+0 MATS+     ⇑(rx,w~x) ⇓(r~x,wx)                                2      2
+1 March X   ⇑(rx,w~x) ⇓(r~x,wx) ⇑(rx)                          3      2
+2 March C-  ⇑(rx,w~x) ⇑(r~x,wx) ⇓(rx,w~x) ⇓(r~x,wx) ⇑(rx)      5      4
+3 March B   ⇑(rx,w~x,r~x,wx,rx,w~x) ⇑(r~x,wx,w~x)              6      10
+            ⇓(r~x,wx,w~x,wx) ⇓(rx,w~x,wx)
+=========== ================================================== ====== ======
+
+Reads and writes are counted per word. Every element starts with a read, and
+that first read gives the true word *x*, which the engine holds for the
+element's writes.
+
+Passes of a run
+~~~~~~~~~~~~~~~
+
+A run is a prediction pass followed by a test pass.
+
+1. The prediction pass issues the reads of the algorithm in order, without
+   writing, and folds each word read into the prediction MISR. The first
+   read of every word also stores the word's 8-bit hash in the hash RAM.
+2. The test pass runs the algorithm. Each read is XORed with its expected
+   polarity (all ones for r~x), folded into the test MISR and checked against
+   the stored hash. The first word whose hash differs is the located address.
+   Each write is read back at once, and the read-back is not compacted.
+3. The two signatures are compared.
+
+A clean run of a slice therefore takes 2R + 2W engine operations per word
+(R reads and W writes from the table above). For March C- on a 512-word
+array this is 18 x 512 = 9,216 operations.
+
+Both MISRs are ``cnm_misr`` of width 32 with the polynomial of tap form
+0x80200003 and seed 0, stepped once per compacted read. Fold bit *i* of the
+MISR input is the XOR of word bits *j* with *j* mod 32 = *i*, and of word bit
+32(*i* mod 4) + (*i* + 1) mod 32. Hash bit *i* is the XOR of word bits *j*
+with *j* mod 8 = *i*, and of word bit 8\ *i* + (*i* + 1) mod 8. Each output
+bit thus takes an odd number of data bits (5 and 17).
+
+A read-back that differs from the word written stops the test pass at once.
+The engine pins the true word it holds (see `Rules at the data port`_), the
+address becomes the located address, and the inverted words are restored
+before the engine goes on.
+
+Runs of a slice
+~~~~~~~~~~~~~~~
+
+============================================ =====================================
+Result of the run                            Next step
+============================================ =====================================
+Main run, signatures equal, nothing located  Slice ends, no log entry
+Main run, located address                    Retest of that address
+Main run, signatures differ, nothing located Locating rerun (a second main run)
+Locating rerun, located address              Retest of that address
+Locating rerun, nothing located              ``UNLOCATED`` logged, slice ends
+Retest, same nonzero difference twice        Soft repair of the address
+Retest, any other pair of differences        ``TRANSIENT`` logged, slice ends
+============================================ =====================================
+
+The retest runs the slice twice more with compaction restricted to the
+located address: the prediction pass reads only that word, and the test pass
+runs over the whole way but folds only reads of that word. The difference of
+a run is the XOR of its two signatures. A pinned word is written back in true
+polarity at the start of each retest run, and its prediction uses the pinned
+value. Read-back mismatches in a retest do not stop the pass.
+
+Soft repair
+~~~~~~~~~~~
+
+A hard address *a* of array *id* is repaired as follows.
+
+1. The engine waits until fuse programming is idle, because the fuse
+   controller also updates the repair image, and takes the way lock if it
+   does not hold it yet.
+2. It reads the image entry of *id*. The row's current spare is the valid,
+   not retired entry for row *a*, if any. A free spare is neither valid nor
+   retired. The lowest free spare is taken.
+3. Unless the true word is pinned already, it reads word *a* and pins it.
+   Functional reads of *a* are served from the pinned word from then on.
+4. It loads the collar in one cycle (``o_entry_load``): the new spare is set
+   to row *a*, and the row's current spare, if any, is cleared.
+5. Three cycles later it writes ~x to *a*, reads it back, writes *x* and
+   reads it back, all through the new remap. The second write leaves the
+   true word in the spare row.
+6. If both read-backs match, it writes the image entry back (below),
+   releases the pinned word, pulses the repair interrupt and logs
+   ``REPAIRED``. If one differs, the spare is marked failed and the engine
+   goes back to step 2 with the next free spare, whose load clears the failed
+   one.
+
+Image entry after a repair:
+
+============================== ===============================================
+Entry                          New value
+============================== ===============================================
+new spare                      valid, row *a*, not fused, fuse candidate
+row's old spare                retired and fuse candidate, so the next fuse
+                               programming writes a retire record. Its valid,
+                               row and fused bits are kept.
+each spare that failed step 5  retired and fuse candidate
+============================== ===============================================
+
+With no free spare at step 2, ``UNREPAIRABLE`` is logged. If spares failed
+their test first, their retirement is written to the image, and a row that was
+on a spare gets that spare loaded back. A row that was not on a spare keeps
+the last spare tried in its collar until the next chain load, which no longer
+uses it because the image marks it retired.
+
+Aborts, restore and the way lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A functional write to the way under test during a prediction or test pass is
+a write hit. It aborts the run. After a test pass the restore walks the way
+(see `Rules at the data port`_), and the run starts again from its prediction
+pass. The aborts of all runs of a slice are counted together. When
+``ONL_RETRY`` aborts have been counted (at once when ``ONL_RETRY`` is 0), the
+next attempt waits for the way lock, and the lock is then kept to the end of
+the slice. The handshake and the timeout are in `Way lock`_. A lock timeout
+logs ``LOCK_TIMEOUT`` and ends the slice.
+
+A pinned word is written back in true polarity at the end of every slice that
+did not repair it. An offline operation or a reset ends a slice at once: the
+engine drops its operation and the lock request, the ports forget the slice
+and nothing is restored, because the offline operation leaves the contents
+undefined. Clearing ``ONL_CTRL.EN`` lets the running slice finish.
+
+Log and interrupts
+~~~~~~~~~~~~~~~~~~
+
+Each slice writes at most one log entry, except skipped arrays, which write
+one each. The log is an 8-entry FIFO, read through ``ONL_LOG``. An entry that
+finds it full is counted in ``ONL_LOG_STATUS`` and dropped.
+
+============== ==== ===================================== =====================
+Kind           Code Written when                          Address
+============== ==== ===================================== =====================
+NOT_INIT       1    an enabled array is not initialized   0
+TRANSIENT      2    the retests differ                    located address
+UNLOCATED      3    the locating rerun located nothing    0
+LOCK_TIMEOUT   4    the way lock was not granted in time  0, or the address
+                                                          under repair
+UNREPAIRABLE   5    no usable spare was left              located address
+REPAIRED       6    a soft repair was loaded              located address
+============== ==== ===================================== =====================
+
+Every entry other than ``REPAIRED`` pulses the error event (IRQ_STATUS bit 9,
+ONL_ERROR), and a repair pulses the repair event (bit 8, ONL_REPAIR) one cycle
+after its image write is granted.
+
+Registers
+~~~~~~~~~
+
+The engine's registers sit at word addresses 0x040 to 0x05F. An offset that
+is not listed answers with ``err``. Writes to read-only registers are ignored.
+
+======= =============== ========== ================================================
+Address Name            Reset      Fields
+======= =============== ========== ================================================
+0x040   ONL_CTRL        0x4        [0] EN, [2:1] ALG
+0x041+i ONL_MASKi       0xFFFFFFFF bit *j* enables array 32\ *i* + *j*, *i* = 0 to 3
+0x045   ONL_INTERVAL    4096       [23:0] cycles from a slice end to the next start
+0x046   ONL_STARVE      4          [7:0] starvation interval, 0 stores 1
+0x047   ONL_RETRY       3          [3:0] aborts before the way lock
+0x048   ONL_TIMEOUT     0x100000   [23:0] lock timeout in cycles, 0 stores 1
+0x049   ONL_STATUS      0          read-only: [3:0] state, [10:4] array of the
+                                   slice, [11] in a slice, [12] way locked,
+                                   [13] a word is pinned
+0x04A   ONL_SLICES      0          [15:0] slices ended, [31:16] aborts. Both
+                                   saturate, a write clears both.
+0x04B   ONL_COUNTS      0          log entries by kind, saturating at 255:
+                                   [7:0] REPAIRED, [15:8] TRANSIENT, [23:16]
+                                   UNLOCATED, LOCK_TIMEOUT and UNREPAIRABLE,
+                                   [31:24] NOT_INIT. A write clears all four.
+0x04C   ONL_LOG_STATUS  0          [3:0] entries held, [15:8] entries lost
+                                   (saturating). A write clears the lost count.
+0x04D   ONL_LOG         0          read pops the oldest entry: [31] valid,
+                                   [26:24] kind, [22:16] array, [8:0] address.
+                                   Reads 0 when empty.
+0x050+i ONL_INITi       0          initialized bit of array 32\ *i* + *j*, *i* = 0
+                                   to 3 (see `Slice selection`_)
+======= =============== ========== ================================================
+
+ALG is taken when a slice starts, and every other setting acts at once. The
+STATUS state codes are 0 idle, 1 waiting for the
+interval, 2 run start, 3 waiting for the lock, 4 prediction pass, 5 test pass,
+6 restore, 7 signature check, 8 pinned word write-back, 9 soft repair, 10 slice
+end and 11 lock release.
+
+Rules at the data port
+~~~~~~~~~~~~~~~~~~~~~~
+
+These rules were settled with the protocol models (see `Way lock`_), and they
+say what the controller sees on the data port of the bank under test.
 
 * Every write of the online engine is read back while the engine still holds
   the true word. On a mismatch the engine keeps the true word, serves
@@ -542,3 +1307,219 @@ they change what a user of the field build can observe.
   stored in true polarity, cancels the engine's pending write to that word and
   counts the word as restored, so a restore ends within a bounded number of
   engine cycles whatever the write traffic.
+* The bank port under test keeps, for the target way, the element's pointer
+  and direction, the polarity of words the element has not reached yet, the
+  polarity of words it has passed, and a current-word register (address and
+  polarity). A functional read or write of the target way is corrected by the
+  current-word polarity when it addresses that word, and otherwise by the side
+  of the pointer it falls on. Every engine write to the current word flips its
+  polarity, and when the pointer moves on, the word it leaves must hold the
+  passed polarity.
+* The engine takes the data port only in a cycle without a functional
+  request. After ``ONL_STARVE`` cycles in a row in which it wanted the port and
+  did not get it, it takes the next one, and the functional request of that
+  cycle sees ``ready`` low. That request must stay presented unchanged and is
+  taken in the following cycle, because the engine never takes two cycles in a
+  row this way.
+* The engine's first read of a word in an element gives the held true word
+  (read data corrected by the word's polarity). The engine writes from it no
+  earlier than the cycle after the read data returns. There is no bypass from
+  read data to write data.
+* A write hit is stored with the polarity the tables give that word in the
+  write's cycle. In the same cycle the engine drops its held word, any engine
+  read returning in that cycle and its next write. The restore then walks the
+  way from word 0 upwards. Words below the restore pointer are in true
+  polarity, and the others keep the polarity the slice tables give them.
+
+Where the engine and other requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of the way lock are in its own table below. These are the others.
+
+=============================================== ===============================================
+Case                                            Outcome
+=============================================== ===============================================
+Read of a pinned word                           Returns the pinned true word, also while its
+                                                row moves to a spare
+Write of a pinned word                          Stored in the array as any write, and the pinned
+                                                word takes the new value
+Write hit during a prediction pass              The run aborts and restarts, nothing to restore
+Write to the way under test between runs, or    No abort. It is stored with the polarity of the
+while the engine waits for the lock             tables, which is true in those phases.
+Write of the word during its pinned write-back  The device write wins and the engine's write is
+                                                dropped
+Engine operation in a stolen cycle              ``ready`` is low for that one cycle on the bank,
+                                                whichever way the request was for
+Offline operation or ``i_rst_n`` during a slice The slice ends at once without a log entry, the
+                                                lock request drops and every bit of
+                                                ``ONL_INIT`` is cleared (reset clears the
+                                                registers too)
+Fuse programming when a repair starts           The repair waits for it to end before it takes
+                                                the image
+Write of ``ONL_CTRL``, mask or interval during  Used from the next slice on. Clearing EN lets the
+a slice                                         running slice finish.
+Read of ``ONL_LOG`` when it is empty            Returns 0 and pops nothing
+A log entry while ``ONL_LOG`` is read           The read pops first, so a full log takes the
+                                                entry
+=============================================== ===============================================
+
+Way lock
+--------
+
+A write hit aborts an online slice, so a way that the device writes often
+would never finish its test. After ``ONL_RETRY`` aborted attempts of one
+slice, the engine asks the cache controller to keep writes and fills off that
+way for one slice. Each bank has its own lock port, and the lock covers one
+way of that bank.
+
+========================= ====== ==============================================
+Port                      Dir    Description
+========================= ====== ==============================================
+``o_lock_req[b]``         out    Lock request of bank *b* (``lock_req_t``):
+                                 ``req`` and ``way``. ``way`` is stable while
+                                 ``req`` is high.
+``i_lock_gnt[b]``         in     Grant of bank *b*, one bit
+========================= ====== ==============================================
+
+Handshake
+~~~~~~~~~
+
+The restore of the last aborted attempt has finished before ``req`` rises, so
+every word of the way is in true polarity while the engine waits. Take cycle
+*r* as the cycle in which ``req`` rises for way 7 of bank 2:
+
+=================== ===== ===== ==============================================
+Cycle               req   gnt   What happens
+=================== ===== ===== ==============================================
+*r*                 1     0     The controller sees the request and from now on
+                                issues no new write or fill to way 7.
+*r* + 1 to *g* - 1  1     0     Writes and fills to way 7 already in flight are
+                                taken by the data port. Reads, snoops and
+                                accesses to other ways go on.
+*g*                 1     1     The controller grants, no earlier than the
+                                cycle after its last write to way 7 was taken.
+*g* + 1 to *e* - 1  1     1     The engine runs the slice. No functional write
+                                or fill reaches way 7.
+*e*                 0     1     The engine releases at the end of the slice.
+*e* + 1             0     0     The controller drops ``gnt`` and may write way
+                                7 again.
+*e* + 2             0/1   0     Earliest cycle for a new request.
+=================== ===== ===== ==============================================
+
+A write or fill counts as in flight when the controller committed it before
+it saw ``req``. A request that the data port held off with ``ready`` low is in
+flight too. It must stay presented and be taken before the grant, because the
+controller can neither withdraw it nor let it through under the lock.
+
+The lock timeout (``ONL_TIMEOUT``) counts from cycle *r* and stops when the
+engine sees ``gnt`` high. If ``gnt`` is still low in cycle *r* +
+``ONL_TIMEOUT`` - 1, the engine drops ``req`` in cycle *r* + ``ONL_TIMEOUT``,
+logs ``LOG_LOCK_TIMEOUT`` and skips the slice. There is nothing to restore
+then, because nothing was inverted under the request. Once granted, the slice
+runs to its end without a time limit.
+
+Three rules keep a request and a grant from crossing:
+
+* The controller raises ``gnt`` only in a cycle in which it sees ``req`` high,
+  and drops it in the cycle after it sees ``req`` low. This holds also when
+  ``req`` falls before any grant (a timeout), so a grant raised in the cycle
+  of the release is high for exactly one cycle.
+* The engine ignores ``gnt`` while its own ``req`` is low.
+* After dropping ``req``, the engine keeps it low until it has seen ``gnt``
+  low in a cycle after the drop, and for at least two cycles.
+
+Where requests meet on the way under test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============================================== ===============================================
+Case                                            Outcome
+=============================================== ===============================================
+Write or fill while the slice runs unlocked     Stored polarity-corrected, so later reads see
+                                                it. The slice aborts and is restored, then
+                                                retried or locked.
+Write during the restore to the word the engine Stored in true polarity. The engine's write to
+has read and not yet written back               that word is cancelled and the word counts as
+                                                restored.
+Write during the restore to any other word      Stored polarity-corrected. The restore reaches
+                                                it later and leaves it true.
+Write or fill in flight when ``req`` rises      Taken normally and stored true, with no abort.
+                                                The grant waits for it.
+Write held by ``ready`` low when ``req`` rises  In flight. Taken in the next cycle, before the
+                                                grant.
+New write or fill after the controller sees     Held by the controller until the cycle after
+``req``                                         ``gnt`` drops.
+Read or snoop, with or without the lock         Served and returns the last functional write,
+                                                also for a word in mid read-invert-write. It
+                                                waits at most one cycle for the engine.
+Access to another way of the bank               Not affected by the lock. It can wait one cycle
+                                                for the engine like any other request.
+``gnt`` rises in the cycle ``req`` falls on     The engine ignores the grant, the slice is
+a timeout                                       skipped and logged, and ``gnt`` is low one cycle
+                                                later.
+Functional write to the way while ``gnt`` is    A controller error. The port still stores it
+high                                            polarity-corrected, and the slice aborts and
+                                                restores as on a write hit.
+=============================================== ===============================================
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+Two Murphi models in ``dv/model`` check these rules. ``make model`` builds
+and runs both with rumur and the C compiler, outside CI, and fails when
+either tool is missing or a model runs past five minutes. The first model has the engine, the bank port
+and the controller exchange the edges of ``req`` and ``gnt`` as messages, with
+writes to the way arriving without bound. A message that a state does not
+expect is an error. The second model steps the bank port's online state one
+clock at a time against every functional request sequence, with a March B
+slice, a write hit at any point and the restore.
+
+=================== =============================== ========= ======== =====
+Model               Size                            States    Rules    Time
+=================== =============================== ========= ======== =====
+``cnm_waylock``     2 words, 1-bit data, 2 retries, 46,152    121,096  < 1 s
+                    2 writes in flight, timeout 2,
+                    starvation 2
+``cnm_online_port`` 3 words, 1-bit data, March B,   33,344    190,382  2 s
+                    starvation 2
+=================== =============================== ========= ======== =====
+
+Both check that a functional read always sees the last functional write and
+that the stored polarity of every word matches the port's tables. The first
+also checks that no engine operation runs under the lock unless the
+controller has granted and has no write in flight, that every word is true
+between slices, and that a slice ends within its retry bound (``ONL_RETRY``
+attempts and their restores, the timeout and one locked slice). The second
+also checks that every engine read matches the held true word, that no
+functional request waits two cycles in a row, and that the pointer leaves
+every word in the passed polarity. In both, a slice end must stay reachable
+from every state, and a state with no way forward is an error.
+
+While the models were written, these cases failed and settled the rules
+above:
+
+* Grant crossing a timeout. The engine timed out and dropped ``req`` in the
+  cycle the controller granted, then started the next attempt and took the
+  old grant as its own while the controller was writing the way again. This
+  gave the three crossing rules.
+* Release before grant. The baseline protocol did not say what the
+  controller does when ``req`` falls before ``gnt`` rises. It now drops any
+  grant and returns to normal writes.
+* Restore re-reads. When a write to the word under restore made the engine
+  read that word again, a write every starvation interval kept the restore
+  going past the retry bound. This confirms the restore rule of the online
+  test rules.
+* Stalled write at the end of a restore. When the lock took effect in the
+  cycle of the last restore write, a write held by ``ready`` low could neither be
+  taken nor withdrawn and the port stopped. A held request therefore counts
+  as in flight.
+* Without the current-word register, the second write of a March B element
+  to one word left the tables wrong within a few cycles.
+
+The models leave out the prediction pass, the MISR, the hash, retests, soft
+repair, faults, resets and more than one bank or way. Fills are modelled as
+writes, and reads in the first model are checked on every state instead of
+being sent as messages. The first model runs two read-invert passes per
+attempt instead of a March element. The second model takes the grant as one
+step once no write is held, and leaves the handshake to the first model. Its
+progress check is reachability, so the bound on a slice comes from the first
+model only, counted in engine operations rather than cycles.

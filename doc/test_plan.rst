@@ -34,6 +34,35 @@ tb_cnm_repair_dist Chain load and check, a broken chain, image port arbitration
 tb_cnm_result_file Clear, writes and reads under reset
 access_path        Every TAP instruction, IDCODE, BYPASS length, register map,
                    each domain's reset alone in mid-access, stopped TCK at trst_n
+regs_apb           APB4 slave, arbiter and field registers: wait states, every
+                   PSLVERR case, each PSTRB and PPROT value, TAP and APB accesses to
+                   one register at offsets of -2 to 2 cycles, the element table lock,
+                   interrupt status, enable and line, reset in mid-transfer and a
+                   transfer in the first cycle after reset
+regs_header        The software register header against ``cnm_pkg``, through DPI-C
+tb_cnm_recorder    Every record write checked in its cycle against a model of the
+                   specification, and every readout window: random bursts,
+                   sustained overload, eight banks into one free slot (R9),
+                   filters, trigger with pre- and post-counts, software freeze,
+                   wrap on the freeze cycle, a lost trigger event, equal and
+                   changed MISR runs, reset in mid-traffic. The ``rec_small``
+                   lines repeat them at 2 banks, 4 slots and 16 records.
+online             Online engine and the eight online ports at a depth of 16 words,
+                   with random traffic whose every read is checked against the last
+                   write and every tested word checked at the end: clean slices of
+                   each algorithm with their exact operation count; a stuck-at,
+                   transition, inversion coupling and decoder fault found and
+                   soft-repaired; a one-off read error logged transient; snoops
+                   inside each read-invert-write; a write hit after half the way is
+                   inverted, then a write into one word of the restore or into every
+                   word it reads (R16); March B with a
+                   snoop after every operation on a word and a write hit between
+                   each pair (R1), and hits while the engine's write waits; random
+                   hits up to the lock; a failing spare, a row already on a spare
+                   (R3), no spare left; reset and an offline run mid-slice; lock
+                   timeouts and a grant crossing the release (R10); the registers
+                   and log. The ``online_bank`` lines repeat six of them with the
+                   real bank port, its collars and the fault-injecting macros.
 ================== ==================================================================
 
 Top-level tests
@@ -44,21 +73,227 @@ controller BFM, the eFuse model and the fault-injecting SRAM models, and check
 every result against the reference model. They are listed in
 ``dv/top/tests.txt``, ``dv/topmarch/tests.txt`` and ``dv/vinfra/tests.txt``.
 
-Planned for the field build
----------------------------
+Field build
+~~~~~~~~~~~
 
-These cases cover rules already in the specification for units that are not
-built yet. They are not tests yet.
+The field-build tests in ``dv/field`` drive ``cnm_mbist_field`` through the
+same TAP, cache controller and eFuse models, plus an APB4 requester with a
+checker of the slave's side, a coherence-event source that never stalls and a
+way-lock responder. The register map, the interrupt and the recorder are
+predicted by ``dv/ref/cnm_ref_field_pkg.sv``, which runs the recorder cycle
+by cycle from the events the source logged and the cycles of each register
+write. A command given while events flow can take effect in any cycle of its
+APB transfer, so the recorder check tries every cycle of that span and needs
+one placement that matches the whole readout.
 
-* Online March B slice with a snoop and a write hit between every pair of
-  operations on one word, checked against the model (R1).
-* A transition fault that lets a cell rise but not fall, hit by an online
-  slice: functional reads keep returning the last functional write, and the
-  spare row receives the true word (R13).
-* An address-decoder fault that makes a word read fully inverted in an online
-  slice: the signatures differ, the locating rerun finds the address and the
-  row is repaired (R15).
-* A restore with the device writing the word under restore at least once per
-  starvation interval: the slice ends within its retry bound (R16).
-* Recorder loss runs under saturating eight-bank bursts, with contiguous
-  sequence numbers (R9). Way-lock grant under unbounded writes (R10).
+================== ==================================================================
+Test               What it shows
+================== ==================================================================
+field_regs         Reset values, writes through one port read back through the
+                   other, three wait states for a direct register, and APB and TAP
+                   streams at once on their own registers and on BUDGET
+field_apb_errors   Misaligned PADDR, every partial PSTRB, unprivileged PPROT,
+                   unknown registers on both ports, the recorder's refusals, and
+                   ELEM writes from the RUN write on while BUSY, with PRDATA 0 and
+                   no wait state where the slave checks in the setup phase
+field_irq          POWERON_DONE, CMD_ERR, PORT_ERR, RUN_DONE after RUN and RELOAD,
+                   FUSE_DONE, UNREPAIRABLE and FUSE_ERR: status set while masked,
+                   ``o_irq`` one cycle after the enable and the clear
+field_offline      Power-on with a seeded fault population and the repair checked
+                   against the model, traffic on every port, March C- on demand over
+                   32 arrays, fuse programming and a power-on from the new records
+field_resets       ``i_rst_n`` under APB, TAP and bank traffic, a reset starting in
+                   each cycle of one APB read, an APB read set up in the first cycle
+                   after the reset, a bank request waiting for the first ready
+                   cycle, ``i_trst_n`` in mid-access with TCK stopped while the APB
+                   and the bank ports carry on
+field_rec_basic    Filters, loss under load, freeze and readout, commands while
+                   frozen, RESTART, and equal MISR for the same events with other
+                   idle gaps
+field_rec_saturate Eight banks every cycle (R9) and bursts past a RAM wrap, with
+                   contiguous sequence numbers once loss records are expanded
+field_rec_trigger  The PRE 4, POST 3 example, a trigger event under load, a lost
+                   trigger event, the last post-trigger record at index 1,023, a
+                   TRIGGER command with POST 0, and both recorder interrupts
+field_rec_freeze   RESTART and FREEZE given while eight banks keep sending
+================== ==================================================================
+
+The CHAIN_ERR, ONL_REPAIR and ONL_ERROR interrupts are not raised by these
+tests, because the pins give no way to break the repair chain and the online
+engine is tested on its own lines. A clearing write that meets an event in the
+same cycle is left to the unit test of the register file.
+
+The SRAM models also log which arrays are accessed together in each cycle.
+After every power-on flow and on-demand run, the tests compare that log with
+the reference model's session plan: the first-run sessions in session order,
+each retest right after its own session, and the overflow reruns after the
+pass, with the operation count of every session. An array that runs once more
+than the plan without overflow allows is taken as an overflow rerun.
+
+========================= ============================================================
+Test                      What it shows
+========================= ============================================================
+top_main, top_main_short  Power-on with BIST and the stated population, result and
+                          image of every array, status and POWERON, directed and
+                          random traffic, refused accesses and commands, TAP reset
+                          alone, clk reset alone in mid-traffic, power-on without BIST
+top_poweron_cycles        Power-on cycles at budget 16 with the stated and the
+                          column-fault-heavy population, against 150,000
+top_fused_no_refuse       Fused arrays get no retest and no new fuse record (R11)
+top_row_map_override      A later row map for a held row clears the older entry (R3)
+top_fuse_program          Fuse programming of the candidates, then a power-on without
+                          BIST that uses the programmed repair
+top_shared_lane           Two arrays of one lane (bank 0 ways 3 and 7), each with
+                          its own analysis
+top_transient             Faults in the first run only, in the retest only, and beside
+                          a hard fault: the transient and hard flags, fuse records for
+                          the hard rows only, and a power-on from those fuses (R2)
+top_r19_retest            Failing arrays at session positions 0 and 33 at budget 16,
+                          each retested right after its own session (R19)
+top_r19_overflow          Lane overflow at positions 0 and 64 (both lane 0), rerun in
+                          separate sessions after the pass (R19, R6)
+top_overflow_pairs        Arrays that overflow again in their rerun pairs, each then
+                          rerun alone before the next pair
+top_elem_table            ELEM writes during a RUN are refused with ``err`` and change
+                          nothing, an ALGO write is stored but not used, and the
+                          retests use the table the RUN started with
+topmarch_*                Every macro operation of the initialization sweep and of
+                          on-demand runs (ROM algorithms, tables with pauses, both
+                          address orders, every background, budgets 1, 16 and 32)
+                          against a generator, ports not ready during runs, offers
+                          while not ready never taken, functional accesses at the pins
+vinfra_*                  Self-tests of the SRAM fault models against their semantics,
+                          of the fault classes each ROM algorithm detects, and of the
+                          cache controller model (write hold, snoop latency)
+========================= ============================================================
+
+Online test
+~~~~~~~~~~~
+
+The online tests in ``dv/field/tb_field_online.sv`` run the field build with
+its own way-lock responder (``dv/bfm/cnm_lock_bfm.sv``). On a request it holds
+new writes and fills to the way in the cache controller model, grants once no
+write to the way is left on the port, and releases when the request drops. It
+can also delay the grant, never grant, or grant in an exact cycle, and it
+flags any write taken by a locked way and any request that breaks the
+crossing rules. Every data read is judged against the functional memory. A
+word that an injected coupling or decoder fault may have damaged is not
+judged until it is written again. Stuck-at and transition faults are placed on
+a bit that already holds the stuck value, so the word stays judged and must
+reach the spare row intact.
+
+The model in ``dv/ref/cnm_ref_online_pkg.sv`` runs the transparent form of
+the slice's algorithm on a copy of the array's cells with the SRAM models'
+fault semantics: the prediction pass, every test-pass read and the read-back
+of every write. It gives the first failing address, and from two restricted
+reruns whether the fault is hard or transient. From that the test expects the
+log entry, the interrupt bits, ONL_COUNTS and the exact image entry after the
+soft repair: the lowest free spare that passes its write and read-back takes
+the row, and the spares that failed and the row's old spare are retired as
+fuse candidates.
+
+======================== ==============================================================
+Test                     What it shows
+======================== ==============================================================
+online_clean             March C- over two ways under traffic, then MATS+, March X and
+                         March B: no log entry, no interrupt, images unchanged, every
+                         word true afterwards, no lock without a write hit
+online_clean_all         MATS+ over all 128 data arrays with reads of one way per bank:
+                         128 slices, no log entry. It runs far longer than the
+                         others.
+online_stuck_at          A stuck-at cell found, located, repaired and clean on the
+                         next slice
+online_transition        Cells that cannot fall and cannot rise (R13)
+online_coupling          Inversion and idempotent coupling faults
+online_decoder           A row decoded as another, so a word reads inverted (R15)
+online_transient         A fault that acts for two writes only, logged as transient
+                         with no repair
+online_spare_fault       Spares 0 and 1 faulty, so the repair must reach spare 2
+online_respare           A fused spare fails in the field: soft repair to another spare,
+                         the old one retired, fuse programming and a second power-on
+                         from the new records (R3)
+online_no_spare          Every spare in use: logged unrepairable, image unchanged
+online_repair_traffic    Soft repair in way 5 while the other ways carry traffic, and
+                         way 7's fused row and column untouched (R18)
+online_write_half        A write hit about halfway through the first element, and
+                         writes on both sides of the restore pointer
+online_march_b           March B with write hits swept over the first words and snoops
+                         of those words in every free cycle (R1)
+online_snoop_rmw         Snoops of six words throughout a March C- slice
+online_lock_writes       Continuous writes to the way: each slice ends through the
+                         lock (R10)
+online_reset_clk         ``i_rst_n`` in mid-slice with traffic, a request waiting from
+                         the first cycle after the reset, then a clean slice
+online_reset_tap         ``i_trst_n`` in mid-slice, with no effect on the slice
+online_cx_*              The directed cases of the protocol models listed below
+online_snoop_latency     Snoops of the way under test and of another way, during
+                         slices, restores and locked slices at ``ONL_STARVE`` 1 and 4.
+                         Prints the largest number of cycles the online test adds to a
+                         snoop and fails above 8. ``make snoop-latency`` runs it.
+======================== ==============================================================
+
+The engine's position inside a slice is not visible at the pins, so write
+hits and snoops are placed by time from the polled engine state, not on a
+given operation. The sweep of ``online_march_b`` is meant to land between
+every pair of operations on the first words, but no test proves that it does.
+
+Cases of the design review
+--------------------------
+
+The online and recorder cases of the design review are tests now:
+
+========================================================= ==================================
+Case                                                      Tests
+========================================================= ==================================
+Online March B slice with a snoop and a write hit between ``online_unit_marchb_hits_a``,
+every pair of operations on one word (R1)                 ``online_unit_marchb_hits_b``,
+                                                          ``online_march_b``
+A transition fault that lets a cell rise but not fall,    ``online_unit_transition``,
+hit by an online slice: reads keep returning the last     ``online_transition``
+functional write and the spare row gets the true word
+(R13)
+An address-decoder fault that makes a word read fully     ``online_unit_decoder``,
+inverted: the signatures differ, the locating rerun finds ``online_decoder``
+the address and the row is repaired (R15)
+A restore with the device writing the word under restore  ``online_unit_restore_storm``,
+in every starvation interval ends within its retry bound  ``online_cx_restore_writes``
+(R16)
+Recorder loss runs under saturating eight-bank bursts     ``rec_r9``, ``rec_overload``,
+with contiguous sequence numbers (R9)                     ``field_rec_saturate``
+Way-lock grant under unbounded writes (R10)               ``online_lock_writes``
+========================================================= ==================================
+
+Cases from the protocol models
+------------------------------
+
+The protocol models of the way lock gave these directed cases, which are the
+top-level tests ``online_cx_*`` of the field build. The
+controller bus-functional model checks in every case that no write or fill
+reaches the locked way while ``gnt`` is high, and the reference model checks
+every read.
+
+* Grant crossing a timeout. ``ONL_RETRY`` 1 and a short ``ONL_TIMEOUT``, the
+  device writes the way under test every cycle it can, and the controller
+  model raises ``gnt`` in exactly the cycle ``req`` falls on the timeout. The
+  engine logs ``LOG_LOCK_TIMEOUT`` and skips the slice. The next ``req`` of the
+  bank rises only after ``gnt`` has been low for a cycle, and the next slice
+  runs only after a fresh grant.
+* Release before grant. The controller model keeps a write to the way in
+  flight until the timeout. ``req`` falls with ``gnt`` never high, the slice is
+  skipped and logged, and the next slice of the mask starts normally.
+* Restore under repeated writes to one word. One write hit aborts the slice
+  halfway through, then the device writes the word under restore in every
+  starvation interval. The restore ends, the data reads back as written, and
+  the slice ends within its retry bound. This extends the R16 case above.
+* Stalled write at the end of a restore. ``ONL_STARVE`` 1 and ``ONL_RETRY`` 1,
+  with the device presenting a write to the way in the cycle the engine takes
+  for the last restore write. The write is taken in the next cycle and stored
+  in true polarity, ``gnt`` comes only after it, and the locked slice sees no
+  write hit.
+* Write in flight when ``req`` rises. Two writes to the way committed just
+  before ``req`` land between ``req`` and ``gnt``. No abort is counted and the
+  words read back as written.
+* Snoops in mid March B element. A locked March B slice with a read of the
+  word under test in every free cycle between its operations, covering the
+  two writes of one element to one word. Every read returns the last
+  functional write.
