@@ -339,6 +339,8 @@ package cnm_ref_pkg;
   // Failing cells of the kept run and of both runs, one mask per physical row
   bit [MAX_PHYS_BITS-1:0] fail_map[NUM_ARRAYS][DAT_PHYS_ROWS];
   bit [MAX_PHYS_BITS-1:0] hard_map[NUM_ARRAYS][DAT_PHYS_ROWS];
+  bit [MAX_PHYS_BITS-1:0] first_map[NUM_ARRAYS][DAT_PHYS_ROWS];  // first run of a retested array
+  bit first_varies[NUM_ARRAYS];  // retention makes the first run depend on spacing
   int fail_count[NUM_ARRAYS];
   int fail_count_max[NUM_ARRAYS];
   bit timing_sensitive[NUM_ARRAYS];  // retention makes the kept map depend on spacing
@@ -363,9 +365,11 @@ package cnm_ref_pkg;
       fail_count[id] = 0;
       fail_count_max[id] = 0;
       timing_sensitive[id] = 0;
+      first_varies[id] = 0;
       for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
         fail_map[id][r] = '0;
         hard_map[id][r] = '0;
+        first_map[id][r] = '0;
       end
     end
   endfunction
@@ -617,8 +621,9 @@ package cnm_ref_pkg;
                                         input int table_len);
     cnm_fault_pkg::word_t mem[];
     cnm_fault_pkg::fault_q_t flist;
-    bit [MAX_PHYS_BITS-1:0] first_map[DAT_PHYS_ROWS];
+    bit [MAX_PHYS_BITS-1:0] first_run[DAT_PHYS_ROWS];
     bit [MAX_PHYS_BITS-1:0] fast_map[DAT_PHYS_ROWS];
+    bit [MAX_PHYS_BITS-1:0] fast_first[DAT_PHYS_ROWS];
     int counts[2];
     bit retest;
     longint unsigned now;
@@ -626,6 +631,7 @@ package cnm_ref_pkg;
     tested[id] = 1;
     retest = 0;
     timing_sensitive[id] = 0;
+    first_varies[id] = 0;
     for (int variant = 0; variant < 2; variant++) begin
       mem = start_mem;
       flist = cnm_fault_pkg::get_faults(id);
@@ -634,9 +640,10 @@ package cnm_ref_pkg;
       march_sim(id, mem, flist, alg, bgsel, row_fast, table_elems, table_len,
                 (variant == 0) ? 1 : 4096, 0, now);
       for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
-        first_map[r] = run_fails[r];
+        first_run[r] = run_fails[r];
         fail_map[id][r] = run_fails[r];
       end
+      if (variant == 0) for (int r = 0; r < DAT_PHYS_ROWS; r++) fast_first[r] = run_fails[r];
       counts[variant] = run_count;
       if (variant == 0) retest = needs_retest(id);
       if (retest) begin
@@ -645,24 +652,33 @@ package cnm_ref_pkg;
         counts[variant] = run_count;
         for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
           fail_map[id][r] = run_fails[r];
-          hard_map[id][r] = run_fails[r] & first_map[r];
+          hard_map[id][r] = run_fails[r] & first_run[r];
         end
       end else begin
-        for (int r = 0; r < DAT_PHYS_ROWS; r++) hard_map[id][r] = first_map[r];
+        for (int r = 0; r < DAT_PHYS_ROWS; r++) hard_map[id][r] = first_run[r];
       end
       if (variant == 0) for (int r = 0; r < DAT_PHYS_ROWS; r++) fast_map[r] = fail_map[id][r];
     end
-    for (int r = 0; r < DAT_PHYS_ROWS; r++) if (fast_map[r] != fail_map[id][r]) timing_sensitive[id] = 1;
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+      if (fast_map[r] != fail_map[id][r]) timing_sensitive[id] = 1;
+      if (retest && fast_first[r] != first_run[r]) first_varies[id] = 1;
+      first_map[id][r] = retest ? first_run[r] : '0;
+    end
     retested[id] = retest;
     fail_count[id] = (counts[0] < counts[1]) ? counts[0] : counts[1];
     fail_count_max[id] = (counts[0] < counts[1]) ? counts[1] : counts[0];
   endfunction
 
   // Repair analysis
+  // Failing cells of a physical row in the kept run, or in the first run
+  function automatic bit [MAX_PHYS_BITS-1:0] run_row(input int id, input int r, input bit first);
+    return first ? first_map[id][r] : fail_map[id][r];
+  endfunction
+
   // Cost of the best repair of an array that excludes column c (c = main
   // width means no column entry), -1 when none is valid under c.
   function automatic int ra_cost_for(input int id, input img_entry_t start, input int c,
-                                     input bit use_hard = 0);
+                                     input bit use_hard = 0, input bit first = 0);
     int rows;
     int width;
     int kept;
@@ -681,7 +697,7 @@ package cnm_ref_pkg;
     kept = 0;
     need = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
-      usable[s] = !start.retired[s] && ((fail_map[id][rows+s] & included) == '0);
+      usable[s] = !start.retired[s] && ((run_row(id, rows + s, first) & included) == '0);
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       if (!start.spare[s].valid || !start.spare[s].fused || start.retired[s]) continue;
       if (usable[s]) begin
@@ -694,29 +710,66 @@ package cnm_ref_pkg;
         need++;
       end
     end
-    for (int r = 0; r < rows; r++) if (!held[r] && ((fail_map[id][r] & included) != '0)) need++;
+    for (int r = 0; r < rows; r++)
+      if (!held[r] && ((run_row(id, r, first) & included) != '0)) need++;
     avail = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++) if (usable[s]) avail++;
     if (need > avail) return -1;
     return kept + need + ((c != width) ? 1 : 0);
   endfunction
 
-  // Fewest spares of any valid repair, -1 for an unrepairable array
-  function automatic int ra_min_cost(input int id, input img_entry_t start);
+  // The same for the kept or the first run, with the column of the preferred
+  // repair (none, then the lowest), the main width standing for none
+  function automatic int ra_preferred(input int id, input img_entry_t start, input bit first,
+                                      output int column);
     int width;
     int best;
     int cost;
     bit [MAX_PHYS_BITS-1:0] cols;
     width = main_bits(id);
     cols = '0;
-    for (int r = 0; r < array_rows(id); r++) cols |= fail_map[id][r];
-    best = ra_cost_for(id, start, width);
+    for (int r = 0; r < array_rows(id); r++) cols |= run_row(id, r, first);
+    best = ra_cost_for(id, start, width, 0, first);
+    column = width;
     for (int c = 0; c < width; c++) begin
       if (!cols[c] && !(start.col.valid && int'(start.col.idx) == c)) continue;
-      cost = ra_cost_for(id, start, c);
-      if (cost >= 0 && (best < 0 || cost < best)) best = cost;
+      cost = ra_cost_for(id, start, c, 0, first);
+      if (cost >= 0 && (best < 0 || cost < best)) begin
+        best = cost;
+        column = c;
+      end
     end
     return best;
+  endfunction
+
+  // Fewest spares of any valid repair, -1 for an unrepairable array
+  function automatic int ra_min_cost(input int id, input img_entry_t start);
+    int column;
+    return ra_preferred(id, start, 0, column);
+  endfunction
+
+  // Whether an allocation that the first run made beyond the fused repair is
+  // missing from the kept repair (rows held, excluded column). The first
+  // run's allocation is taken as the preferred minimum repair of its map.
+  function automatic bit first_alloc_dropped(input int id, input img_entry_t start,
+                                             input bit held[DAT_ROWS], input int kept_column);
+    int column;
+    int rows;
+    bit [MAX_PHYS_BITS-1:0] included;
+    bit fused_row[DAT_ROWS];
+    if (!retested[id] || ra_preferred(id, start, 1, column) < 0) return 0;
+    rows = logical_rows(id);
+    if (column != main_bits(id) && !(start.col.valid && start.col.fused) && column != kept_column)
+      return 1;
+    for (int r = 0; r < DAT_ROWS; r++) fused_row[r] = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      if (start.spare[s].valid && start.spare[s].fused && !start.retired[s])
+        fused_row[start.spare[s].row] = 1;
+    included = width_mask(id);
+    included[column] = 1'b0;
+    for (int r = 0; r < rows; r++)
+      if (!fused_row[r] && !held[r] && ((first_map[id][r] & included) != '0)) return 1;
+    return 0;
   endfunction
 
   function automatic bit any_fail(input int id);
@@ -774,6 +827,9 @@ package cnm_ref_pkg;
     bit expect_cand;
     bit any_cand;
     bit any_transient;
+    bit first_unrepairable;
+    bit dropped;
+    int first_column;
     bit spio_fail;
     logic [NUM_SPARE_ROWS-1:0] spare_bad;
     start = img_start[id];
@@ -801,6 +857,9 @@ package cnm_ref_pkg;
     end
     if (res.unrepairable) return $sformatf("MISS repairable map (cost %0d) flagged unrepairable", best);
     if (res.overflow) return "overflow on a repairable map";
+
+    // An unrepairable first run makes every allocation of the kept run hard
+    first_unrepairable = retested[id] && ra_preferred(id, start, 1, first_column) < 0;
 
     // column choice
     col_used = dut.col.valid && !dut.spio_retired;
@@ -847,7 +906,7 @@ package cnm_ref_pkg;
         if (!(start.spare[s].valid && start.spare[s].fused && !start.retired[s])) begin
           // new allocation
           if (dut.spare[s].fused) return $sformatf("new spare %0d marked fused", s);
-          expect_cand = (hard_map[id][dut.spare[s].row] != '0);
+          expect_cand = first_unrepairable || (hard_map[id][dut.spare[s].row] != '0);
           if (dut.spare[s].cand != expect_cand)
             return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand, expect_cand);
           if (expect_cand) any_cand = 1;
@@ -861,7 +920,7 @@ package cnm_ref_pkg;
 
     // new column entry
     if (col_used && !(start.col.valid && start.col.fused)) begin
-      expect_cand = 0;
+      expect_cand = first_unrepairable;
       for (int r = 0; r < array_rows(id); r++) if (hard_map[id][r][c]) expect_cand = 1;
       if (dut.col.fused) return "new column marked fused";
       if (dut.col.cand != expect_cand)
@@ -884,8 +943,14 @@ package cnm_ref_pkg;
       return $sformatf("spare_bad=%b expected %b", res.spare_bad, spare_bad);
     if (res.spio_bad != spio_fail) return $sformatf("spio_bad=%0d", res.spio_bad);
     if (res.hard != any_cand) return $sformatf("hard=%0d expected %0d", res.hard, any_cand);
-    if (res.transient != any_transient)
-      return $sformatf("transient=%0d expected %0d", res.transient, any_transient);
+
+    // A first-run allocation that the kept run does not repeat is transient
+    // too. Where retention makes the first run depend on spacing, either
+    // outcome of that part is taken.
+    dropped = first_alloc_dropped(id, start, held, c);
+    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
+      return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
+                       any_transient || dropped, dropped);
     return "";
   endfunction
 

@@ -45,6 +45,9 @@ module tb_ref_check;
     march_elem_t none[MAX_ELEMS];
     march_elem_t elems[MAX_ELEMS];
     cnm_fault_pkg::word_t mem[];
+    result_t result;
+    img_entry_t image;
+    int retest_ids[$];
     int num_seeds;
     int lengths[5];
 
@@ -214,7 +217,13 @@ module tb_ref_check;
       void'(cnm_fault_pkg::add_windowed_stuck_at(41, 20, 9, 1'b1, 6, 11));
       void'(cnm_fault_pkg::add_stuck_at(42, 30, 11, 1'b1));
       void'(cnm_fault_pkg::add_windowed_stuck_at(42, 40, 13, 1'b0, 0, 6));
-      for (int id = 40; id <= 42; id++) begin
+      void'(cnm_fault_pkg::add_stuck_at(44, 30, 11, 1'b1));
+      for (int row = 31; row <= 35; row++)
+        void'(cnm_fault_pkg::add_windowed_stuck_at(44, row, 11, 1'b1, 0, 6));
+      retest_ids = '{40, 41, 42, 44};
+      foreach (retest_ids[i]) begin
+        int id;
+        id = retest_ids[i];
         mem = new[array_rows(id)];
         predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
         if (!retested[id]) fail($sformatf("array %0d with a first-run fault is not retested", id));
@@ -224,6 +233,48 @@ module tb_ref_check;
         fail("array 41: kept map does not hold the retest-only fault alone");
       if (hard_map[42][30][11] !== 1'b1 || fail_map[42][40] != '0)
         fail("array 42: the hard fault is not hard, or the first-run fault is kept");
+      if (first_map[40][100][5] !== 1'b1 || first_map[44][35][11] !== 1'b1 ||
+          fail_map[44][35] != '0)
+        fail("first-run maps of arrays 40 and 44 do not hold their first-run faults");
+
+      // A first-run allocation missing from the kept repair flags the array
+      // transient. Array 40 keeps a clean run, and array 44 drops the
+      // column 11 of its first run for a spare row 30 that is hard.
+      result = '0;
+      result.tested = 1'b1;
+      result.transient = 1'b1;
+      if (check_array(40, result, img_start[40]) != "")
+        fail($sformatf("array 40 clean and transient refused: %s",
+                       check_array(40, result, img_start[40])));
+      result.transient = 1'b0;
+      if (check_array(40, result, img_start[40]) == "")
+        fail("array 40 accepted without transient after a first-run fault");
+      image = img_start[44];
+      image.spare[0].valid = 1'b1;
+      image.spare[0].row = ROW_W'(30);
+      image.spare[0].cand = 1'b1;
+      result = '0;
+      result.tested = 1'b1;
+      result.failed = 1'b1;
+      result.repaired = 1'b1;
+      result.rows_used = 3'd1;
+      result.hard = 1'b1;
+      result.transient = 1'b1;
+      result.fail_count = 8'(fail_count[44]);
+      if (check_array(44, result, image) != "")
+        fail($sformatf("array 44 with row 30 hard and transient refused: %s",
+                       check_array(44, result, image)));
+      result.transient = 1'b0;
+      if (check_array(44, result, image) == "")
+        fail("array 44 accepted without transient after its first-run column was dropped");
+
+      // Row 30 fails in both runs, so its spare is hard although the first
+      // run covered it with the column
+      result.transient = 1'b1;
+      result.hard = 1'b0;
+      image.spare[0].cand = 1'b0;
+      if (check_array(44, result, image) == "")
+        fail("array 44 accepted with the spare of a hard cell left out of the fuses");
       cnm_fault_pkg::clear_all_faults();
     end
 

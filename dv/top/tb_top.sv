@@ -728,7 +728,8 @@ module tb_top;
   function automatic bit may_be_transient();
     for (int id = 0; id < NUM_ARRAYS; id++)
       if (tested[id] && retested[id])
-        for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r] != hard_map[id][r]) return 1;
+        for (int r = 0; r < array_rows(id); r++)
+          if (fail_map[id][r] != hard_map[id][r] || first_map[id][r] != hard_map[id][r]) return 1;
     return 0;
   endfunction
 
@@ -755,7 +756,7 @@ module tb_top;
     expected[ST_POWERON_DONE] = 1'b1;
     expected[ST_UNREPAIRABLE] = unrepairable;
     reg_read(REG_STATUS, data);
-    // a cell seen in the kept run only may leave a transient allocation
+    // a cell seen in one run only may leave or drop a transient allocation
     mask_transient(data);
     if (data !== expected) fail($sformatf("%s: STATUS %08h, expected %08h", label, data, expected));
     reg_read(REG_FUSE, data);
@@ -1260,7 +1261,9 @@ module tb_top;
     windowed(43, 60, 17, 1, 6, 11);
     windowed(140, 9, 4, 0, 0, 6);
     windowed(140, 7, 3, 1, 6, 11);
-    ids = '{40, 41, 42, 43, 140};
+    stuck_at(45, 200, 3, 1'b0);
+    for (int row = 300; row <= 305; row++) windowed(45, row, 90, 1, 0, 6);
+    ids = '{40, 41, 42, 43, 45, 140};
 
     power_on(1'b1, "transient");
     check_status_after_power_on(1'b1, "transient");
@@ -1272,21 +1275,26 @@ module tb_top;
 
     // What the repeat-run rule makes of each array, independently of the model
     read_array_list(ids, results, images);
-    if (!results[40].tested || results[40].failed || results[40].transient || results[40].hard ||
-        results[40].repaired)
+    if (!results[40].tested || results[40].failed || !results[40].transient || results[40].hard ||
+        results[40].repaired || results[40].fail_count != 0)
       fail($sformatf("first-run-only fault: result %08h", results[40]));
     if (!results[41].transient || results[41].hard || results[41].rows_used != 1)
       fail($sformatf("fault moved between runs: result %08h", results[41]));
-    if (!results[42].hard || results[42].transient || results[42].rows_used != 1)
+    if (!results[42].hard || !results[42].transient || results[42].rows_used != 1)
       fail($sformatf("hard fault and first-run fault: result %08h", results[42]));
     if (!results[43].hard || !results[43].transient || results[43].rows_used != 2)
       fail($sformatf("hard fault and retest-only fault: result %08h", results[43]));
+    if (!results[45].hard || !results[45].transient || results[45].rows_used != 1 ||
+        results[45].spio_used || images[45].col.valid)
+      fail($sformatf("first-run column dropped, hard row kept: result %08h image %016h",
+                     results[45], images[45]));
     if (!results[140].transient || results[140].hard)
       fail($sformatf("tag array with a moved fault: result %08h", results[140]));
 
-    // Only the hard rows of arrays 42 and 43 become fuse records
+    // Only the hard rows of arrays 42, 43 and 45 become fuse records
     count = program_records(images, expected);
-    if (count != 2) fail($sformatf("%0d fuse candidates, expected the hard rows of 42 and 43", count));
+    if (count != 3)
+      fail($sformatf("%0d fuse candidates, expected the hard rows of 42, 43 and 45", count));
     reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
     wait_status(ST_FUSE_DONE, 1'b1, 400, "transient programming");
     reg_read(REG_FUSE, data);
@@ -1298,6 +1306,54 @@ module tb_top;
     power_on(1'b0, "transient fuses without BIST");
     check_status_after_power_on(1'b0, "transient fuses without BIST");
     check_array_list(ids, "transient fuses without BIST");
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // A column excluded in the first run and replaced by a spare row in the
+  // retest. Row 30 of array 44 fails in both runs and rows 31 to 35 of the
+  // same column in the first run only, so the first run needs the column and
+  // the retest one spare row, which covers a hard cell.
+  task automatic test_transient_column();
+    int ids[$];
+    int count;
+    logic [31:0] data;
+    logic [31:0] expected[NUM_FUSE_RECORDS];
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    stuck_at(44, 30, 11, 1'b1);
+    for (int row = 31; row <= 35; row++) windowed(44, row, 11, 1, 0, 6);
+    ids = '{44};
+
+    power_on(1'b1, "column transient");
+    check_status_after_power_on(1'b1, "column transient");
+    check_array_list(ids, "column transient");
+    foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
+    reg_read(REG_STATUS, data);
+    if (!data[ST_TRANSIENT]) fail($sformatf("STATUS %08h without TRANSIENT", data));
+
+    // Independently of the model: the hard row is a candidate, the column is not kept
+    read_array_list(ids, results, images);
+    if (!results[44].hard || !results[44].transient || results[44].rows_used != 1 ||
+        results[44].spio_used || images[44].col.valid)
+      fail($sformatf("first-run column replaced by a hard row: result %08h image %016h",
+                     results[44], images[44]));
+
+    count = program_records(images, expected);
+    if (count != 1) fail($sformatf("%0d fuse candidates, expected the hard row of 44", count));
+    reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
+    wait_status(ST_FUSE_DONE, 1'b1, 400, "column transient programming");
+    reg_read(REG_FUSE, data);
+    if (int'(data[7:0]) != count || data[15:8] != 0) fail($sformatf("FUSE %08h after programming", data));
+    for (int s = 0; s < count; s++)
+      if (!record_matches(u_efuse.peek(s), expected[s]))
+        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_efuse.peek(s), expected[s]));
+
+    power_on(1'b0, "column transient fuses without BIST");
+    check_status_after_power_on(1'b0, "column transient fuses without BIST");
+    check_array_list(ids, "column transient fuses without BIST");
     traffic_on(ids);
     report_traffic("traffic");
   endtask
@@ -1504,6 +1560,7 @@ module tb_top;
       "top_fuse_program": test_fuse_program();
       "top_shared_lane": test_shared_lane();
       "top_transient": test_transient();
+      "top_transient_column": test_transient_column();
       "top_r19_retest": test_r19_retest();
       "top_r19_overflow": test_r19_overflow();
       "top_overflow_pairs": test_overflow_pairs();
