@@ -50,6 +50,8 @@ module cnm_online_port
   logic for_us;
   logic eng_pending;
   logic eng_go;
+  logic eng_sel;
+  logic func_cancel;
   logic eng_blocked;
   logic func_go;
   logic func_target;
@@ -90,7 +92,8 @@ module cnm_online_port
   // a stolen one. Ready drops only in a stolen cycle.
   assign o_dat_ready = i_bp_ready && !steal_r;
   assign func_go = i_dat_req.valid && o_dat_ready;
-  assign eng_go = eng_pending && i_bp_ready && (steal_r || !i_dat_req.valid);
+  assign eng_sel = eng_pending && (steal_r || !i_dat_req.valid);
+  assign eng_go = eng_sel && i_bp_ready;
 
   // A write hit blocks every engine write until the next slice start, so
   // a write already on its way from the engine can never land on the
@@ -107,14 +110,18 @@ module cnm_online_port
   assign eng_rflip = eng_go && !eng_blocked && i_cmd.op_write && restoring_r &&
       (i_cmd.op_addr == rptr_r);
 
-  // Request to the bank port
+  // Request to the bank port. The bank port gates it with its own ready, so
+  // the selects here leave ready out and keep the reset input off the
+  // address and write data paths.
+  assign func_cancel = restoring_r && func_target && (i_dat_req.addr == rptr_r);
+
   always_comb begin
     o_bp_req = i_dat_req;
-    o_bp_req.valid = func_go;
+    o_bp_req.valid = i_dat_req.valid && !steal_r;
     if (i_dat_req.write) begin
-      o_bp_req.wdata = i_dat_req.wdata ^ {DAT_BITS{func_pol && !hit_current}};
+      o_bp_req.wdata = i_dat_req.wdata ^ {DAT_BITS{func_pol && !func_cancel}};
     end
-    if (eng_go) begin
+    if (eng_sel) begin
       o_bp_req.valid = !eng_blocked;
       o_bp_req.write = i_cmd.op_write;
       o_bp_req.way   = way_r;
