@@ -444,7 +444,9 @@ module cnm_regs
     end
   end
 
-  assign o_irq = irq_r;
+  // Low from the first cycle of a reset, also at power-up before the
+  // register has been reset
+  assign o_irq = irq_r & i_rst_n;
 
   // Command pulses
   always_ff @(posedge i_clk) begin
