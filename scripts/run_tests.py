@@ -391,7 +391,7 @@ def main():
                 rows.append((test.name, sim, kind, reason))
                 verdict = "PASS" if kind == "pass" else "FAIL"
                 if test.known:
-                    known.append(f"{test.name} ({sim}, {verdict.lower()}s)")
+                    known.append(f"{test.name} ({sim}, {'passes' if kind == 'pass' else 'fails'})")
                     verdict = "KNOWN"
                 elif kind == "pass":
                     passed += 1
