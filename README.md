@@ -5,40 +5,56 @@ Cornettin-MBIST is the memory self-test and repair subsystem of a 1 MiB,
 (128 data, 32 tag and 16 snoop-filter arrays), presents them to the cache
 controller as eight bank ports, and tests and repairs them with March
 algorithms, redundancy analysis over four spare rows and one spare I/O per
-array, eFuse records and a serial repair chain.
+array, eFuse records and a serial repair chain. The field build also tests
+the data arrays under live traffic with a transparent March and records
+coherence events.
 
 ```
-            TAP (tck)                         eFuse
-               |                                |
-      +--------v---------+            +---------v--------+
-      | TAP, TCK crossing|            | fuse controller  |
-      | registers,       |            | (CRC on MISR)    |
-      | result file      |            +---------+--------+
-      +--------+---------+                      |
-               |                     +----------v----------+
-      +--------v---------+           | repair image, chain |
-      | scheduler        |           | distribution        |
-      +---+----------+---+           +----+-----------^----+
-          |          |                    | chain     | image
-  +-------v--+   +---v-----------+   +----v-----------+----+
-  | March    |   | fail lanes,   |<--| 8 bank ports, each |<--> cache
-  | engine   |-->| redundancy    |   | with 22 collars    |     controller
-  | + ROM    |   | analysis      |   | and their arrays   |
-  +----------+   +---------------+   +--------------------+
+   TAP (tck)        APB4, irq (field)                     eFuse
+       |                 |                                  |
+  +----v-----------------v---+                    +---------v--------+
+  | TAP, TCK crossing,       |                    | fuse controller  |
+  | arbiter, registers,      |                    | (CRC on MISR)    |
+  | result file, interrupt   |                    +---------+--------+
+  +----+-------------+-------+                              |
+       |             |                           +----------v----------+
+  +----v------+  +---v-----------+  soft repair  | repair image, chain |
+  | scheduler |  | online engine +-------------->| distribution        |
+  +--+-----+--+  | (field)       |               +----+-----------^----+
+     |     |     +---+-------+---+                    | chain,    | chain
+  +--v---+ |         |       | way lock               | entry     | check
+  |March | |         |       +---------> cache        | load      |
+  |+ ROM | |         | slices               controller|           |
+  +--+---+ |         |                                |           |
+     |     |    +----v--------------------------------v-----------+---+
+     +-----+--->| 8 bank ports: online port (field), 4 compare slots, |<--> cache
+                | 22 collars with their arrays                        |     controller
+                +-------------------------+---------------------------+
+                                          | 32 fail lanes
+                             +------------v-----------+
+                             | fail lanes, redundancy |
+                             | analysis               |
+                             +------------------------+
+
+  coherence events (field) ---> recorder (FIFO, 1,024 x 64 records, MISR)
 ```
 
 ## Features
 
 - Eight bank ports (data, tag, snoop filter) with one request per cycle and
   read data in the next cycle. Row remap and I/O shift hide the repair.
+- Four compare slots per bank, one per fail lane, shared by the arrays that
+  are never active together. Each collar keeps only its enables, read
+  select, active bit and a repair register on a gated clock.
 - March engine with MATS+, March X, March C- and March B in ROM (exactly 5n,
   6n, 10n and 17n), a programmable table of 16 elements with pause elements,
   ascending, descending and either-direction addressing, row-fast and
   column-fast order, and solid, checkerboard, stripe and intra-word
-  backgrounds.
+  backgrounds. A RUN and its retests use the table as it was at the start.
 - Sessions of one array type under a budget of 1 to 32 concurrently active
-  arrays, with the power-on flow (fuse load, March C- or an initialization
-  sweep, analysis, retests, repair load and check).
+  arrays, taken in a session order with one array per lane, with the
+  power-on flow (fuse load, March C- or an initialization sweep, analysis,
+  retests, overflow reruns, repair load and check).
 - 32 fail lanes and a redundancy analysis that decides must-repairs during
   the test, tests spares before use, reallocates bad spares and finds the
   repair with the fewest spares. The repeat-run rule separates hard defects
@@ -47,24 +63,37 @@ array, eFuse records and a serial repair chain.
   command and merged at power-on.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and register access, and a
   four-phase crossing to the cache clock.
+- Field build: APB4 slave sharing the registers with the TAP, one interrupt,
+  an online engine that runs transparent March slices on one data array at a
+  time with cycle stealing, abort and restore on write hits, a way lock,
+  retest and soft repair through a one-cycle entry load, and a recorder of
+  coherence events with filters, loss records, trigger, freeze and a stream
+  MISR.
 
-The design is specified in [doc/interface.rst](doc/interface.rst). The
-review of the architecture is in [doc/design_review.rst](doc/design_review.rst)
-and the test plan in [doc/test_plan.rst](doc/test_plan.rst).
+The design is specified in [doc/interface.rst](doc/interface.rst), the review
+of the architecture is in [doc/design_review.rst](doc/design_review.rst) and
+the test plan in [doc/test_plan.rst](doc/test_plan.rst). Software sees the
+registers through [sw/cnm_mbist_regs.h](sw/cnm_mbist_regs.h), which a test
+keeps equal to the package.
 
 ## Builds
 
-| Build | Top | State |
-|---|---|---|
-| factory | `cnm_mbist_factory` | built, file list `rtl/factory.f` |
-| field | `cnm_mbist_field` | not built yet (APB4, interrupt, online test, recorder) |
+| Build | Top | File list | Contents |
+|---|---|---|---|
+| factory | `cnm_mbist_factory` | `rtl/factory.f` | TAP access only |
+| field | `cnm_mbist_field` | `rtl/field.f` | everything, with APB4, interrupt, online test, way lock and recorder |
 
 ## Use
 
 ```
-make lint elab test      # what CI runs (.ci/run)
+make lint elab test      # what CI runs (.ci/run), both builds
 make synth               # full-size synthesis of the factory build
+make synth BUILD=field   # the same for the field build
+make poweron             # power-on cycles at budget 16
+make repair-maps         # 10,000 seeded fault maps of the analysis
 make mutants             # planted-bug runs of dv/mutants/mutants.tsv
+make model               # Murphi models of the way lock (rumur), not in CI
+make snoop-latency       # cycles that online test adds to a snoop (one test of make test)
 ```
 
 The commands of the team's synthesis, layout, simulation and equivalence
@@ -81,68 +110,103 @@ the simulator exits 0 and prints `PASS <name>`. A line that starts with
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 28,022 um2, 6.03% (missed) | `make synth` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +90 ps | `make synth` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,723 ps | `make synth` |
-| Power-on at budget 16, stated population (7 faulty arrays) | at most 150,000 cycles | 89,615 cycles | `make poweron` |
-| Power-on at budget 16, column-fault-heavy population (13 faulty arrays) | at most 150,000 cycles | 95,129 cycles | `make poweron` |
+| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 18,951 um2, 4.08% (missed) | `make synth` |
+| Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 23,656 um2, 5.09% (missed) | `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +259 ps factory, +83 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,725 ps factory, +5,731 ps field | `make synth`, `make synth BUILD=field` |
+| Power-on at budget 16, stated population | at most 150,000 cycles | 94,795 cycles | `make poweron` |
+| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,275 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
-| Planted bugs (30 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 160,952 snoops under full read traffic) | `make snoop-latency` (`online_snoop_latency`, simulator) |
+| Planted bugs (30 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
-Area by unit from `make synth`, in um2: collars 16,077 (103, 65 and 51 per
-data, tag and snoop-filter collar), bank ports 6,306, fail lanes 2,736,
-redundancy analysis 1,178, access path 480, scheduler 470, March engine 438,
-fuse controller 189, repair distribution 129. The other macros (result file,
-analysis lane state, repair image) add 1,856 um2. The collars alone exceed the
-2.5% budget, as the design review expected (R5). Two attempts at reducing
-the collar and bank port area moved the data row remap into the bank port and
-narrowed compare stage 1, and brought one bank from 2,862 to 2,658 um2.
+Area by unit from `make synth` (factory) and `make synth BUILD=field`,
+against the plan's budget for the field build, in um2:
 
-Timing is the synthesis estimate with ideal clocks. Its layout estimate
-still lists two short segments below zero: the TRST synchronizer input into
-`clk` (-34 ps), which the constraints declare false, and a collar's repair
-register into the bank port's remap (-7 ps). Layout, the
-equivalence check of the routed netlist and gate-level simulation have not
-been run.
+| Unit | Budget | Factory | Field |
+|---|---|---|---|
+| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,062 | 6,808 |
+| Bank ports, 8, with slots and online state | 8,000 | 7,199 | 7,794 + 915 = 8,709 |
+| Fail lanes | 2,300 | 2,697 | 2,680 |
+| Redundancy analysis | 1,100 | 1,163 | 1,176 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,815 | 1,847 |
+| Online engine | 1,700 | | 1,485 |
+| Recorder | 1,300 | | 882 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
+
+Timing is the synthesis estimate with ideal clocks and wires by fan-out.
+Layout, the equivalence check of routed netlists and gate-level simulation
+have not been run.
 
 ## Known issues
 
-- The factory build's logic is 6.03% of the protected macro area against
-  2.5% (`make synth`). The collars alone hold more than the budget, which the
-  design review expected (R5). Two reduction attempts are in; the figure
-  above is the best.
-- The field build (`cnm_mbist_field`) is not built: APB4 slave, interrupt,
-  online test engine, way-lock port and coherence-event recorder, with their
-  rules already in the specification (R13, R15, R16) and their cases in the
-  test plan (R1, R9, R10). Its 5% area target, the SymbiYosys proofs of the
-  invariants and the Murphi models of the way lock are not done either.
-- The coverage and formal CI targets are not built, and line and branch
-  coverage has not been measured.
-- Layout, the equivalence check of routed netlists and
-  gate-level simulation have not been run. Timing figures are synthesis
-  estimates with ideal clocks, which moved by up to about 300 ps between
-  runs of slightly different RTL.
-- The top-level March tests (`dv/topmarch`) run in the simulator only. Their
-  testbench inlines into one coroutine that Verilator does not compile in
-  time, the problem that was fixed in `dv/top/tb_top.sv`.
-- CI takes longer than its ten-minute aim: 22 minutes on an 8-core machine
-  for `.ci/run` (59 passed, 0 failed), mostly the top-level tests on the full
-  design and the mutant run.
-- The row, index and retired fields of the collars' repair registers are not
-  reset, so in a gate-level run from power-up the read data is unknown until
-  the chain is loaded. The ports are not ready during that time.
-- At the top level the transient classification and the overflow reruns are
-  covered only indirectly (the analysis unit tests cover both), and the top
-  tests drive the ports with their own queues rather than the cache BFM.
-- Fail lanes overflow a little more often since the round-robin pick moved a
-  cycle ahead for timing: 253 overflow reruns in the 10,000-map run, all
-  repaired.
+- The factory build's logic is 4.08% of the protected macro area against
+  2.5% (`make synth`), a miss that the design review expected (R5, R20).
+  The collars and bank ports alone hold more than the budget. Two area
+  attempts on them are in (one repair clock per bank for shift and reset, a
+  shared read select, a cheaper entry load), and the figure above is the
+  best.
+- The field build's logic is 5.09% against 5% (`make synth BUILD=field`).
+  Bank ports with the online state (8,709 against 8,000), fail lanes (2,680
+  against 2,300), the analysis (1,176 against 1,100), the central units
+  (1,847 against 1,700) and the collars with the entry load (6,808 against
+  6,700) are over their lines of the budget.
+- `top_transient_column` fails (listed `#known`): when the first run of an
+  array excludes a column and the second run repairs the same hard cell with
+  a spare row instead, that row is not marked hard, because the analysis
+  keeps no first-run cells of the excluded column. The row is repaired but
+  gets no fuse record, so a later power-on without BIST uses the failing
+  cell.
+- The online top-level tests (`dv/field/tb_field_online.sv`) run in the
+  simulator only: their testbench did not build in Verilator within the
+  test time-out, so line and branch coverage of them will need that fixed.
+  `online_clean_all` (a slice on every data array) alone takes about 21
+  minutes of CI.
+- In a top-level online test, whether a write hit or snoop lands between a
+  given pair of engine operations is placed by time, not observed, and no
+  write was ever in flight when a lock request rose in the lock tests.
+- A functional read returns the last functional write only for words the
+  engine holds. A coupling or address-decoder fault that damages another
+  word is found and repaired, but that word's data is lost; the online
+  port's read-after-write assertion must be switched off in tests that
+  inject such faults. A second damaged word in one slice is not held.
+- A RUN or RELOAD, or a reset, ends an online slice at once without a
+  restore, so words the slice had inverted stay inverted. The specification
+  declares array contents undefined after those operations.
+- If every free spare fails its test during an online soft repair of a row
+  that had no spare, the last spare tried stays loaded in the collar until
+  the next chain load. A fuse programming command that starts after a soft
+  repair has begun can race it on the repair image entry.
+- The row, index and retired fields of the factory collars' repair registers
+  and of all tag and snoop-filter collars are not reset (resetting them
+  would cost about 11% of the collar area), so in a gate-level run from
+  power-up the read data is unknown until the chain is loaded. The ports are
+  not ready during that time.
+- The elaboration check warns that the enables of the repair registers'
+  clock gates come from flops of the same edge (the gate wrapper is a black
+  box there). The gate latches its enable while the clock is low, and the
+  chain and entry-load tests pass in both simulators.
+- The stock layout flow bars the integrated clock-gate cells, so a layout run
+  must keep the repair registers' gates (one per bank, and in the field build
+  one per spare entry of each data collar). Layout, the equivalence
+  check of routed netlists and gate-level simulation have not been run.
+- The coverage and formal CI targets are not built. The recorder's numbering
+  invariant has a SymbiYosys proof (`dv/recorder/formal`, k-induction at
+  depth 8) that no make target runs yet, and the other invariants are
+  concurrent assertions only.
+- `rtl/cnm_online.sv` is past the style rule's size for one module (921
+  lines) and should be split.
+- The top-level tests do not predict which arrays overflow their lane,
+  because that depends on timing. They infer overflow from extra runs seen
+  at the macros, and an overflow in a retest is not inferred.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- The element table registers are read again when a retest starts, so
-  software that rewrites them during a RUN changes the retest's table.
 - Of the 30 planted bugs, two survivors are waived with their reasons
-  (`dv/mutants/waivers.tsv`) and five are proved equivalent to the design by
-  the equivalence proofs in `dv/mutants/equiv`, which every mutant run repeats.
+  (`dv/mutants/waivers.tsv`); one of the two (m36) rests on a written
+  argument, not a tool proof.
+- CI takes longer than its ten-minute aim: a local `.ci/run` took 33 minutes
+  on an 8-core machine, mostly the Verilator builds, the top-level tests of
+  both builds (`online_clean_all` alone about 21 minutes) and the mutant
+  run.
