@@ -104,7 +104,6 @@ module cnm_online_port
   assign func_target = active_r && (i_dat_req.way == way_r);
   assign func_pol = func_target && addr_pol;
   assign hit = func_go && i_dat_req.write && func_target;
-  assign hit_current = hit && restoring_r && (i_dat_req.addr == rptr_r);
   assign eng_flip = eng_go && !eng_blocked && i_cmd.op_write && !restoring_r &&
       (i_cmd.op_addr == ptr_r);
   assign eng_rflip = eng_go && !eng_blocked && i_cmd.op_write && restoring_r &&
@@ -114,6 +113,7 @@ module cnm_online_port
   // the selects here leave ready out and keep the reset input off the
   // address and write data paths.
   assign func_cancel = restoring_r && func_target && (i_dat_req.addr == rptr_r);
+  assign hit_current = hit && func_cancel;
 
   always_comb begin
     o_bp_req = i_dat_req;
