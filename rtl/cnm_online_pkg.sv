@@ -269,4 +269,23 @@ package cnm_online_pkg;
     return fold;
   endfunction
 
+  // Port state command as the engine registers it for the bus
+  typedef struct packed {
+    port_cmd_e cmd;
+    logic [ROW_W-1:0] ptr;
+    logic low;
+    logic high;
+    logic cur;
+  } pcmd_t;
+
+  function automatic pcmd_t port_cmd(input port_cmd_e cmd, input logic [ROW_W-1:0] ptr,
+                                     input logic low, input logic high, input logic cur);
+    return '{cmd: cmd, ptr: ptr, low: low, high: high, cur: cur};
+  endfunction
+
+  function automatic onl_op_t engine_op(input logic write, input logic [ROW_W-1:0] addr,
+                                        input logic [DAT_BITS-1:0] wdata);
+    return '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+  endfunction
+
 endpackage

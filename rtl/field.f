@@ -31,6 +31,8 @@ rtl/cnm_repair_dist.sv
 rtl/cnm_fuse_ctrl.sv
 rtl/cnm_online_regs.sv
 rtl/cnm_online_repair.sv
+rtl/cnm_online_seq.sv
+rtl/cnm_online_lock.sv
 rtl/cnm_online.sv
 rtl/cnm_online_port.sv
 rtl/cnm_rec_queue.sv

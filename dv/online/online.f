@@ -8,6 +8,8 @@ rtl/cnm_ram_sp.sv
 rtl/cnm_online_regs.sv
 rtl/cnm_online_repair.sv
 rtl/cnm_online_port.sv
+rtl/cnm_online_seq.sv
+rtl/cnm_online_lock.sv
 rtl/cnm_online.sv
 dv/online/tb_online_pkg.sv
 dv/online/tb_online_bank.sv

@@ -195,8 +195,6 @@ have not been run.
   invariant has a SymbiYosys proof (`dv/recorder/formal`, k-induction at
   depth 8) that no make target runs yet, and the other invariants are
   concurrent assertions only.
-- `rtl/cnm_online.sv` is past the style rule's size for one module (921
-  lines) and should be split.
 - The top-level tests do not predict which arrays overflow their lane,
   because that depends on timing. They infer overflow from extra runs seen
   at the macros, and an overflow in a retest is not inferred.
