@@ -65,6 +65,8 @@ module cnm_ra_final
   ra_state_t first_r;
   logic first_lost_r;
   logic first_row_lost;
+  logic first_slot_kept;
+  logic first_wide_lost;
   logic first_col_lost;
   logic [COL_W-1:0] spio;
   logic ws_decided;
@@ -158,6 +160,7 @@ module cnm_ra_final
   logic [NUM_SPARE_ROWS-1:0] map_valid_r;
   logic [NUM_SPARE_ROWS-1:0] map_fused_r;
   logic [NUM_SPARE_ROWS-1:0] map_was_fused_r;
+  logic [NUM_SPARE_ROWS-1:0] map_wide_r;
   logic [NUM_SPARE_ROWS-1:0][ROW_W-1:0] map_row_r;
   logic [NUM_SPARE_ROWS-1:0] retire_r;
   logic map_error_r;
@@ -201,17 +204,19 @@ module cnm_ra_final
   assign class_spare = SPARE_W'(step_r);
 
   // A new spare row is hard when its row failed in both runs outside the
-  // excluded column. The first run kept a table cell's column, but a row that
-  // took a slot at once (two columns or several bits) only as a row, so such
-  // a row counts as hard whenever it failed in the first run. An unrepairable
-  // first run stopped recording, so every new allocation counts as hard: a
-  // hard row left out of the fuses is worse than a spare fused in vain.
+  // kept excluded column. Each run kept a table cell's column, but a row that
+  // took a slot at once (two columns or several bits) only as a row, and none
+  // of the rows of a column it excluded, so such a row counts as failing in
+  // every column and such a column in every row. An unrepairable first run
+  // stopped recording, so every new allocation counts as hard: a hard row
+  // left out of the fuses is worse than a spare fused in vain.
   logic [ROW_W-1:0] class_row;
   logic kept_cell_hit;
   logic [COL_W-1:0] kept_cell_col;
   logic first_slot_hit;
   logic first_cell_any;
   logic first_cell_match;
+  logic first_col_match;
 
   assign class_row = map_row_r[class_spare];
 
@@ -238,10 +243,17 @@ module cnm_ra_final
         end
       end
     end
+    first_col_match = (first_r.excl_state == EXCL_SET) &
+                      (kept_cell_hit ? (first_r.excl_col == kept_cell_col) : (first_r.excl_col != excl));
     row_hard = map_was_fused_r[class_spare] | (first_r.excl_state == EXCL_UNREP) |
-               (first_slot_hit & ~first_cell_any) | first_cell_match;
+               (first_slot_hit & ~first_cell_any) | first_cell_match | first_col_match;
   end
 
+  // A new column is hard when the first run failed anywhere in it. A row
+  // with several failing columns counts as failing in every column, unless
+  // it is a spare row the kept repair leaves unused, or a main row the kept
+  // repair spares, whose own spare row is then a candidate. The main rows
+  // are checked one per class step, with the lost-row compares below.
   always_comb begin
     col_hard  = (first_r.excl_state == EXCL_UNREP) |
                 ((first_r.excl_state == EXCL_SET) & (first_r.excl_col == excl));
@@ -251,7 +263,8 @@ module cnm_ra_final
       spio_seen = spio_seen | (ws_r.cells[j].valid & (ws_r.cells[j].col == spio));
     end
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      col_hard  = col_hard | (first_r.spare_cols[i] == excl);
+      col_hard  = col_hard | (first_r.spare_cols[i] == excl) |
+                  ((first_r.spare_cols[i] == SUM_SEVERAL) & ~first_r.slot[i].valid & map_valid_r[i]);
       spio_seen = spio_seen | (ws_r.spare_cols[i] == spio);
     end
   end
@@ -311,8 +324,14 @@ module cnm_ra_final
       image.col.cand  = col_cand_r;
     end
 
-    // First-run state for the retest: slots hold the final placement
+    // First-run state for the retest: slots hold the final placement. The
+    // summary of a spare in use matters to the retest only through the
+    // excluded column, so there it marks a row that took its slot during
+    // the run, which counts as failing in every column.
     first_state = ws_r;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (map_wide_r[i]) first_state.spare_cols[i] = SUM_SEVERAL;
+    end
     if (unrep) begin
       first_state.excl_state = EXCL_UNREP;
     end else begin
@@ -348,6 +367,7 @@ module cnm_ra_final
       map_valid_r <= '0;
       map_fused_r <= '0;
       map_was_fused_r <= '0;
+      map_wide_r <= '0;
       retire_r <= '0;
       map_error_r <= 1'b0;
       cand_r <= '0;
@@ -429,19 +449,21 @@ module cnm_ra_final
               map_valid_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i];
               map_fused_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i] & ws_r.slot[i].fused;
               map_was_fused_r[i] <= 1'b0;
+              map_wide_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i] & ~ws_r.slot[i].fused;
               map_row_r[i] <= ws_r.slot[i].row;
               retire_r[i] <= ~unrep & ws_r.slot[i].valid & ws_r.slot[i].fused & ~usable[i];
             end
             map_error_r <= 1'b0;
             cand_r <= '0;
-            col_cand_r <= col_new & i_second & col_hard;
-            transient_r <= col_new & i_second & ~col_hard;
+            col_cand_r <= 1'b0;
+            transient_r <= 1'b0;
             spio_bad_r <= spio_seen | i_spio_seen[lane_r];
           end else if (item_valid && !unrep) begin
             if (free_usable != '0) begin
               map_valid_r[free_spare] <= 1'b1;
               map_fused_r[free_spare] <= 1'b0;
               map_was_fused_r[free_spare] <= item_fused;
+              map_wide_r[free_spare] <= (int'(step_r) <= NUM_SPARE_ROWS) & ~item_fused;
               map_row_r[free_spare] <= item_row;
             end else begin
               map_error_r <= 1'b1;
@@ -459,6 +481,11 @@ module cnm_ra_final
           if (i_second && map_valid_r[class_spare] && !map_fused_r[class_spare]) begin
             cand_r[class_spare] <= row_hard;
             if (!row_hard) transient_r <= 1'b1;
+          end
+          if (col_new && i_second && (col_hard || first_wide_lost)) col_cand_r <= 1'b1;
+          if (int'(step_r) == NUM_SPARE_ROWS - 1 && col_new && i_second &&
+              !(col_cand_r || col_hard || first_wide_lost)) begin
+            transient_r <= 1'b1;
           end
           if (int'(step_r) == NUM_SPARE_ROWS - 1) begin
             step_r   <= '0;
@@ -508,11 +535,15 @@ module cnm_ra_final
                           (first_r.excl_col != excl);
 
   always_comb begin
-    first_row_lost = i_second & ~unrep & (first_r.excl_state != EXCL_UNREP) &
-                     first_r.slot[class_spare].valid & ~first_r.slot[class_spare].fused;
+    first_slot_kept = 1'b0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      if (map_valid_r[i] && map_row_r[i] == first_r.slot[class_spare].row) first_row_lost = 1'b0;
+      if (map_valid_r[i] && map_row_r[i] == first_r.slot[class_spare].row) first_slot_kept = 1'b1;
     end
+    first_row_lost = i_second & ~unrep & (first_r.excl_state != EXCL_UNREP) &
+                     first_r.slot[class_spare].valid & ~first_r.slot[class_spare].fused &
+                     ~first_slot_kept;
+    first_wide_lost = first_r.slot[class_spare].valid &
+                      (first_r.spare_cols[class_spare] == SUM_SEVERAL) & ~first_slot_kept;
   end
 
   always_ff @(posedge i_clk) begin

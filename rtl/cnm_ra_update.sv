@@ -2,7 +2,9 @@
 // several bits at once, take a spare-row slot at once, single-cell fails go to
 // the cell table, and a column whose uncovered fails outnumber the spare rows
 // that could still serve it becomes the excluded column. Fails in spare rows
-// only update that spare's failing-column summary.
+// only update that spare's failing-column summary. A single-cell fail keeps
+// its column in the table even once a column is excluded, because the
+// repeat-run rule compares such rows cell by cell.
 module cnm_ra_update
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -95,13 +97,13 @@ module cnm_ra_update
     if (i_evt.col_mr) begin
       do_force = 1'b1;
     end else if (!is_spare && !(|slot_hit) && !in_excl) begin
-      if (two_cols || excl_valid) begin
+      if (two_cols) begin
         do_row = 1'b1;
       end else if (|(cell_row_hit & cell_col_hit)) begin
         do_row = 1'b0;
       end else if (|cell_row_hit) begin
         do_row = 1'b1;
-      end else if (num_slots + num_col_cells > room) begin
+      end else if (!excl_valid && num_slots + num_col_cells > room) begin
         do_force = 1'b1;
       end else begin
         do_cell = 1'b1;

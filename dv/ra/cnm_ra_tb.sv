@@ -85,9 +85,11 @@ module cnm_ra_tb;
   );
 
   // Failures of each lane's array: hard ones fail in every run, the
-  // transient ones only in the run given by trans_run (1 or 2)
+  // transient ones only in the run given by trans_run (1 or 2), and those of
+  // trans2_map only in the second run
   fault_map_t hard_map[NUM_LANES];
   fault_map_t trans_map[NUM_LANES];
+  fault_map_t trans2_map[NUM_LANES];
   int trans_run[NUM_LANES];
   bit stuck_one[NUM_LANES][DAT_PHYS_ROWS];  // polarity per row, see make_tables
   fused_t fused[NUM_ARRAYS];
@@ -258,17 +260,22 @@ module cnm_ra_tb;
   function automatic void map_clear(int lane, arr_type_e t);
     hard_map[lane].kind = t;
     trans_map[lane].kind = t;
+    trans2_map[lane].kind = t;
     trans_run[lane] = 1;
     for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
       hard_map[lane].fails[r] = '0;
       trans_map[lane].fails[r] = '0;
+      trans2_map[lane].fails[r] = '0;
       stuck_one[lane][r] = 1'($urandom_range(0, 1));
     end
   endfunction
 
-  function automatic void add_cell(int lane, int row, int col, bit transient = 0);
-    if (transient) trans_map[lane].fails[row][col] = 1'b1;
-    else hard_map[lane].fails[row][col] = 1'b1;
+  function automatic void add_cell(int lane, int row, int col, int transient = 0);
+    case (transient)
+      0: hard_map[lane].fails[row][col] = 1'b1;
+      1: trans_map[lane].fails[row][col] = 1'b1;
+      default: trans2_map[lane].fails[row][col] = 1'b1;
+    endcase
   endfunction
 
   // Reports of the run: a failing cell is stuck at stuck_one for its row or
@@ -280,6 +287,7 @@ module cnm_ra_tb;
       word_t ones;
       fails = hard_map[lane].fails[r];
       if ((trans_run[lane] == 2) == second) fails |= trans_map[lane].fails[r];
+      if (second) fails |= trans2_map[lane].fails[r];
       for (int b = 0; b < MAX_PHYS_BITS; b++) ones[b] = stuck_one[lane][r] ^ b[1];
       for (int v = 0; v < 2; v++) begin
         word_t bad;
@@ -305,8 +313,9 @@ module cnm_ra_tb;
   function automatic fault_map_t kept_map(int lane, bit second);
     fault_map_t m;
     m = hard_map[lane];
-    if ((trans_run[lane] == 2) == second) begin
-      for (int r = 0; r < DAT_PHYS_ROWS; r++) m.fails[r] |= trans_map[lane].fails[r];
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+      if ((trans_run[lane] == 2) == second) m.fails[r] |= trans_map[lane].fails[r];
+      if (second) m.fails[r] |= trans2_map[lane].fails[r];
     end
     return m;
   endfunction
@@ -805,12 +814,51 @@ module cnm_ra_tb;
       fail($sformatf("repaired %0d of %0d, below 99%%", repaired, count));
   endtask
 
-  // Repeat-run rule against both runs' maps. A cell failing in both runs is
-  // hard. Every hard cell in use must end covered by a fused allocation or a
-  // fuse candidate (its spare row, or the column), every candidate must cover
-  // a hard cell, and the array is flagged transient exactly when a new
-  // allocation is not a candidate or an allocation of the first run that the
-  // fuses did not hold is missing from the kept repair.
+  // Repeat-run rule against both runs' maps, as the specification states it.
+  // A run counts as failing in its failing cells, in every cell of a row
+  // that failed in two or more columns, and in every cell of its new
+  // excluded column. A row that failed in the excluded column and exactly
+  // one other column may count either way, so we take a lower and an upper
+  // bound. Cells that the fuses already take out of use are left out.
+  // Independently of these rules, every cell failing in both runs must end
+  // covered by a fused allocation or a fuse candidate.
+  int rr_excl[2];
+  bit rr_new[2];
+  int rr_fused_col;
+
+  // Failing cells of physical row r in run k, fused column left out
+  function automatic word_t rr_fails(fault_map_t m, int r);
+    word_t w;
+    w = m.fails[r];
+    if (rr_fused_col >= 0) w[rr_fused_col] = 1'b0;
+    return w;
+  endfunction
+
+  // Whether row r of run k counts as failing in every column: 2 when it
+  // must, 1 when it may, 0 when it must not
+  function automatic int rr_wide(fault_map_t m, int k, int r);
+    word_t w;
+    int excl;
+    bit in_excl;
+    int others;
+    w = m.fails[r];
+    excl = (rr_fused_col >= 0) ? rr_fused_col : rr_excl[k];
+    in_excl = (excl >= 0) && w[excl];
+    if (excl >= 0) w[excl] = 1'b0;
+    others = popcount(w);
+    if (others >= 2) return 2;
+    if (others == 1 && in_excl) return 1;
+    return 0;
+  endfunction
+
+  // Whether run k counts cell (r, c) as failing, with row r taken as wide or not
+  function automatic bit rr_counts(fault_map_t m, int k, int r, int c, bit wide);
+    word_t w;
+    if (c == rr_fused_col) return 0;
+    w = rr_fails(m, r);
+    return wide || w[c] || (rr_new[k] && c == rr_excl[k]);
+  endfunction
+
   function automatic bit check_repeat(int id, string tag);
     int l;
     int rows;
@@ -820,11 +868,15 @@ module cnm_ra_tb;
     int first_col;
     fault_map_t first;
     fault_map_t kept;
+    fault_map_t runs[2];
     img_entry_t img;
     bit transient;
+    bit spared[int];
     l = lane_of(id);
     first = kept_map(l, 0);
     kept = kept_map(l, 1);
+    runs[0] = first;
+    runs[1] = kept;
     img = image[id];
     rows = main_rows(kept.kind);
     spio = spio_index(kept.kind);
@@ -854,32 +906,87 @@ module cnm_ra_tb;
     // An unrepairable first run makes every new allocation hard
     if (min_spares(first, fused[id], best_col) < 0) return 1;
 
+    first_col = chosen_column(first, fused[id]);
+    rr_fused_col = fused[id].spio_retired ? spio : (fused[id].col_valid ? fused[id].col : -1);
+    rr_excl[0] = (first_col != spio) ? first_col : -1;
+    rr_new[0] = (first_col != spio) && rr_fused_col < 0;
+    rr_excl[1] = img.col.valid ? excl : -1;
+    rr_new[1] = img.col.valid && !img.col.fused;
+
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      bit hard_row;
+      int r;
+      bit hard_lo;
+      bit hard_hi;
       if (!img.spare[i].valid || img.spare[i].fused) continue;
-      hard_row = (first.fails[img.spare[i].row] & kept.fails[img.spare[i].row]) != '0;
+      r = int'(img.spare[i].row);
+      spared[r] = 1;
       if (!img.spare[i].cand) transient = 1;
-      if (img.spare[i].cand && !hard_row) begin
-        $display("%s id %0d: row %0d is a candidate without a hard cell", tag, id,
-                 img.spare[i].row);
+      // A row moved off a retired fused spare stays a candidate
+      if (fused_row(fused[id], r)) begin
+        if (!img.spare[i].cand) begin
+          $display("%s id %0d: moved fused row %0d is no candidate", tag, id, r);
+          return 0;
+        end
+        continue;
+      end
+      hard_lo = 0;
+      hard_hi = 0;
+      for (int c = 0; c <= spio; c++) begin
+        if (c == excl) continue;
+        hard_lo |= rr_counts(first, 0, r, c, rr_wide(first, 0, r) == 2) &&
+            rr_counts(kept, 1, r, c, rr_wide(kept, 1, r) == 2);
+        hard_hi |= rr_counts(first, 0, r, c, rr_wide(first, 0, r) != 0) &&
+            rr_counts(kept, 1, r, c, rr_wide(kept, 1, r) != 0);
+      end
+      if (img.spare[i].cand ? !hard_hi : hard_lo) begin
+        $display("%s id %0d: row %0d candidate %0d, rule gives %0d to %0d", tag, id, r,
+                 img.spare[i].cand, hard_lo, hard_hi);
         return 0;
       end
     end
-    if (img.col.valid && !img.col.fused) begin
-      bit hard_col;
-      hard_col = 0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (img.spare[i].valid && img.spare[i].fused) spared[int'(img.spare[i].row)] = 1;
+    end
+
+    // The new column counts as failing in every row of the kept run. A row
+    // of the first run that counts because it is wide is not looked at when
+    // it is a main row the kept repair spares, or a spare row it leaves
+    // unused.
+    if (rr_new[1]) begin
+      bit hard_lo;
+      bit hard_hi;
+      hard_lo = 0;
+      hard_hi = 0;
       for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) begin
-        if (first.fails[r][excl] && kept.fails[r][excl]) hard_col = 1;
+        bit skip_wide;
+        bit certain;
+        bit possible;
+        int wide;
+        if (r < rows && fused_row(fused[id], r)) continue;
+        if (r >= rows && fused[id].retired[r-rows]) continue;
+        skip_wide = (r < rows) ? spared.exists(r) : !img.spare[r-rows].valid;
+        wide = rr_wide(first, 0, r);
+        certain = 1;
+        possible = 0;
+        for (int w = 0; w < 2; w++) begin
+          bit counted;
+          if ((w == 1 && wide == 0) || (w == 0 && wide == 2)) continue;
+          counted = (w == 1) ? !skip_wide : rr_counts(first, 0, r, excl, 0);
+          certain &= counted;
+          possible |= counted;
+        end
+        hard_lo |= certain;
+        hard_hi |= possible;
       end
       if (!img.col.cand) transient = 1;
-      if (img.col.cand && !hard_col) begin
-        $display("%s id %0d: column %0d is a candidate without a hard cell", tag, id, excl);
+      if (img.col.cand ? !hard_hi : hard_lo) begin
+        $display("%s id %0d: column %0d candidate %0d, rule gives %0d to %0d", tag, id, excl,
+                 img.col.cand, hard_lo, hard_hi);
         return 0;
       end
     end
 
     // First-run allocations lost by the kept repair
-    first_col = chosen_column(first, fused[id]);
     for (int r = 0; r < rows; r++) begin
       word_t outside;
       bit kept_row;
@@ -1225,6 +1332,45 @@ module cnm_ra_tb;
     if (!results[id].transient) fail("dropped first-run row not flagged transient");
   endtask
 
+  // Exchanges between a column and a spare row under the repeat-run rule.
+  // Cell (30,11) fails in both runs, and rows 31 to 35 fail in column 11 in
+  // one run only, so that run excludes column 11 and the other spares row 30.
+  task automatic exchange_case(int id, int first_extra, int second_extra, bit wide_row,
+                               string tag, bit expect_col, bit expect_transient);
+    int l;
+    l = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    trans_run[l] = 1;
+    add_cell(l, 30, 11);
+    if (wide_row) add_cell(l, 30, 40, 1);
+    for (int r = first_extra; r < first_extra + 5 && first_extra > 0; r++) add_cell(l, r, 11, 1);
+    for (int r = second_extra; r < second_extra + 5 && second_extra > 0; r++) add_cell(l, r, 11, 2);
+    one_array(id, 1, tag);
+    if (result_writes[id] < 2) fail($sformatf("%s: no retest", tag));
+    if (!check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
+    if (expect_col) begin
+      if (!image[id].col.valid || int'(image[id].col.idx) != 11 || !image[id].col.cand)
+        fail($sformatf("%s: column 11 is no candidate", tag));
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (image[id].spare[i].valid) fail($sformatf("%s: row %0d kept a spare", tag, image[id].spare[i].row));
+      end
+    end else begin
+      if (image[id].col.valid) fail($sformatf("%s: column kept", tag));
+      if (!has_row_cand(image[id], 30)) fail($sformatf("%s: row 30 is no candidate", tag));
+    end
+    if (!results[id].hard) fail($sformatf("%s: not flagged hard", tag));
+    if (results[id].transient != expect_transient)
+      fail($sformatf("%s: transient flag %0d", tag, results[id].transient));
+  endtask
+
+  task automatic directed_exchange();
+    exchange_case(16, 31, 0, 0, "column then row", 0, 1);
+    exchange_case(17, 0, 31, 0, "row then column", 1, 1);
+    exchange_case(18, 0, 31, 1, "two-column row then column", 1, 1);
+    exchange_case(19, 31, 40, 0, "same column", 1, 0);
+  endtask
+
   task automatic directed_fused_no_retest();
     int id;
     int l;
@@ -1405,6 +1551,7 @@ module cnm_ra_tb;
         directed_repeat_run();
         directed_first_run_only();
         directed_row_replaced();
+        directed_exchange();
         directed_fused_no_retest();
         directed_shared_lane();
         directed_reset_mid_run();
