@@ -351,22 +351,58 @@ failure is a transient. The first run of an array starts from the fused
 repair. If its result adds no spare row and no column to the fused repair, the
 array is done. Otherwise the array is run a second time, in a retest session of
 such arrays only, from the same starting state, and the result of the second
-run is kept. A cell that fails in both runs is hard. Every allocation of the
-kept result that covers at least one hard cell and is not already fused becomes
-a fuse candidate. An allocation that covers no hard cell is transient. It stays
-in the repair, so that the cache never uses a failing cell, but it is never a
-fuse candidate, and the array is flagged transient. The array is also flagged
-transient when an allocation of the first run that the fused repair did not
-hold (a spare row for a logical row, or the excluded column) is missing from
-the kept result. This comparison is made only when both runs found a repair.
+run is kept. A cell that counts as failing in both runs (see below) is hard. A
+new spare row of the kept result becomes a fuse candidate when its logical row
+holds a hard cell outside the kept excluded column, and a new excluded column
+when it holds a hard cell. A new allocation that is not a candidate is
+transient. It stays in the repair, so that the cache never uses a failing cell,
+but it is never a fuse candidate, and the array is flagged transient. The array
+is also flagged transient when an allocation of the first run that the fused
+repair did not hold (a spare row for a logical row, or the excluded column) is
+missing from the kept result. This comparison is made only when both runs found
+a repair.
 For example, a cell that fails in the first run only gets a spare row there,
 the second run is clean, and the array ends with no new allocation and the
 transient flag set. No two arrays of a session share a lane, so no two share
 analysis state.
 
+The analysis does not keep every failing cell of a run, so for this rule a run
+counts as failing in these cells:
+
+- every cell that returned a wrong value in the run,
+- every cell of a row, main or spare, that failed in two or more columns,
+  because the analysis keeps such a row only as a whole,
+- every cell of the main column that the run's repair excludes as a new column
+  entry, in every row, because the analysis stops recording that column.
+
+A row that failed in the excluded column (new or fused) and in exactly one
+other column may count either way, because which of the two the analysis keeps
+depends on the order of its fails. Cells that the fused repair takes out of use
+(main rows on fused spare rows, retired spare rows and the fused column) take
+no part. When the new column of the kept result is judged, a first-run row that
+failed in two or more columns is not looked at if it is a main row that the
+kept repair spares, whose spare row is then a candidate itself, or a spare row
+that the kept repair leaves unused. The rule never leaves a cell that failed in
+both runs out of the fuses, but it can fuse a transient where a run's record is
+coarse. In the examples below, cell (30, 11) fails in both runs.
+
+=============== ============================ ============================ ============== =========
+Case            First run                    Second run, kept             Fuse candidate Transient
+=============== ============================ ============================ ============== =========
+column to row   rows 31 to 35 also fail in   only (30, 11) fails, so row  spare row of   set
+                column 11, which is excluded 30 takes a spare row         row 30
+row to column   only (30, 11) fails, so row  rows 31 to 35 also fail in   column 11      set
+                30 takes a spare row         column 11, which is excluded
+same column     rows 31 to 35 also fail in   rows 40 to 44 also fail in   column 11      clear
+                column 11, which is excluded column 11, which is excluded
+=============== ============================ ============================ ============== =========
+
+Column 11 would also be a candidate in the last case without cell (30, 11),
+because each run counts it as failing in every row.
+
 If a fused spare row is found to fail in an included column, it is retired: the
 image marks it retired and a fuse candidate for a retire record, and its row is
-given another spare.
+given another spare, which is a fuse candidate too.
 
 Fail lanes keep the analysis to one event per cycle. A lane drops the
 reports that cannot change its array's repair: every report once the array
@@ -380,10 +416,8 @@ finds no room overflows the lane.
 If the first run of an array is unrepairable, the array is retested too, and
 then every allocation of the kept result that is not fused counts as hard.
 A hard defect left out of the fuses costs more than a spare fused for a
-transient. For a row that needed a spare at once (a multi-bit fail, or fails
-in two columns) the comparison between runs is made per row. Among valid
-repairs with the fewest spares, the analysis prefers no column repair, then
-the lowest column.
+transient. Among valid repairs with the fewest spares, the analysis prefers no
+column repair, then the lowest column.
 
 A lane that cannot keep up with its fails overflows. The array's result for
 that run is discarded, and the array is rerun after the pass in a session of
