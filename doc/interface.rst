@@ -404,14 +404,14 @@ If a fused spare row is found to fail in an included column, it is retired: the
 image marks it retired and a fuse candidate for a retire record, and its row is
 given another spare, which is a fuse candidate too.
 
-Fail lanes keep the analysis to one event per cycle. A lane drops the
-reports that cannot change its array's repair: every report once the array
-is unrepairable, single-cell reports in the excluded column, and an exact
-repeat of the report it queued last. When both entries of its queue are
-full, the March engine is held. A single-cell report that still finds no
-room is forgiven if its column proves to be a must-repair column before the
-run ends, because that column's exclusion covers it. Any other report that
-finds no room overflows the lane.
+Fail lanes keep the analysis to one event per cycle. A lane drops the reports
+that cannot change its array's repair: every report once the array is
+unrepairable, single-cell reports in the excluded column, and an exact repeat
+of the report it queued last when no read of another address came between the
+two. When both entries of its queue are full, the March engine is held. A
+single-cell report that still finds no room is forgiven if its column proves
+to be a must-repair column before the run ends, because that column's
+exclusion covers it. Any other report that finds no room overflows the lane.
 
 If the first run of an array is unrepairable, the array is retested too, and
 then every allocation of the kept result that is not fused counts as hard.

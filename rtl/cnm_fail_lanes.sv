@@ -1,8 +1,8 @@
 // Fail capture for the 32 lanes of a session. Compare slot k of bank b drives
 // lane b*4 + k for every array type, the reports are registered, and the
 // engine's row is delayed to meet them. Each lane filters its reports
-// (excluded column, unrepairable, repeats), finds a must-repair column on its
-// own, and keeps a two-entry queue. A round-robin picker chooses the next lane
+// (excluded column, unrepairable, repeats at one address), finds a
+// must-repair column on its own, and keeps a two-entry queue. A round-robin picker chooses the next lane
 // one cycle ahead, from the entries that outlast the current pop, and that
 // lane pops in the following cycle. The queues drain into the analysis at one
 // event per cycle.
@@ -100,17 +100,31 @@ module cnm_fail_lanes
   assign spio = spio_col(type_r);
   assign base = spare_base(type_r);
 
+  // Address of the previous compared read. An element visits each address
+  // once, with all its operations in a row, so the lanes keep one bit each
+  // for what they did at the current address instead of its row.
+  logic [PHYS_ADDR_W-1:0] prev_row_r;
+  logic rpt_read;
+  logic same_addr;
+
+  assign rpt_read  = dly_valid_r[DELAY-1];
+  assign same_addr = rpt_row == prev_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rpt_read) prev_row_r <= rpt_row;
+  end
+
   // Lane state
   logic [NUM_LANES-1:0][OCC_W-1:0] occ_r, occ_nxt;
   entry_t [NUM_LANES-1:0][QUEUE_DEPTH-1:0] queue_r, queue_nxt;
-  logic [NUM_LANES-1:0] last_valid_r, last_valid_nxt;
-  entry_t [NUM_LANES-1:0] last_r, last_nxt;
+  logic [NUM_LANES-1:0] pushed_here_r, pushed_here_nxt;
+  fail_rpt_t [NUM_LANES-1:0] last_r, last_nxt;
   logic [NUM_LANES-1:0] excl_valid_r, excl_valid_nxt;
   logic [NUM_LANES-1:0][COL_W-1:0] excl_col_r, excl_col_nxt;
   logic [NUM_LANES-1:0] unrep_r, unrep_nxt;
   logic [NUM_LANES-1:0][COUNT_W-1:0] count_r, count_nxt;
   logic [NUM_LANES-1:0][COL_W-1:0] count_col_r, count_col_nxt;
-  logic [NUM_LANES-1:0][ROW_W-1:0] count_row_r, count_row_nxt;
+  logic [NUM_LANES-1:0] counted_here_r, counted_here_nxt;
   logic [NUM_LANES-1:0] col_pend_r, col_pend_nxt;
   logic [NUM_LANES-1:0] col_conflict_r, col_conflict_nxt;
   logic [NUM_LANES-1:0][COL_W-1:0] col_pend_col_r, col_pend_col_nxt;
@@ -227,14 +241,14 @@ module cnm_fail_lanes
 
       occ_nxt[l] = occ_r[l];
       queue_nxt[l] = queue_r[l];
-      last_valid_nxt[l] = last_valid_r[l];
+      pushed_here_nxt[l] = rpt_read ? pushed_here_r[l] & same_addr : pushed_here_r[l];
       last_nxt[l] = last_r[l];
       excl_valid_nxt[l] = excl_valid_r[l];
       excl_col_nxt[l] = excl_col_r[l];
       unrep_nxt[l] = unrep_r[l];
       count_nxt[l] = count_r[l];
       count_col_nxt[l] = count_col_r[l];
-      count_row_nxt[l] = count_row_r[l];
+      counted_here_nxt[l] = rpt_read ? counted_here_r[l] & same_addr : counted_here_r[l];
       col_pend_nxt[l] = col_pend_r[l];
       col_conflict_nxt[l] = col_conflict_r[l];
       col_pend_col_nxt[l] = col_pend_col_r[l];
@@ -260,7 +274,7 @@ module cnm_fail_lanes
 
       excluded = single & excl_valid_r[l] & (col == excl_col_r[l]);
       kept = failing & ~unrep_r[l] & ~excluded;
-      dup = last_valid_r[l] & (last_r[l] == incoming);
+      dup = pushed_here_r[l] & same_addr & (last_r[l] == rpt);
 
       // Must-repair column: more distinct main rows in one element with a
       // single fail in the column than there are spare rows
@@ -272,15 +286,15 @@ module cnm_fail_lanes
       fire = 1'b0;
       if (counted) begin
         if (count_base != '0 && count_col_r[l] == col) begin
-          if (count_row_r[l] != rpt_row[ROW_W-1:0]) begin
+          if (!(counted_here_r[l] && same_addr)) begin
             count_nxt[l] = count_base + 1'b1;
-            count_row_nxt[l] = rpt_row[ROW_W-1:0];
+            counted_here_nxt[l] = 1'b1;
             fire = (count_base + 1'b1) > COUNT_W'(NUM_SPARE_ROWS);
           end
         end else begin
           count_nxt[l] = COUNT_W'(1);
           count_col_nxt[l] = col;
-          count_row_nxt[l] = rpt_row[ROW_W-1:0];
+          counted_here_nxt[l] = 1'b1;
         end
       end
 
@@ -321,8 +335,8 @@ module cnm_fail_lanes
         if (occ_r[l] < OCC_W'(QUEUE_DEPTH)) queue_nxt[l][1] = incoming;
       end
       if (push) begin
-        last_valid_nxt[l] = 1'b1;
-        last_nxt[l] = incoming;
+        pushed_here_nxt[l] = 1'b1;
+        last_nxt[l] = rpt;
       end
       occ_nxt[l] = occ_r[l] + OCC_W'(push) - OCC_W'(pop);
 
@@ -343,7 +357,8 @@ module cnm_fail_lanes
       // Per-run clear
       if (i_run_start) begin
         occ_nxt[l] = '0;
-        last_valid_nxt[l] = 1'b0;
+        pushed_here_nxt[l] = 1'b0;
+        counted_here_nxt[l] = 1'b0;
         excl_valid_nxt[l] = 1'b0;
         unrep_nxt[l] = 1'b0;
         count_nxt[l] = '0;
@@ -360,7 +375,8 @@ module cnm_fail_lanes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r <= '0;
-      last_valid_r <= '0;
+      pushed_here_r <= '0;
+      counted_here_r <= '0;
       excl_valid_r <= '0;
       unrep_r <= '0;
       count_r <= '0;
@@ -375,7 +391,8 @@ module cnm_fail_lanes
       evt_r <= '0;
     end else begin
       occ_r <= occ_nxt;
-      last_valid_r <= last_valid_nxt;
+      pushed_here_r <= pushed_here_nxt;
+      counted_here_r <= counted_here_nxt;
       excl_valid_r <= excl_valid_nxt;
       unrep_r <= unrep_nxt;
       count_r <= count_nxt;
@@ -398,7 +415,6 @@ module cnm_fail_lanes
     last_r <= last_nxt;
     excl_col_r <= excl_col_nxt;
     count_col_r <= count_col_nxt;
-    count_row_r <= count_row_nxt;
     col_pend_col_r <= col_pend_col_nxt;
     drop_col_r <= drop_col_nxt;
   end
