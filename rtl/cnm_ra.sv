@@ -2,7 +2,7 @@
 // lane's state is loaded from the repair image, with fused spares allocated,
 // the fused column excluded and retired spares unusable. During the run one
 // fail event per cycle is read, updated and written back through a two-port
-// register file, forwarding around the writes that the read cannot see yet.
+// register file, forwarding around the write that the read cannot see yet.
 // At run end the final allocation writes the result file and, after a retest,
 // the repair image, judging hard defects against the first run's copy kept in
 // a second register file. A lane serves four data arrays, so each active lane
@@ -115,15 +115,15 @@ module cnm_ra
   end
 
   // Event pipeline: read, then update and write, with forwarding from the
-  // two writes that the read cannot see yet
+  // write that the read cannot see yet. The update writes the register file
+  // in its own cycle, so a read two cycles later already sees it.
   logic s1_valid_r;
   lane_evt_t s1_evt_r;
   logic s1_fwd_wr_r;
-  logic s1_fwd_wr2_r;
-  logic wr_valid_r;
-  logic [LANE_W-1:0] wr_lane_r;
   ra_state_t wr_state_r;
-  ra_state_t wr2_state_r;
+  logic ram_we;
+  logic [LANE_W-1:0] ram_waddr;
+  ra_state_t ram_wdata;
 
   ra_state_t ram_rdata;
   ra_state_t first_rdata;
@@ -133,15 +133,7 @@ module cnm_ra
 
   assign evt_take = i_evt.valid & (phase_r == RA_RUN);
 
-  always_comb begin
-    if (s1_fwd_wr_r) begin
-      s1_state = wr_state_r;
-    end else if (s1_fwd_wr2_r) begin
-      s1_state = wr2_state_r;
-    end else begin
-      s1_state = ram_rdata;
-    end
-  end
+  assign s1_state = s1_fwd_wr_r ? wr_state_r : ram_rdata;
 
   cnm_ra_update u_update (
       .i_type (type_r),
@@ -160,7 +152,7 @@ module cnm_ra
   img_req_t final_img_req;
   logic final_done;
 
-  assign final_start = (phase_r == RA_DRAIN) & ~s1_valid_r & ~wr_valid_r;
+  assign final_start = (phase_r == RA_DRAIN) & ~s1_valid_r;
 
   cnm_ra_final u_final (
       .i_clk           (i_clk),
@@ -210,22 +202,17 @@ module cnm_ra
       load_pipe_valid_r <= '0;
       s1_valid_r <= 1'b0;
       s1_fwd_wr_r <= 1'b0;
-      s1_fwd_wr2_r <= 1'b0;
-      wr_valid_r <= 1'b0;
       ctl_r <= '0;
     end else begin
       ctl_r <= '0;
-      wr_valid_r <= 1'b0;
       s1_valid_r <= evt_take;
       s1_fwd_wr_r <= evt_take & s1_valid_r & (s1_evt_r.lane == i_evt.lane);
-      s1_fwd_wr2_r <= evt_take & wr_valid_r & (wr_lane_r == i_evt.lane);
       load_pipe_valid_r <= {
         load_pipe_valid_r[IMG_RD_LATENCY-2:0], load_req_valid_r & i_img_rsp.gnt
       };
 
-      // Update and write back
+      // Settings back to the lane
       if (s1_valid_r) begin
-        wr_valid_r <= 1'b1;
         if (ctl_change) begin
           ctl_r.valid <= 1'b1;
           ctl_r.lane <= s1_evt_r.lane;
@@ -237,7 +224,6 @@ module cnm_ra
 
       // Image response
       if (load_pipe_valid_r[IMG_RD_LATENCY-1]) begin
-        wr_valid_r <= 1'b1;
         if (load_state.excl_state == EXCL_FUSED) begin
           ctl_r.valid <= 1'b1;
           ctl_r.lane <= load_rsp_lane;
@@ -298,14 +284,8 @@ module cnm_ra
       s1_evt_r <= i_evt;
     end
     if (s1_valid_r) begin
-      wr_lane_r  <= s1_evt_r.lane;
       wr_state_r <= s1_next;
     end
-    if (load_pipe_valid_r[IMG_RD_LATENCY-1]) begin
-      wr_lane_r  <= load_rsp_lane;
-      wr_state_r <= load_state;
-    end
-    wr2_state_r <= wr_state_r;
     load_pipe_lane_r <= {load_pipe_lane_r[IMG_RD_LATENCY-2:0], load_req_lane_r};
   end
 
@@ -315,6 +295,9 @@ module cnm_ra
 
   assign ram_re = evt_take | final_rd_en;
   assign ram_raddr = final_rd_en ? final_rd_lane : i_evt.lane;
+  assign ram_we = s1_valid_r | load_pipe_valid_r[IMG_RD_LATENCY-1];
+  assign ram_waddr = s1_valid_r ? s1_evt_r.lane : load_rsp_lane;
+  assign ram_wdata = s1_valid_r ? s1_next : load_state;
 
   cnm_ram_1r1w #(
       .DEPTH(NUM_LANES),
@@ -324,9 +307,9 @@ module cnm_ra
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
-      .i_we   (wr_valid_r),
-      .i_waddr(wr_lane_r),
-      .i_wdata(wr_state_r)
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
   );
 
   cnm_ram_1r1w #(
@@ -375,8 +358,8 @@ module cnm_ra
       o_img_req.id
   ));
   a_no_row_twice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> rows_distinct(
-      wr_state_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> rows_distinct(
+      ram_wdata
   ));
   a_act_lane_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -61,8 +61,8 @@ module cnm_ra_final
   logic [NUM_LANES-1:0] remaining_r;
   logic [LANE_W-1:0] lane_r;
   logic [STEP_W-1:0] step_r;
-  ra_state_t ws_r;
-  ra_state_t first_r;
+  ra_state_t ws;
+  ra_state_t first_run;
   logic first_lost_r;
   logic first_row_lost;
   logic first_slot_kept;
@@ -73,10 +73,17 @@ module cnm_ra_final
   logic ws_fused;
   logic ws_unrep;
 
+  // The lane's state and its first-run copy are used straight from the
+  // register files' read ports, which hold their word until the next read.
+  // Nothing else reads either file during the final allocation, and the
+  // first-run write at its end leaves the read port alone.
+  assign ws = i_state;
+  assign first_run = i_first;
+
   assign spio = spio_col(i_type);
-  assign ws_decided = (ws_r.excl_state == EXCL_SET) | (ws_r.excl_state == EXCL_FUSED);
-  assign ws_fused = ws_r.excl_state == EXCL_FUSED;
-  assign ws_unrep = ws_r.excl_state == EXCL_UNREP;
+  assign ws_decided = (ws.excl_state == EXCL_SET) | (ws.excl_state == EXCL_FUSED);
+  assign ws_fused = ws.excl_state == EXCL_FUSED;
+  assign ws_unrep = ws.excl_state == EXCL_UNREP;
 
   // Next lane
   logic [LANE_W-1:0] next_lane;
@@ -112,13 +119,13 @@ module cnm_ra_final
     cand_col   = spio;
     if (step_r == '0) begin
       cand_valid = 1'b1;
-      cand_col   = ws_decided ? ws_r.excl_col : spio;
+      cand_col   = ws_decided ? ws.excl_col : spio;
     end else if (int'(step_r) <= RA_CELLS) begin
-      cand_valid = ~ws_decided & ws_r.cells[CELL_W'(step_r-1'b1)].valid;
-      cand_col   = ws_r.cells[CELL_W'(step_r-1'b1)].col;
+      cand_valid = ~ws_decided & ws.cells[CELL_W'(step_r-1'b1)].valid;
+      cand_col   = ws.cells[CELL_W'(step_r-1'b1)].col;
     end else if (int'(step_r) < NUM_CAND) begin
-      cand_valid = ~ws_decided & (ws_r.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))] < SUM_RETIRED);
-      cand_col = ws_r.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))];
+      cand_valid = ~ws_decided & (ws.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))] < SUM_RETIRED);
+      cand_col = ws.spare_cols[SPARE_W'(step_r-STEP_W'(RA_CELLS+1))];
     end
   end
 
@@ -128,12 +135,12 @@ module cnm_ra_final
     num_slots  = '0;
     num_usable = '0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      num_slots  = num_slots + CNT_W'(ws_r.slot[i].valid);
-      num_usable = num_usable + CNT_W'(sum_usable(ws_r.spare_cols[i], pcand_col_r));
+      num_slots  = num_slots + CNT_W'(ws.slot[i].valid);
+      num_usable = num_usable + CNT_W'(sum_usable(ws.spare_cols[i], pcand_col_r));
     end
     rows_needed = num_slots;
     for (int j = 0; j < RA_CELLS; j++) begin
-      rows_needed = rows_needed + CNT_W'(ws_r.cells[j].valid & (ws_r.cells[j].col != pcand_col_r));
+      rows_needed = rows_needed + CNT_W'(ws.cells[j].valid & (ws.cells[j].col != pcand_col_r));
     end
     cand_cost = rows_needed + CNT_W'(pcand_col_r != spio);
     cand_key = (pcand_col_r == spio) ? '0 : KEY_W'(pcand_col_r) + 1'b1;
@@ -148,11 +155,11 @@ module cnm_ra_final
   logic [NUM_SPARE_ROWS-1:0] usable;
 
   assign unrep = ~best_valid_r;
-  assign excl  = best_valid_r ? best_col_r : (ws_decided ? ws_r.excl_col : spio);
+  assign excl  = best_valid_r ? best_col_r : (ws_decided ? ws.excl_col : spio);
 
   always_comb begin
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      usable[i] = sum_usable(ws_r.spare_cols[i], excl);
+      usable[i] = sum_usable(ws.spare_cols[i], excl);
     end
   end
 
@@ -176,13 +183,13 @@ module cnm_ra_final
     item_row   = '0;
     item_fused = 1'b0;
     if (int'(step_r) > 0 && int'(step_r) <= NUM_SPARE_ROWS) begin
-      item_valid = ws_r.slot[SPARE_W'(step_r-1'b1)].valid & ~usable[SPARE_W'(step_r-1'b1)];
-      item_row   = ws_r.slot[SPARE_W'(step_r-1'b1)].row;
-      item_fused = ws_r.slot[SPARE_W'(step_r-1'b1)].fused;
+      item_valid = ws.slot[SPARE_W'(step_r-1'b1)].valid & ~usable[SPARE_W'(step_r-1'b1)];
+      item_row   = ws.slot[SPARE_W'(step_r-1'b1)].row;
+      item_fused = ws.slot[SPARE_W'(step_r-1'b1)].fused;
     end else if (int'(step_r) > NUM_SPARE_ROWS && int'(step_r) <= NUM_ITEMS) begin
-      item_valid = ws_r.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].valid &
-                   (ws_r.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].col != excl);
-      item_row = ws_r.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].row;
+      item_valid = ws.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].valid &
+                   (ws.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].col != excl);
+      item_row = ws.cells[CELL_W'(step_r-STEP_W'(NUM_SPARE_ROWS+1))].row;
     end
     free_usable = usable & ~map_valid_r;
     free_spare  = '0;
@@ -224,28 +231,28 @@ module cnm_ra_final
     kept_cell_hit = 1'b0;
     kept_cell_col = '0;
     for (int j = 0; j < RA_CELLS; j++) begin
-      if (ws_r.cells[j].valid && ws_r.cells[j].row == class_row && ws_r.cells[j].col != excl) begin
+      if (ws.cells[j].valid && ws.cells[j].row == class_row && ws.cells[j].col != excl) begin
         kept_cell_hit = 1'b1;
-        kept_cell_col = ws_r.cells[j].col;
+        kept_cell_col = ws.cells[j].col;
       end
     end
     first_slot_hit = 1'b0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      first_slot_hit = first_slot_hit | (first_r.slot[i].valid & (first_r.slot[i].row == class_row));
+      first_slot_hit = first_slot_hit | (first_run.slot[i].valid & (first_run.slot[i].row == class_row));
     end
     first_cell_any   = 1'b0;
     first_cell_match = 1'b0;
     for (int j = 0; j < RA_CELLS; j++) begin
-      if (first_r.cells[j].valid && first_r.cells[j].row == class_row) begin
+      if (first_run.cells[j].valid && first_run.cells[j].row == class_row) begin
         first_cell_any = 1'b1;
-        if (first_r.cells[j].col != excl && (!kept_cell_hit || first_r.cells[j].col == kept_cell_col)) begin
+        if (first_run.cells[j].col != excl && (!kept_cell_hit || first_run.cells[j].col == kept_cell_col)) begin
           first_cell_match = 1'b1;
         end
       end
     end
-    first_col_match = (first_r.excl_state == EXCL_SET) &
-                      (kept_cell_hit ? (first_r.excl_col == kept_cell_col) : (first_r.excl_col != excl));
-    row_hard = map_was_fused_r[class_spare] | (first_r.excl_state == EXCL_UNREP) |
+    first_col_match = (first_run.excl_state == EXCL_SET) &
+                      (kept_cell_hit ? (first_run.excl_col == kept_cell_col) : (first_run.excl_col != excl));
+    row_hard = map_was_fused_r[class_spare] | (first_run.excl_state == EXCL_UNREP) |
                (first_slot_hit & ~first_cell_any) | first_cell_match | first_col_match;
   end
 
@@ -255,17 +262,17 @@ module cnm_ra_final
   // repair spares, whose own spare row is then a candidate. The main rows
   // are checked one per class step, with the lost-row compares below.
   always_comb begin
-    col_hard  = (first_r.excl_state == EXCL_UNREP) |
-                ((first_r.excl_state == EXCL_SET) & (first_r.excl_col == excl));
-    spio_seen = ws_decided & (ws_r.excl_col == spio);
+    col_hard  = (first_run.excl_state == EXCL_UNREP) |
+                ((first_run.excl_state == EXCL_SET) & (first_run.excl_col == excl));
+    spio_seen = ws_decided & (ws.excl_col == spio);
     for (int j = 0; j < RA_CELLS; j++) begin
-      col_hard  = col_hard | (first_r.cells[j].valid & (first_r.cells[j].col == excl));
-      spio_seen = spio_seen | (ws_r.cells[j].valid & (ws_r.cells[j].col == spio));
+      col_hard  = col_hard | (first_run.cells[j].valid & (first_run.cells[j].col == excl));
+      spio_seen = spio_seen | (ws.cells[j].valid & (ws.cells[j].col == spio));
     end
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      col_hard  = col_hard | (first_r.spare_cols[i] == excl) |
-                  ((first_r.spare_cols[i] == SUM_SEVERAL) & ~first_r.slot[i].valid & map_valid_r[i]);
-      spio_seen = spio_seen | (ws_r.spare_cols[i] == spio);
+      col_hard  = col_hard | (first_run.spare_cols[i] == excl) |
+                  ((first_run.spare_cols[i] == SUM_SEVERAL) & ~first_run.slot[i].valid & map_valid_r[i]);
+      spio_seen = spio_seen | (ws.spare_cols[i] == spio);
     end
   end
 
@@ -309,11 +316,11 @@ module cnm_ra_final
     end
 
     image = '0;
-    image.spio_retired = ws_fused & (ws_r.excl_col == spio);
+    image.spio_retired = ws_fused & (ws.excl_col == spio);
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      image.retired[i] = (ws_r.spare_cols[i] == SUM_RETIRED) | retire_r[i];
+      image.retired[i] = (ws.spare_cols[i] == SUM_RETIRED) | retire_r[i];
       image.spare[i].valid = map_valid_r[i];
-      image.spare[i].row = map_valid_r[i] ? map_row_r[i] : (retire_r[i] ? ws_r.slot[i].row : '0);
+      image.spare[i].row = map_valid_r[i] ? map_row_r[i] : (retire_r[i] ? ws.slot[i].row : '0);
       image.spare[i].fused = map_fused_r[i];
       image.spare[i].cand = cand_r[i] | retire_r[i];
     end
@@ -328,7 +335,7 @@ module cnm_ra_final
     // summary of a spare in use matters to the retest only through the
     // excluded column, so there it marks a row that took its slot during
     // the run, which counts as failing in every column.
-    first_state = ws_r;
+    first_state = ws;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       if (map_wide_r[i]) first_state.spare_cols[i] = SUM_SEVERAL;
     end
@@ -415,8 +422,6 @@ module cnm_ra_final
         end
 
         F_LATCH: begin
-          ws_r <= i_state;
-          first_r <= i_first;
           best_valid_r <= 1'b0;
           pcand_valid_r <= 1'b0;
           step_r <= '0;
@@ -446,12 +451,12 @@ module cnm_ra_final
           if (step_r == '0) begin
             // Rows that stay on their own slot's spare
             for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-              map_valid_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i];
-              map_fused_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i] & ws_r.slot[i].fused;
+              map_valid_r[i] <= ~unrep & ws.slot[i].valid & usable[i];
+              map_fused_r[i] <= ~unrep & ws.slot[i].valid & usable[i] & ws.slot[i].fused;
               map_was_fused_r[i] <= 1'b0;
-              map_wide_r[i] <= ~unrep & ws_r.slot[i].valid & usable[i] & ~ws_r.slot[i].fused;
-              map_row_r[i] <= ws_r.slot[i].row;
-              retire_r[i] <= ~unrep & ws_r.slot[i].valid & ws_r.slot[i].fused & ~usable[i];
+              map_wide_r[i] <= ~unrep & ws.slot[i].valid & usable[i] & ~ws.slot[i].fused;
+              map_row_r[i] <= ws.slot[i].row;
+              retire_r[i] <= ~unrep & ws.slot[i].valid & ws.slot[i].fused & ~usable[i];
             end
             map_error_r <= 1'b0;
             cand_r <= '0;
@@ -531,19 +536,19 @@ module cnm_ra_final
   // row compares. A moved fused row is looked for too, and is always found.
   // The flag has its own flop because transient_r already ends the latest
   // path of this module.
-  assign first_col_lost = i_second & ~unrep & (first_r.excl_state == EXCL_SET) &
-                          (first_r.excl_col != excl);
+  assign first_col_lost = i_second & ~unrep & (first_run.excl_state == EXCL_SET) &
+                          (first_run.excl_col != excl);
 
   always_comb begin
     first_slot_kept = 1'b0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      if (map_valid_r[i] && map_row_r[i] == first_r.slot[class_spare].row) first_slot_kept = 1'b1;
+      if (map_valid_r[i] && map_row_r[i] == first_run.slot[class_spare].row) first_slot_kept = 1'b1;
     end
-    first_row_lost = i_second & ~unrep & (first_r.excl_state != EXCL_UNREP) &
-                     first_r.slot[class_spare].valid & ~first_r.slot[class_spare].fused &
+    first_row_lost = i_second & ~unrep & (first_run.excl_state != EXCL_UNREP) &
+                     first_run.slot[class_spare].valid & ~first_run.slot[class_spare].fused &
                      ~first_slot_kept;
-    first_wide_lost = first_r.slot[class_spare].valid &
-                      (first_r.spare_cols[class_spare] == SUM_SEVERAL) & ~first_slot_kept;
+    first_wide_lost = first_run.slot[class_spare].valid &
+                      (first_run.spare_cols[class_spare] == SUM_SEVERAL) & ~first_slot_kept;
   end
 
   always_ff @(posedge i_clk) begin
