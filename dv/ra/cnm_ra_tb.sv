@@ -825,6 +825,7 @@ module cnm_ra_tb;
   int rr_excl[2];
   bit rr_new[2];
   int rr_fused_col;
+  int rr_coarse;  // candidates over no cell that failed in both runs
 
   // Failing cells of physical row r in run k, fused column left out
   function automatic word_t rr_fails(fault_map_t m, int r);
@@ -943,6 +944,7 @@ module cnm_ra_tb;
                  img.spare[i].cand, hard_lo, hard_hi);
         return 0;
       end
+      if (img.spare[i].cand && (first.fails[r] & kept.fails[r]) == '0) rr_coarse++;
     end
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       if (img.spare[i].valid && img.spare[i].fused) spared[int'(img.spare[i].row)] = 1;
@@ -983,6 +985,12 @@ module cnm_ra_tb;
         $display("%s id %0d: column %0d candidate %0d, rule gives %0d to %0d", tag, id, excl,
                  img.col.cand, hard_lo, hard_hi);
         return 0;
+      end
+      if (img.col.cand) begin
+        bit exact;
+        exact = 0;
+        for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) exact |= first.fails[r][excl] & kept.fails[r][excl];
+        if (!exact) rr_coarse++;
       end
     end
 
@@ -1065,7 +1073,8 @@ module cnm_ra_tb;
       done += size;
       session++;
     end
-    $display("repeat-run rule held for %0d of %0d retested maps", passed, checked);
+    $display("repeat-run rule held for %0d of %0d retested maps, %0d candidates over no cell failing in both runs",
+             passed, checked, rr_coarse);
     if (passed != checked || checked == 0)
       fail($sformatf("repeat-run rule held for %0d of %0d", passed, checked));
   endtask

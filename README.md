@@ -152,12 +152,13 @@ have not been run.
   against 2,300), the analysis (1,176 against 1,100), the central units
   (1,847 against 1,700) and the collars with the entry load (6,808 against
   6,700) are over their lines of the budget.
-- `top_transient_column` fails (listed `#known`): when the first run of an
-  array excludes a column and the second run repairs the same hard cell with
-  a spare row instead, that row is not marked hard, because the analysis
-  keeps no first-run cells of the excluded column. The row is repaired but
-  gets no fuse record, so a later power-on without BIST uses the failing
-  cell.
+- The repeat-run rule counts every cell of a run's new excluded column, and
+  every cell of a row that failed in two or more columns, as failing in that
+  run, because the analysis keeps no finer record of them. It never leaves a
+  cell that failed in both runs out of the fuses, but it can fuse a transient
+  column or row. The 675 retested maps of `ra_repeat` gave no such candidate,
+  the directed case of one column failing in different rows in the two runs
+  does.
 - The online top-level tests (`dv/field/tb_field_online.sv`) run in the
   simulator only: their testbench did not build in Verilator within the
   test time-out, so line and branch coverage of them will need that fixed.
