@@ -218,8 +218,8 @@ as it was.
 ================================================== ==============================
 Case                                               Outcome
 ================================================== ==============================
-``clear`` with ``clear_spare`` equal to ``spare``  the entry is set, the clear is
-                                                   ignored
+``clear`` with ``clear_spare`` equal to ``spare``  the entry is cleared and nothing
+                                                   is set
 Load while another valid entry of the collar holds not allowed, the load must
 ``row`` and is not cleared                         clear that entry
 Load in a chain shift cycle                        not allowed
@@ -517,6 +517,10 @@ appended after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
 array id order and, within an array, spare rows 0 to 3 and then the column.
+A spare row that is retired gets a retire record and any other candidate
+spare a row map. In the field build programming starts only while no online
+soft repair holds the image, and a command accepted while one does waits for
+it (see `Soft repair and fuse programming`_).
 For each record the one-bits of bits 30 to 0 are programmed one at a time and
 read back, then the seal bit is programmed and read back, then the image entry
 is marked fused and no longer a candidate. If a read-back differs the record is
@@ -1021,6 +1025,9 @@ TAP Update-DR while the previous access is in flight  ignored
 TAP reset while its access is in flight in ``clk``    dropped if not yet issued, otherwise it
                                                       completes and its result is discarded
 RUN, RELOAD or FUSE_PROG while busy                   refused, CMD_ERR
+FUSE_PROG while an online soft repair holds the       accepted, programming starts after the
+repair image                                          repair (see Online test, `Soft repair and
+                                                      fuse programming`_)
 Register write to STATUS sticky bit while it is set   the write of 1 clears it; an event in the
 again in the same cycle                               same cycle wins and keeps it set
 TAP and APB accesses pending at once                  carried out one after the other, each
@@ -1170,24 +1177,25 @@ Soft repair
 
 A hard address *a* of array *id* is repaired as follows.
 
-1. The engine waits until fuse programming is idle, because the fuse
-   controller also updates the repair image, and takes the way lock if it
-   does not hold it yet.
-2. It reads the image entry of *id*. The row's current spare is the valid,
-   not retired entry for row *a*, if any. A free spare is neither valid nor
-   retired. The lowest free spare is taken.
-3. Unless the true word is pinned already, it reads word *a* and pins it.
+1. The engine reads the image entry of *id*. The read takes the repair image
+   for the repair, and waits while fuse programming is busy (see `Soft repair
+   and fuse programming`_).
+2. It takes the way lock if it does not hold it yet.
+3. The row's current spare is the valid, not retired entry for row *a*, if
+   any. A free spare is neither valid nor retired and has not failed step 6
+   in this repair. The lowest free spare is taken.
+4. Unless the true word is pinned already, it reads word *a* and pins it.
    Functional reads of *a* are served from the pinned word from then on.
-4. It loads the collar in one cycle (``o_entry_load``): the new spare is set
-   to row *a*, and the row's current spare, if any, is cleared.
-5. Three cycles later it writes ~x to *a*, reads it back, writes *x* and
+5. It loads the collar in one cycle (``o_entry_load``): the new spare is set
+   to row *a*, and the row's current spare, if any, is cleared. After a
+   failed spare the current spare is the spare that failed.
+6. Three cycles later it writes ~x to *a*, reads it back, writes *x* and
    reads it back, all through the new remap. The second write leaves the
    true word in the spare row.
-6. If both read-backs match, it writes the image entry back (below),
+7. If both read-backs match, it writes the image entry back (below),
    releases the pinned word, pulses the repair interrupt and logs
-   ``REPAIRED``. If one differs, the spare is marked failed and the engine
-   goes back to step 2 with the next free spare, whose load clears the failed
-   one.
+   ``REPAIRED``. If one differs, the spare has failed and the engine goes
+   back to step 3.
 
 Image entry after a repair:
 
@@ -1198,14 +1206,102 @@ new spare                      valid, row *a*, not fused, fuse candidate
 row's old spare                retired and fuse candidate, so the next fuse
                                programming writes a retire record. Its valid,
                                row and fused bits are kept.
-each spare that failed step 5  retired and fuse candidate
+each spare that failed step 6  retired and fuse candidate
 ============================== ===============================================
 
-With no free spare at step 2, ``UNREPAIRABLE`` is logged. If spares failed
-their test first, their retirement is written to the image, and a row that was
-on a spare gets that spare loaded back. A row that was not on a spare keeps
-the last spare tried in its collar until the next chain load, which no longer
-uses it because the image marks it retired.
+With no free spare at step 3 the repair gives up and ends in this order:
+
+1. If a spare was loaded at step 5, one more entry load puts the collar back.
+   A row that was on a spare gets that spare set to row *a* again, and the
+   last spare tried is cleared in the same load. For a row that was not on a
+   spare the load only clears the last spare tried (``clear_spare`` equal to
+   ``spare``, see `Entry load (field build)`_).
+2. The image entry is written with each spare that failed step 6 retired and
+   marked as a fuse candidate. Everything else, the row's old spare
+   included, is written back unchanged. With no spare tried the entry is
+   written back as it was read.
+3. ``UNREPAIRABLE`` is logged, which pulses the error event.
+
+Either way the collar ends as the image says: spare entry *i* is valid
+exactly when the image has ``spare[i].valid`` 1 and ``retired[i]`` 0, and then
+holds ``spare[i].row``. A collar entry cleared by a load reads retired 0
+until the next chain load, which the remap does not use. Every functional
+request taken in the cycle the ``REPAIRED`` or ``UNREPAIRABLE`` entry is
+written, or later, uses the final entries, and the interrupt status bit is
+set in the cycle after that.
+
+For example, row 7 of array 51 is not on a spare, spares 1 and 3 are free,
+and both fail step 6. The collar sees three loads: spare 1 set to row 7, spare
+3 set to row 7 with spare 1 cleared, and spare 3 cleared alone. The image
+entry then has ``retired[1]``, ``retired[3]``, ``spare[1].cand`` and
+``spare[3].cand`` set, row 7 reads main row 7, and the log holds
+``UNREPAIRABLE`` for array 51, address 7. Had row 7 been on spare 0, the last
+load would set spare 0 to row 7 and clear spare 3, and spare 0 would stay
+valid and not retired in the image.
+
+Soft repair and fuse programming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A soft repair and fuse programming both rewrite image entries, so the image
+has one of them as its writer at a time. The soft repair holds the image from
+the cycle in which its read at step 1 is granted to the cycle in which its
+last image write is granted, which is at its ``REPAIRED`` or ``UNREPAIRABLE``
+entry, or a few cycles after a lock timeout, when it writes the entry back
+unchanged. Fuse programming holds the image from its start to FUSE_DONE.
+
+The engine enters state 9 (``ONL_STATUS``) in cycle *s* and requests the image
+read from cycle *s* + 1 on. The read is granted in the first cycle from then on
+in which STATUS.FUSE_BUSY is 0, one cycle later if an IMAGE_LO or IMAGE_HI
+read takes the image port in that cycle. Call this cycle *g*. A FUSE_PROG
+command reaches the fuse controller in cycle *p*, the cycle before FUSE_BUSY
+first reads 1. For an APB write with the TAP idle, *p* is the last wait state
+of the transfer, so FUSE_BUSY reads 1 from the cycle in which PREADY is high.
+
+================================ ===============================================
+Case                             Outcome
+================================ ===============================================
+*p* < *g* (programming first)    Programming runs as usual. The read waits
+                                 while FUSE_BUSY is 1, the engine stays in
+                                 state 9 and requests no way lock meanwhile
+                                 (a lock held from the retries is kept).
+                                 The records hold only the candidates from
+                                 before the repair, FUSE_DONE comes before the
+                                 repair's log entry, and the repair's
+                                 candidates stay in the image for the next
+                                 FUSE_PROG.
+*p* >= *g*, while the repair     The command is accepted (no CMD_ERR) and
+holds the image, *p* = *g*       FUSE_BUSY reads 1 from *p* + 1 as usual.
+included                         Programming starts once the repair has
+                                 released the image, so its log entry and
+                                 interrupt come first and FUSE_DONE later.
+                                 The records appended hold the repair's
+                                 candidates (the row map of the new spare and
+                                 a retire record for each retired spare) in
+                                 the usual order, and the image then marks
+                                 them fused and no longer candidates.
+FUSE_PROG while FUSE_BUSY is 1   Refused with CMD_ERR as always, also while an
+                                 accepted command waits for a soft repair
+RUN or RELOAD while FUSE_BUSY    Refused with CMD_ERR, so an offline operation
+is 1                             never starts between an accepted FUSE_PROG
+                                 and its programming
+Lock timeout while the repair    ``LOCK_TIMEOUT`` is logged, the entry is
+holds the image                  written back as it was read, and a waiting
+                                 programming then starts
+RUN or RELOAD accepted while the The slice ends at once and the image is
+repair holds the image           released. The image entry keeps its value
+                                 from before the repair unless the repair's
+                                 last write had been granted.
+``i_rst_n`` during either        Everything restarts with the power-on flow. A
+                                 command waiting for the repair has blown no
+                                 fuse, and running programming leaves at most
+                                 one unsealed record. The image is rebuilt
+                                 from the fuses, so a soft repair that was not
+                                 programmed is lost and will be found again.
+================================ ===============================================
+
+Neither side can wait for the other for long. A soft repair ends within its
+lock timeout plus the tests of four spares, and programming ends after at
+most 128 records.
 
 Aborts, restore and the way lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1354,8 +1450,8 @@ Offline operation or ``i_rst_n`` during a slice The slice ends at once without a
                                                 lock request drops and every bit of
                                                 ``ONL_INIT`` is cleared (reset clears the
                                                 registers too)
-Fuse programming when a repair starts           The repair waits for it to end before it takes
-                                                the image
+Fuse programming and a soft repair              One holds the image at a time, the earlier one
+                                                first (see `Soft repair and fuse programming`_)
 Write of ``ONL_CTRL``, mask or interval during  Used from the next slice on. Clearing EN lets the
 a slice                                         running slice finish.
 Read of ``ONL_LOG`` when it is empty            Returns 0 and pops nothing
