@@ -245,10 +245,12 @@ module cnm_bank_port
   );
 
   // Entry load, registered here and decoded to one data collar and its
-  // entries. The row and set buses stay zero outside a load, so that a
-  // collar can OR them into its shift path. They are also forced to zero
-  // while the collars are in reset, so that a collar reset clears the valid
-  // bits whatever the load registers hold, as at power-up.
+  // entries. A load that clears the entry it sets only clears it, which is
+  // how the online repair takes a spare out again. The row and set buses
+  // stay zero outside a load, so that a collar can OR them into its shift
+  // path. They are also forced to zero while the collars are in reset, so
+  // that a collar reset clears the valid bits whatever the load registers
+  // hold, as at power-up.
   logic [NUM_WAYS-1:0] load_sel;
   logic [NUM_SPARE_ROWS-1:0] load_hit;
   logic [NUM_SPARE_ROWS-1:0] load_set;
@@ -274,7 +276,8 @@ module cnm_bank_port
           load_sel_q[w] <= load_here && i_entry_load.way == WAY_W'(w);
         end
         for (int e = 0; e < NUM_SPARE_ROWS; e++) begin
-          load_set_q[e] <= load_here && i_entry_load.spare == SPARE_W'(e);
+          load_set_q[e] <= load_here && i_entry_load.spare == SPARE_W'(e) &&
+              !(i_entry_load.clear && i_entry_load.clear_spare == i_entry_load.spare);
           load_hit_q[e] <= load_here && (i_entry_load.spare == SPARE_W'(e) ||
               (i_entry_load.clear && i_entry_load.clear_spare == SPARE_W'(e)));
         end

@@ -380,8 +380,9 @@ module tb_bank_port #(
   int unsigned fail_reports;
   fail_rpt_t exp_rpt[16][SLOTS_PER_BANK];
 
-  // Entry load model. The set wins where the clear names the same entry. A
-  // row whose mapping changes holds an unknown word until it is written.
+  // Entry load model. A clear that names the entry being set clears it and
+  // sets nothing. A row whose mapping changes holds an unknown word until it
+  // is written.
   bit load_pending;
   entry_load_t load_taken;
   int unsigned loads_applied;
@@ -394,11 +395,15 @@ module tb_bank_port #(
     int a;
     if (l.bank != BANK) return;
     a = l.way;
-    if (l.clear && l.clear_spare != l.spare) begin
+    if (l.clear) begin
       unmap_entry(a, l.clear_spare);
       sp_valid[a][l.clear_spare]   = 1'b0;
       sp_retired[a][l.clear_spare] = 1'b0;
       sp_row[a][l.clear_spare]     = l.row;
+      if (l.clear_spare == l.spare) begin
+        loads_applied++;
+        return;
+      end
     end
     unmap_entry(a, l.spare);
     sp_valid[a][l.spare]   = 1'b1;
