@@ -4,6 +4,7 @@
 // program command walks the image in id order and appends one record per
 // fuse candidate: data and CRC bits one at a time, read back, then the seal
 // bit, read back, and only then is the image entry marked as fused.
+// Programming starts only while no online soft repair holds the image.
 module cnm_fuse_ctrl
   import cnm_pkg::*;
 (
@@ -21,7 +22,8 @@ module cnm_fuse_ctrl
     output logic       [7:0] o_used,
     output logic       [7:0] o_bad,
     output img_req_t         o_img_req,
-    input  img_rsp_t         i_img_rsp
+    input  img_rsp_t         i_img_rsp,
+    input  logic             i_img_hold
 );
 
   localparam int unsigned ID_W = ARRAY_ID_W;
@@ -367,7 +369,7 @@ module cnm_fuse_ctrl
       ST_IDLE: begin
         if (i_load) begin
           state_nxt = ST_LOAD_NEXT;
-        end else if ((i_prog || prog_pending_r) && loaded_r) begin
+        end else if ((i_prog || prog_pending_r) && loaded_r && !i_img_hold) begin
           state_nxt = ST_SCAN_RD;
         end
       end
@@ -647,6 +649,9 @@ module cnm_fuse_ctrl
     o_efuse.req && o_efuse.prog && (int'(o_efuse.bit_sel) == SEAL_BIT) |-> $past(
       state_r == ST_SEAL
   ));
+
+  a_no_prog_during_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prog_active |-> !i_img_hold);
 
   a_no_prog_while_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -143,6 +143,7 @@ module cnm_mbist_core
   logic [RESULT_W-1:0] res_rdata;
   logic res_rvalid;
   logic fuse_prog_busy;
+  logic onl_img_hold;
   logic fuse_prog_done;
   logic fuse_prog_err;
   logic fuse_full;
@@ -463,6 +464,9 @@ module cnm_mbist_core
     .o_reg_img_rsp  (reg_img_rsp),
     .i_onl_img_req  (onl_img_req),
     .o_onl_img_rsp  (onl_img_rsp),
+    .i_prog_busy    (fuse_prog_busy),
+    .i_func_en      (func_en),
+    .o_onl_hold     (onl_img_hold),
     .i_load         (chain_load),
     .o_load_done    (chain_done),
     .o_load_err     (chain_err),
@@ -486,7 +490,8 @@ module cnm_mbist_core
     .o_used       (fuse_used),
     .o_bad        (fuse_bad),
     .o_img_req    (fuse_img_req),
-    .i_img_rsp    (fuse_img_rsp)
+    .i_img_rsp    (fuse_img_rsp),
+    .i_img_hold   (onl_img_hold)
   );
 
   // Online engine with the online port of each bank, and the recorder

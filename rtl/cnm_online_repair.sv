@@ -1,9 +1,10 @@
-// Soft repair of one row of the array under online test. Under the way lock
-// it reads the array's repair image entry, picks a free spare, loads it into
-// the collar in one cycle (clearing the row's old spare in the same cycle),
-// tests it through the remapped row with the inverse and the true word, and
-// writes the image back with the new entry and any retired spares marked as
-// fuse candidates. The true word stays pinned in the engine throughout.
+// Soft repair of one row of the array under online test. It reads the
+// array's repair image entry, which keeps fuse programming off the image until
+// our last write, then under the way lock picks a free spare, loads it into
+// the collar in one cycle (clearing the row's old spare in the same cycle) and
+// tests it through the remapped row. The image is written back with the new
+// entry and any retired spares marked as fuse candidates. When every free
+// spare fails, the collar is put back before that write.
 module cnm_online_repair
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -47,17 +48,16 @@ module cnm_online_repair
 
   typedef enum logic [3:0] {
     RP_IDLE     = 4'd0,
-    RP_FUSE     = 4'd1,
-    RP_LOCK     = 4'd2,
-    RP_IMG_RD   = 4'd3,
-    RP_IMG_WAIT = 4'd4,
+    RP_IMG_RD   = 4'd1,
+    RP_IMG_WAIT = 4'd2,
+    RP_LOCK     = 4'd3,
+    RP_RESTORE  = 4'd4,
     RP_PICK     = 4'd5,
     RP_COPY     = 4'd6,
     RP_LOAD     = 4'd7,
     RP_SETTLE   = 4'd8,
     RP_TEST     = 4'd9,
-    RP_IMG_WR   = 4'd10,
-    RP_GIVE_UP  = 4'd11
+    RP_IMG_WR   = 4'd10
   } repair_e;
 
   // Steps of one engine operation
@@ -78,7 +78,8 @@ module cnm_online_repair
   logic cur_valid_r;
   logic [SPARE_W-1:0] cur_r;
   logic [SPARE_W-1:0] new_r;
-  logic back_to_old_r;
+  logic give_up_r;
+  logic abandoned_r;
   logic loaded_r;
   logic [1:0] settle_r;
   logic phase_r;
@@ -140,14 +141,19 @@ module cnm_online_repair
     return result;
   endfunction
 
+  // The engine leaves the repair only through a lock timeout (before any
+  // load), an offline operation or a reset, and the last two reset us. After
+  // a timeout we still owe the image its write, so the entry is written back
+  // as it was read.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_active) begin
+    if (!i_rst_n) begin
       state_r <= RP_IDLE;
       step_r <= OS_ISSUE;
       bad_r <= '0;
       old_valid_r <= 1'b0;
       cur_valid_r <= 1'b0;
-      back_to_old_r <= 1'b0;
+      give_up_r <= 1'b0;
+      abandoned_r <= 1'b0;
       loaded_r <= 1'b0;
       settle_r <= '0;
       phase_r <= 1'b0;
@@ -168,40 +174,39 @@ module cnm_online_repair
       case (state_r)
         RP_IDLE: begin
           if (i_start) begin
-            state_r <= RP_FUSE;
+            state_r <= RP_IMG_RD;
+            img_req_r <= '{valid: 1'b1, write: 1'b0, id: id, wdata: '0};
             bad_r <= '0;
             cur_valid_r <= 1'b0;
-            back_to_old_r <= 1'b0;
+            give_up_r <= 1'b0;
+            abandoned_r <= 1'b0;
             loaded_r <= 1'b0;
             ok_r <= 1'b0;
           end
         end
 
-        // The fuse controller updates the image too, so wait until it is idle
-        RP_FUSE: begin
-          if (!i_fuse_busy) begin
-            state_r <= RP_LOCK;
-          end
-        end
-
-        RP_LOCK: begin
-          if (i_locked) begin
-            state_r <= RP_IMG_RD;
-          end
-        end
-
+        // The image port grants this read only while fuse programming is
+        // idle, and from the grant on programming waits for our last write
         RP_IMG_RD: begin
-          if (img_req_r.valid && i_img_rsp.gnt) begin
+          if (i_img_rsp.gnt) begin
             img_req_r.valid <= 1'b0;
             state_r <= RP_IMG_WAIT;
-          end else begin
-            img_req_r <= '{valid: 1'b1, write: 1'b0, id: id, wdata: '0};
           end
         end
 
         RP_IMG_WAIT: begin
           if (i_img_rsp.rvalid) begin
             img_r   <= img_entry_t'(i_img_rsp.rdata);
+            state_r <= RP_LOCK;
+          end
+        end
+
+        RP_LOCK: begin
+          if (!i_active) begin
+            abandoned_r <= 1'b1;
+            give_up_r <= 1'b1;
+            state_r <= RP_IMG_WR;
+          end else if (i_locked) begin
             state_r <= RP_PICK;
           end
         end
@@ -214,7 +219,8 @@ module cnm_online_repair
             cur_r <= old_index;
           end
           if (!free_found) begin
-            state_r <= RP_GIVE_UP;
+            give_up_r <= 1'b1;
+            state_r <= loaded_r ? RP_RESTORE : RP_IMG_WR;
           end else begin
             new_r   <= free_index;
             step_r  <= OS_ISSUE;
@@ -259,12 +265,22 @@ module cnm_online_repair
           settle_r <= '0;
           phase_r <= 1'b0;
           step_r <= OS_ISSUE;
-          if (back_to_old_r) begin
-            done_r  <= 1'b1;
-            state_r <= RP_IDLE;
-          end else begin
-            state_r <= RP_SETTLE;
-          end
+          state_r <= RP_SETTLE;
+        end
+
+        // Every free spare failed. A row that was on a spare gets it back,
+        // and otherwise the last spare tried is cleared alone.
+        RP_RESTORE: begin
+          load_r <= '{
+              valid: 1'b1,
+              bank: i_bank,
+              way: i_way,
+              spare: old_valid_r ? old_r : cur_r,
+              row: i_row,
+              clear: 1'b1,
+              clear_spare: cur_r
+          };
+          state_r <= RP_IMG_WR;
         end
 
         RP_SETTLE: begin
@@ -307,47 +323,23 @@ module cnm_online_repair
           endcase
         end
 
-        RP_IMG_WR: begin
+        // Last image access: the repaired entry, the retired spares of a
+        // repair that gave up, or the entry as read
+        default: begin  // RP_IMG_WR
           if (img_req_r.valid && i_img_rsp.gnt) begin
             img_req_r.valid <= 1'b0;
-            ok_r <= 1'b1;
-            irq_r <= 1'b1;
-            done_r <= 1'b1;
+            ok_r <= !give_up_r;
+            irq_r <= !give_up_r;
+            done_r <= !abandoned_r;
             state_r <= RP_IDLE;
           end else begin
             img_req_r <= '{
                 valid: 1'b1,
                 write: 1'b1,
                 id: id,
-                wdata: new_entry(img_r, 1'b1, new_r, i_row, old_valid_r, old_r, bad_r)
-            };
-          end
-        end
-
-        // No usable spare left. Spares that failed their test are retired
-        // in the image, and a row that was on a spare gets it back in the
-        // collar. A row that was not spared keeps the last spare tried until
-        // the next chain load, which the image no longer lists.
-        default: begin  // RP_GIVE_UP
-          if (bad_r == '0) begin
-            done_r  <= 1'b1;
-            state_r <= RP_IDLE;
-          end else if (img_req_r.valid && i_img_rsp.gnt) begin
-            img_req_r.valid <= 1'b0;
-            if (old_valid_r) begin
-              new_r <= old_r;
-              back_to_old_r <= 1'b1;
-              state_r <= RP_LOAD;
-            end else begin
-              done_r  <= 1'b1;
-              state_r <= RP_IDLE;
-            end
-          end else begin
-            img_req_r <= '{
-                valid: 1'b1,
-                write: 1'b1,
-                id: id,
-                wdata: new_entry(img_r, 1'b0, '0, i_row, 1'b0, '0, bad_r)
+                wdata: new_entry(
+                    img_r, !give_up_r, new_r, i_row, old_valid_r && !give_up_r, old_r, bad_r
+                )
             };
           end
         end
@@ -367,10 +359,20 @@ module cnm_online_repair
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_entry_load.valid |-> i_locked)
   else $error("online repair: entry load without the way lock");
 
-  a_load_distinct :
+  a_clear_only_on_give_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_entry_load.valid && o_entry_load.clear |-> o_entry_load.clear_spare != o_entry_load.spare)
-  else $error("online repair: entry load clears the entry it sets");
+    o_entry_load.valid && o_entry_load.clear && o_entry_load.clear_spare == o_entry_load.spare
+    |-> give_up_r && !old_valid_r)
+  else $error("online repair: clear-only entry load outside a give-up");
+
+  a_read_while_fuse_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_img_req.valid && !o_img_req.write && i_img_rsp.gnt |-> !i_fuse_busy)
+  else $error("online repair: image read granted during fuse programming");
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == RP_IDLE)
+  else $error("online repair: start while a repair is still open");
 
   a_img_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)

@@ -1,9 +1,12 @@
 // Repair image and serial repair chain. The image RAM holds one entry per
 // array and is shared by the fuse controller, the analysis, the registers and
 // the online engine through a round-robin arbiter, behind the clear sweep and
-// the chain's own reads. A chain load streams every collar's repair register,
-// derived from its image entry, into the chain one bit per cycle and then
-// streams it once more while comparing what comes out of the far end.
+// the chain's own reads. The online soft repair and fuse programming take the
+// image one at a time: the repair's read is granted only while programming is
+// idle, and from that grant to the repair's write programming is held off.
+// A chain load streams every collar's repair register, derived from its image
+// entry, into the chain one bit per cycle and then streams it once more while
+// comparing what comes out of the far end.
 module cnm_repair_dist
   import cnm_pkg::*;
 (
@@ -19,6 +22,9 @@ module cnm_repair_dist
     output img_rsp_t o_reg_img_rsp,
     input  img_req_t i_onl_img_req,
     output img_rsp_t o_onl_img_rsp,
+    input  logic     i_prog_busy,
+    input  logic     i_func_en,
+    output logic     o_onl_hold,
     input  logic     i_load,
     output logic     o_load_done,
     output logic     o_load_err,
@@ -106,6 +112,7 @@ module cnm_repair_dist
     for (int port = 0; port < NUM_PORTS; port++) begin
       valid[port] = port_req[port].valid;
     end
+    valid[PORT_ONL] = port_req[PORT_ONL].valid && (port_req[PORT_ONL].write || !i_prog_busy);
     // Rotating priority from port rr_r on
     port_pick = '0;
     for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
@@ -132,6 +139,24 @@ module cnm_repair_dist
       rr_r <= 2'd0;
     end
   end
+
+  // Soft repair hold. An offline operation ends a repair before its write.
+  logic onl_read_gnt;
+  logic onl_hold_r;
+
+  assign onl_read_gnt = port_gnt[PORT_ONL] && !port_req[PORT_ONL].write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_func_en) begin
+      onl_hold_r <= 1'b0;
+    end else if (onl_read_gnt) begin
+      onl_hold_r <= 1'b1;
+    end else if (port_gnt[PORT_ONL]) begin
+      onl_hold_r <= 1'b0;
+    end
+  end
+
+  assign o_onl_hold = onl_hold_r || onl_read_gnt;
 
   // Access register ahead of the macro
   always_ff @(posedge i_clk) begin
@@ -464,6 +489,10 @@ module cnm_repair_dist
         rsp_gnt[port] && !port_req[port].write, IMG_RD_LATENCY
     ));
   end
+
+  // One image writer at a time
+  a_onl_read_fuse_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) onl_read_gnt |-> !i_prog_busy);
 
   // Commands
   a_no_clear_while_busy :
