@@ -68,6 +68,7 @@ module tb_cnm_online
   logic [NUM_BANKS-1:0] dat_ready;
   dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
   dat_req_t [NUM_BANKS-1:0] bp_req;
+  spare_entry_t [NUM_WAYS-1:0][NUM_SPARE_ROWS-1:0] real_spare;
   logic [NUM_BANKS-1:0] bp_ready;
   dat_rdata_t [NUM_BANKS-1:0] bp_rdata;
 
@@ -165,6 +166,9 @@ module tb_cnm_online
           .o_chain_sf   (chain_sf),
           .i_entry_load (entry_load)
       );
+
+      // Spare entries of the real collars, for the end-state checks
+      assign real_spare = u_bank_port.dat_spare;
     end else begin : g_model
       assign bp_ready[b] = model_ready;
       assign bp_rdata[b] = model_rdata;
@@ -393,14 +397,22 @@ module tb_cnm_online
   int unsigned error_irqs;
   entry_load_t loads[$];
   logic [NUM_BANKS-1:0] lock_prev;
+  longint unsigned last_load_cycle;
+  longint unsigned error_irq_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
       foreach (port_rsp[b]) if (port_rsp[b].done) engine_ops++;
       foreach (lock_req[b]) if (lock_req[b].req && !lock_prev[b]) lock_requests++;
       if (irq_repair) repair_irqs++;
-      if (irq_error) error_irqs++;
-      if (entry_load.valid) loads.push_back(entry_load);
+      if (irq_error) begin
+        error_irqs++;
+        error_irq_cycle = cyc;
+      end
+      if (entry_load.valid) begin
+        loads.push_back(entry_load);
+        last_load_cycle = cyc;
+      end
     end
     foreach (lock_req[b]) lock_prev[b] <= rst_n && lock_req[b].req;
   end
@@ -1095,6 +1107,154 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // Every free spare fails its test. The collar must end as the image says,
+  // before the UNREPAIRABLE entry. With on_spare the row starts on spare 0,
+  // whose cell has gone bad, and spare 0 is loaded back at the end.
+  function automatic bit collar_valid(int bank, int way, int index);
+    if (REAL_BANK && bank == 0) return real_spare[way][index].valid;
+    case (bank)
+      1: return g_bank[1].u_mem.spare_valid[way][index];
+      2: return g_bank[2].u_mem.spare_valid[way][index];
+      default: return g_bank[3].u_mem.spare_valid[way][index];
+    endcase
+  endfunction
+
+  function automatic int collar_row(int bank, int way, int index);
+    if (REAL_BANK && bank == 0) return int'(real_spare[way][index].row);
+    case (bank)
+      1: return int'(g_bank[1].u_mem.spare_row[way][index]);
+      2: return int'(g_bank[2].u_mem.spare_row[way][index]);
+      default: return int'(g_bank[3].u_mem.spare_row[way][index]);
+    endcase
+  endfunction
+
+  task automatic all_spares_fail_case(bit on_spare);
+    int bank = REAL_BANK ? 0 : 2;
+    int way = 9;
+    int id = bank * NUM_WAYS + way;
+    int row = 7;
+    int ids[$] = '{id};
+    int tried[$];
+    int last;
+    img_entry_t original;
+    img_entry_t expected;
+    entry_load_t want;
+    logic [DAT_BITS-1:0] word;
+    word = shadow[key_of(bank, way, row)];
+    if (REAL_BANK) begin
+      void'(cnm_fault_pkg::add_stuck_at(id, row, 17, word[17]));
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS + i, 40, 1'b0));
+        tried.push_back(i);
+      end
+    end else if (on_spare) begin
+      image[id].spare[0] = '{valid: 1'b1, row: 9'(row), fused: 1'b1, cand: 1'b0};
+      mem_spare(bank, way, 0, 1'b1, row);
+      mem_set(bank, way, DAT_ROWS, word);
+      add_fault(F_STUCK, bank, way, DAT_ROWS, 9, word[9]);
+      for (int i = 1; i < NUM_SPARE_ROWS; i++) begin
+        add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
+        tried.push_back(i);
+      end
+    end else begin
+      for (int i = 0; i < NUM_SPARE_ROWS; i += 2) begin
+        image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+        mem_spare(bank, way, i, 1'b1, 100 + i);
+      end
+      add_fault(F_STUCK, bank, way, row, 17, word[17]);
+      for (int i = 1; i < NUM_SPARE_ROWS; i += 2) begin
+        add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
+        tried.push_back(i);
+      end
+    end
+    original = image[id];
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_UNREPAIRABLE, id, row);
+    check_log();
+
+    // Loads: each spare tried in turn, then the collar put back
+    last = tried[tried.size()-1];
+    if (loads.size() != tried.size() + 1) begin
+      fail($sformatf("%0d entry loads, expected %0d: %p", loads.size(), tried.size() + 1, loads));
+    end else begin
+      foreach (tried[k]) begin
+        want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: 2'(tried[k]), row: 9'(row),
+                 clear: (k > 0) || on_spare, clear_spare: (k > 0) ? 2'(tried[k-1]) : 2'd0};
+        if (loads[k] != want) fail($sformatf("load %0d is %p, expected %p", k, loads[k], want));
+      end
+      want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: on_spare ? 2'd0 : 2'(last),
+               row: 9'(row), clear: 1'b1, clear_spare: 2'(last)};
+      if (!on_spare) want.row = loads[tried.size()].row;
+      if (loads[tried.size()] != want) begin
+        fail($sformatf("closing load is %p, expected %p", loads[tried.size()], want));
+      end
+    end
+
+    // Image: the spares tried are retired candidates, the rest unchanged
+    expected = original;
+    foreach (tried[k]) begin
+      expected.retired[tried[k]] = 1'b1;
+      expected.spare[tried[k]].cand = 1'b1;
+    end
+    if (image[id] != expected) fail($sformatf("image %p, expected %p", image[id], expected));
+
+    // The collar's remap matches the image
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      bit want_valid;
+      want_valid = image[id].spare[i].valid && !image[id].retired[i];
+      if (collar_valid(bank, way, i) !== want_valid ||
+          (want_valid && collar_row(bank, way, i) != int'(image[id].spare[i].row))) begin
+        fail($sformatf("collar entry %0d valid %0d row %0d, image %p", i, collar_valid(bank, way, i),
+                       collar_row(bank, way, i), image[id]));
+      end
+    end
+    if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != (on_spare ? DAT_ROWS : row)) begin
+      fail($sformatf("row %0d reads physical row %0d", row, mem_phys(bank, way, row)));
+    end
+
+    // The log entry comes once the ports use the final entries
+    if (error_irq_cycle < last_load_cycle + 2) begin
+      fail($sformatf("error event in cycle %0d, closing load in %0d", error_irq_cycle, last_load_cycle));
+    end
+    if (repair_irqs != 0 || error_irqs != 1) begin
+      fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
+    end
+    check_memory(ids);
+  endtask
+
+  // The way lock never comes for a repair: the engine logs the timeout with
+  // the address, and the repair writes the image entry back as it read it,
+  // which releases the image for fuse programming
+  task automatic repair_lock_timeout_case();
+    int id = 48 + 4;
+    int ids[$] = '{id};
+    img_entry_t original;
+    logic [DAT_BITS-1:0] word;
+    image[id].spare[2] = '{valid: 1'b1, row: 9'd3, fused: 1'b1, cand: 1'b0};
+    mem_spare(3, 4, 2, 1'b1, 3);
+    mem_set(3, 4, DAT_ROWS + 2, shadow[key_of(3, 4, 3)]);
+    original = image[id];
+    word = shadow[key_of(3, 4, 7)];
+    add_fault(F_STUCK, 3, 4, 7, 3, word[3]);
+    traffic_on[3] = 1'b1;
+    target_way[3] = 4;
+    grant_on[3] = 1'b0;
+    start_engine(ids, 2, 15, 2, 16, 60);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_LOCK_TIMEOUT, id, 7);
+    check_log();
+    if (image[id] != original) fail($sformatf("image %p, expected %p", image[id], original));
+    if (img_writes != 1) fail($sformatf("%0d image writes, expected the one release", img_writes));
+    if (loads.size() != 0 || repair_irqs != 0) fail("a load or repair without the lock");
+    if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+    check_memory(ids);
+  endtask
+
   // Reset, or an offline operation, in the middle of a test pass
   task automatic interrupt_case(bit offline);
     int id = offline ? 16 + 1 : 9;
@@ -1287,6 +1447,9 @@ module tb_cnm_online
       "spare_fault": spare_fault_case();
       "respare": respare_case();
       "no_spare": no_spare_case();
+      "all_spares_fail": all_spares_fail_case(1'b0);
+      "all_spares_fail_respare": all_spares_fail_case(1'b1);
+      "repair_lock_timeout": repair_lock_timeout_case();
       "reset": interrupt_case(1'b0);
       "offline": interrupt_case(1'b1);
       "lock_timeout": lock_timeout_case();

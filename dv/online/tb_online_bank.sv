@@ -109,8 +109,10 @@ module tb_online_bank
     // The entry load lands one cycle after it was presented, as in the bank port
     if (i_rst_n && load_q.valid && int'(load_q.bank) == BANK) begin
       if (load_q.clear) spare_valid[load_q.way][load_q.clear_spare] = 1'b0;
-      spare_valid[load_q.way][load_q.spare] = 1'b1;
-      spare_row[load_q.way][load_q.spare]   = load_q.row;
+      if (!(load_q.clear && load_q.clear_spare == load_q.spare)) begin
+        spare_valid[load_q.way][load_q.spare] = 1'b1;
+        spare_row[load_q.way][load_q.spare]   = load_q.row;
+      end
     end
 
     o_rdata <= 'x;
