@@ -37,6 +37,11 @@ module tb_cnm_fuse_ctrl;
   logic chain_si;
   logic chain_done;
   logic chain_err;
+  img_req_t onl_img_req;
+  img_rsp_t onl_img_rsp;
+  logic func_en;
+  logic img_hold;
+  string case_name;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -65,7 +70,8 @@ module tb_cnm_fuse_ctrl;
     .o_used      (used),
     .o_bad       (bad),
     .o_img_req   (fuse_img_req),
-    .i_img_rsp   (fuse_img_rsp)
+    .i_img_rsp   (fuse_img_rsp),
+    .i_img_hold  (img_hold)
   );
 
   cnm_repair_dist u_dist (
@@ -79,6 +85,11 @@ module tb_cnm_fuse_ctrl;
     .o_ra_img_rsp   (ra_img_rsp),
     .i_reg_img_req  (tb_img_req),
     .o_reg_img_rsp  (tb_img_rsp),
+    .i_onl_img_req  (onl_img_req),
+    .o_onl_img_rsp  (onl_img_rsp),
+    .i_prog_busy    (prog_busy),
+    .i_func_en      (func_en),
+    .o_onl_hold     (img_hold),
     .i_load         (1'b0),
     .o_load_done    (chain_done),
     .o_load_err     (chain_err),
@@ -644,6 +655,234 @@ module tb_cnm_fuse_ctrl;
     check_load("program before load");
   endtask
 
+  // Online soft repair against fuse programming. The online port plays the
+  // repair: one read of the entry, some cycles of work, one write. Requests
+  // and pulses are set at the falling edge and everything is watched shortly
+  // after it, so a cycle is known by the count at its falling edge.
+  localparam int unsigned REPAIR_ID = 60;
+  localparam int unsigned REPAIR_WORK = 40;
+
+  int unsigned onl_read_cycle;
+  int unsigned onl_write_cycle;
+  int unsigned prog_cycle;
+  int unsigned first_busy_cycle;
+  int unsigned first_fuse_img_cycle;
+  int unsigned done_cycle;
+  int unsigned idle_cycle;
+  bit watch;
+
+  always @(negedge clk) begin
+    #2;
+    if (watch && rst_n) begin
+      if (prog) prog_cycle = cycle;
+      if (prog_busy && first_busy_cycle == 0) first_busy_cycle = cycle;
+      if (fuse_img_rsp.gnt && first_fuse_img_cycle == 0) first_fuse_img_cycle = cycle;
+      if (prog_done && done_cycle == 0) done_cycle = cycle;
+      if (!prog_busy && first_busy_cycle != 0 && idle_cycle == 0) idle_cycle = cycle;
+      if (onl_img_rsp.gnt && !onl_img_req.write) onl_read_cycle = cycle;
+      if (onl_img_rsp.gnt && onl_img_req.write) onl_write_cycle = cycle;
+      // Nothing of programming while the repair holds the image
+      if (fuse_img_rsp.gnt && onl_read_cycle != 0 && onl_write_cycle == 0) begin
+        fail($sformatf("fuse image access in cycle %0d while the repair holds the image", cycle));
+      end
+    end
+  end
+
+  function automatic img_entry_t repaired(input img_entry_t entry);
+    entry = row_candidate(entry, 1, 33);
+    entry = retire_candidate(entry, 2);
+    return entry;
+  endfunction
+
+  // The repair: read granted, work, then write the new entry (or the entry
+  // as read, for a repair that ends by a lock timeout)
+  task automatic soft_repair(input bit change);
+    img_entry_t entry;
+    onl_img_req = '{valid: 1'b1, write: 1'b0, id: ARRAY_ID_W'(REPAIR_ID), wdata: '0};
+    #1;
+    while (!onl_img_rsp.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    onl_img_req = '0;
+    while (!onl_img_rsp.rvalid) @(negedge clk);
+    entry = img_entry_t'(onl_img_rsp.rdata);
+    repeat (REPAIR_WORK) @(negedge clk);
+    if (change) entry = repaired(entry);
+    onl_img_req = '{valid: 1'b1, write: 1'b1, id: ARRAY_ID_W'(REPAIR_ID), wdata: entry};
+    #1;
+    while (!onl_img_rsp.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    onl_img_req = '0;
+  endtask
+
+  // Records appended since used_before must be exactly those the model
+  // gives for the image programming started from
+  task automatic check_records(input string what, input image_t start, input int unsigned used_before,
+                               output image_t expected);
+    logic [31:0] records[$];
+    int unsigned ids[$];
+    int unsigned elems[$];
+    model_candidates(start, records, ids, elems);
+    for (int n = 0; n < records.size(); n++) begin
+      logic [31:0] word;
+      word = u_efuse.peek(FUSE_ADDR_W'(used_before + n));
+      if (word !== records[n]) fail($sformatf("%s: slot %0d holds %h, expected %h", what, used_before + n, word,
+                                              records[n]));
+    end
+    if (u_efuse.peek(FUSE_ADDR_W'(used_before + records.size())) !== '0) begin
+      fail($sformatf("%s: a record beyond the %0d expected", what, records.size()));
+    end
+    if (used != used_before + records.size()) begin
+      fail($sformatf("%s: used %0d, expected %0d", what, used, used_before + records.size()));
+    end
+    expected = start;
+    foreach (ids[n]) expected[ids[n]] = mark_programmed(expected[ids[n]], elems[n]);
+    $display("%s: %0d records", what, records.size());
+  endtask
+
+  // offset is the command's cycle minus the cycle of the repair's first read
+  // request: below 0 programming comes first, 0 is the same cycle
+  task automatic repair_vs_program(input int offset, input bit change);
+    image_t prior;
+    image_t after_repair;
+    image_t expected;
+    image_t seen;
+    int unsigned used_before;
+    int unsigned done_before;
+    int unsigned request_cycle;
+    bit repair_first;
+    string what;
+    what = $sformatf("repair against programming, offset %0d%s", offset, change ? "" : ", unchanged");
+    u_efuse.erase_all();
+    u_efuse.preset(0, make_record(FREC_ROW, REPAIR_ID, 0, 20, 1));
+    power_on();
+    write_entry(5, row_candidate('0, 0, 11));
+    write_entry(90, col_candidate('0, 17));
+    write_entry(170, retire_candidate('0, 3));
+    read_image(prior);
+    after_repair = prior;
+    if (change) after_repair[REPAIR_ID] = repaired(prior[REPAIR_ID]);
+    used_before = used;
+    done_before = done_pulses;
+
+    onl_read_cycle = 0;
+    onl_write_cycle = 0;
+    prog_cycle = 0;
+    first_busy_cycle = 0;
+    first_fuse_img_cycle = 0;
+    done_cycle = 0;
+    idle_cycle = 0;
+    watch = 1'b1;
+    @(negedge clk);
+    request_cycle = cycle + ((offset < 0) ? -offset : 0);
+    fork
+      begin
+        if (offset > 0) repeat (offset) @(negedge clk);
+        prog = 1'b1;
+        @(negedge clk);
+        prog = 1'b0;
+      end
+      begin
+        if (offset < 0) repeat (-offset) @(negedge clk);
+        soft_repair(change);
+      end
+    join
+    while (done_pulses == done_before && cycle - request_cycle < PROG_TIMEOUT) @(negedge clk);
+    @(negedge clk);
+    watch = 1'b0;
+    if (done_pulses != done_before + 1) fail($sformatf("%s: %0d done pulses", what, done_pulses - done_before));
+    if (prog_busy) fail($sformatf("%s: still busy", what));
+    if (first_busy_cycle != prog_cycle + 1) begin
+      fail($sformatf("%s: busy from cycle %0d for the command in %0d", what, first_busy_cycle, prog_cycle));
+    end
+
+    repair_first = (offset >= 0);
+    if (repair_first) begin
+      // The read is granted at once and programming waits for the write
+      if (onl_read_cycle != request_cycle) begin
+        fail($sformatf("%s: read granted in %0d, requested in %0d", what, onl_read_cycle, request_cycle));
+      end
+      if (first_fuse_img_cycle <= onl_write_cycle) begin
+        fail($sformatf("%s: programming read the image in %0d, repair wrote in %0d", what,
+                       first_fuse_img_cycle, onl_write_cycle));
+      end
+      check_records(what, after_repair, used_before, expected);
+    end else begin
+      // The read waits for the end of programming, and is granted in the
+      // first cycle in which programming is no longer busy
+      if (onl_read_cycle != idle_cycle || done_cycle > onl_read_cycle) begin
+        fail($sformatf("%s: read granted in %0d, programming idle from %0d, done in %0d", what,
+                       onl_read_cycle, idle_cycle, done_cycle));
+      end
+      check_records(what, prior, used_before, expected);
+      expected[REPAIR_ID] = change ? repaired(expected[REPAIR_ID]) : expected[REPAIR_ID];
+    end
+    read_image(seen);
+    foreach (seen[id]) begin
+      if (seen[id] !== expected[id]) fail($sformatf("%s: image %0d is %h, expected %h", what, id, seen[id],
+                                                   expected[id]));
+    end
+    power_on();
+    check_load({what, ", reload"});
+  endtask
+
+  // An offline operation ends a repair before its write, and a reset ends
+  // both a repair and the command that waits for it
+  task automatic repair_cut_short();
+    int unsigned prog_before;
+    u_efuse.erase_all();
+    power_on();
+    write_entry(7, row_candidate('0, 2, 44));
+
+    @(negedge clk);
+    onl_img_req = '{valid: 1'b1, write: 1'b0, id: ARRAY_ID_W'(REPAIR_ID), wdata: '0};
+    @(negedge clk);
+    onl_img_req = '0;
+    if (!img_hold) fail("cut short: no hold after the read");
+    repeat (5) @(negedge clk);
+    func_en = 1'b0;
+    @(negedge clk);
+    func_en = 1'b1;
+    if (img_hold) fail("cut short: hold kept after the offline operation");
+    program_and_check("cut short: program after the offline operation", 0);
+
+    write_entry(8, row_candidate('0, 0, 45));
+    @(negedge clk);
+    onl_img_req = '{valid: 1'b1, write: 1'b0, id: ARRAY_ID_W'(REPAIR_ID), wdata: '0};
+    @(negedge clk);
+    onl_img_req = '0;
+    prog = 1'b1;
+    @(negedge clk);
+    prog = 1'b0;
+    prog_before = u_efuse.prog_count;
+    repeat (50) @(negedge clk);
+    if (!prog_busy || u_efuse.prog_count != prog_before) fail("cut short: programming did not wait");
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (prog_busy || img_hold) fail("cut short: busy or hold after the reset");
+    repeat (200) @(negedge clk);
+    if (u_efuse.prog_count != prog_before || prog_busy) fail("cut short: programmed after the reset");
+    power_on();
+    check_load("cut short: reload after the reset");
+  endtask
+
+  task automatic soft_repair_cases();
+    repair_vs_program(-3, 1'b1);
+    repair_vs_program(-1, 1'b1);
+    repair_vs_program(0, 1'b1);
+    repair_vs_program(1, 1'b1);
+    repair_vs_program(REPAIR_WORK / 2, 1'b1);
+    repair_vs_program(0, 1'b0);
+    repair_vs_program(-1, 1'b0);
+    repair_cut_short();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -655,25 +894,35 @@ module tb_cnm_fuse_ctrl;
     prog = 1'b0;
     img_clear = 1'b0;
     tb_img_req = '0;
+    onl_img_req = '0;
+    func_en = 1'b1;
+    watch = 1'b0;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     power_on();
     check_load("blank eFuse");
-    load_directed_set();
-    for (int round = 0; round < RANDOM_SETS; round++) load_random_set(round);
-    program_round_trip();
-    moved_row(0, 1);
-    moved_row(2, 1);
-    verify_failures();
-    fuse_full();
-    reset_during_load();
-    reset_during_programming();
+    if (case_name == "soft_repair") begin
+      soft_repair_cases();
+      case_name = "fuse_soft_repair";
+    end else begin
+      load_directed_set();
+      for (int round = 0; round < RANDOM_SETS; round++) load_random_set(round);
+      program_round_trip();
+      moved_row(0, 1);
+      moved_row(2, 1);
+      verify_failures();
+      fuse_full();
+      reset_during_load();
+      reset_during_programming();
+      case_name = "tb_cnm_fuse_ctrl";
+    end
 
     if (errors == 0) begin
-      $display("PASS tb_cnm_fuse_ctrl");
+      $display("PASS %s", case_name);
     end else begin
-      $display("FAIL tb_cnm_fuse_ctrl: %0d errors", errors);
+      $display("FAIL %s: %0d errors", case_name, errors);
     end
     $finish;
   end

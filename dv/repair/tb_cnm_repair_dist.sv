@@ -29,6 +29,7 @@ module tb_cnm_repair_dist;
   logic chain_shift;
   logic chain_si;
   logic chain_so;
+  logic onl_hold;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -55,6 +56,9 @@ module tb_cnm_repair_dist;
     .o_reg_img_rsp  (rsp[2]),
     .i_onl_img_req  (req[3]),
     .o_onl_img_rsp  (rsp[3]),
+    .i_prog_busy    (1'b0),
+    .i_func_en      (1'b1),
+    .o_onl_hold     (onl_hold),
     .i_load         (load),
     .o_load_done    (load_done),
     .o_load_err     (load_err),
