@@ -29,7 +29,12 @@ RA unit tests      Seeded repairable fault maps delivered in March C- order with
 tb_cnm_signature   Worked LFSR and MISR example, all 18 stuck-at faults, aliasing
                    at widths 4 and 8, fuse check against a software model
 tb_cnm_fuse_ctrl   Record loading and apply rules, programming with read-back,
-                   reset at every step of a record's programming, eFuse full
+                   reset at every step of a record's programming, eFuse full.
+                   ``fuse_soft_repair`` plays an online soft repair on the
+                   image port against programming: the command 3 and 1 cycles
+                   before the repair's read, in the same cycle, 1 and 20 cycles
+                   after it, a repair that writes nothing new, an offline
+                   operation and a reset while programming waits for a repair
 tb_cnm_repair_dist Chain load and check, a broken chain, image port arbitration
 tb_cnm_result_file Clear, writes and reads under reset
 access_path        Every TAP instruction, IDCODE, BYPASS length, register map,
@@ -59,10 +64,13 @@ online             Online engine and the eight online ports at a depth of 16 wor
                    snoop after every operation on a word and a write hit between
                    each pair (R1), and hits while the engine's write waits; random
                    hits up to the lock; a failing spare, a row already on a spare
-                   (R3), no spare left; reset and an offline run mid-slice; lock
-                   timeouts and a grant crossing the release (R10); the registers
-                   and log. The ``online_bank`` lines repeat six of them with the
-                   real bank port, its collars and the fault-injecting macros.
+                   (R3), no spare left; every free spare failing, with and without
+                   the row on a spare, with the collar's entries checked against
+                   the image; a repair whose lock times out; reset and an offline
+                   run mid-slice; lock timeouts and a grant crossing the release
+                   (R10); the registers and log. The ``online_bank`` lines repeat
+                   seven of them with the real bank port, its collars and the
+                   fault-injecting macros.
 ================== ==================================================================
 
 Top-level tests

@@ -174,10 +174,6 @@ have not been run.
 - A RUN or RELOAD, or a reset, ends an online slice at once without a
   restore, so words the slice had inverted stay inverted. The specification
   declares array contents undefined after those operations.
-- If every free spare fails its test during an online soft repair of a row
-  that had no spare, the last spare tried stays loaded in the collar until
-  the next chain load. A fuse programming command that starts after a soft
-  repair has begun can race it on the repair image entry.
 - The row, index and retired fields of the factory collars' repair registers
   and of all tag and snoop-filter collars are not reset (resetting them
   would cost about 11% of the collar area), so in a gate-level run from
