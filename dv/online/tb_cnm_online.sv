@@ -68,7 +68,6 @@ module tb_cnm_online
   logic [NUM_BANKS-1:0] dat_ready;
   dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
   dat_req_t [NUM_BANKS-1:0] bp_req;
-  spare_entry_t [NUM_WAYS-1:0][NUM_SPARE_ROWS-1:0] real_spare;
   logic [NUM_BANKS-1:0] bp_ready;
   dat_rdata_t [NUM_BANKS-1:0] bp_rdata;
 
@@ -166,9 +165,6 @@ module tb_cnm_online
           .o_chain_sf   (chain_sf),
           .i_entry_load (entry_load)
       );
-
-      // Spare entries of the real collars, for the end-state checks
-      assign real_spare = u_bank_port.dat_spare;
     end else begin : g_model
       assign bp_ready[b] = model_ready;
       assign bp_rdata[b] = model_rdata;

@@ -44,6 +44,10 @@ package tb_online_pkg;
     faults.push_back(f);
   endfunction
 
+  // Spare entries of the real bank port's data collars, kept up to date by
+  // a probe bound into the bank port
+  spare_entry_t [NUM_WAYS-1:0][NUM_SPARE_ROWS-1:0] real_spare;
+
   function automatic void clear_faults();
     faults.delete();
     reads.delete();
