@@ -1245,9 +1245,10 @@ Soft repair and fuse programming
 A soft repair and fuse programming both rewrite image entries, so the image
 has one of them as its writer at a time. The soft repair holds the image from
 the cycle in which its read at step 1 is granted to the cycle in which its
-last image write is granted, which is at its ``REPAIRED`` or ``UNREPAIRABLE``
-entry, or a few cycles after a lock timeout, when it writes the entry back
-unchanged. Fuse programming holds the image from its start to FUSE_DONE.
+last image write is granted. That write comes two cycles before the
+``REPAIRED`` or ``UNREPAIRABLE`` entry is written, or, after a lock timeout,
+a few cycles after the ``LOCK_TIMEOUT`` entry, and it then writes the entry
+back unchanged. Fuse programming holds the image from its start to FUSE_DONE.
 
 The engine enters state 9 (``ONL_STATUS``) in cycle *s* and requests the image
 read from cycle *s* + 1 on. The read is granted in the first cycle from then on
