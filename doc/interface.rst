@@ -532,7 +532,8 @@ counts as bad.
 
 eFuse interface. ``o_efuse.req`` is a one-cycle request issued only while
 ``i_efuse.busy`` is low, with ``prog`` = 0 to read the word at ``addr`` and 1 to
-blow bit ``bit_sel`` of it. ``busy`` is high from the next cycle until the
+blow bit ``bit_sel`` of it. A read request carries ``bit_sel`` 0, and every
+field of a request is known. ``busy`` is high from the next cycle until the
 operation ends, for at least one cycle. After a read, ``rdata`` holds the word
 from the first cycle in which ``busy`` is low again until the next request.
 

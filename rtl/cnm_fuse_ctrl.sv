@@ -266,12 +266,14 @@ module cnm_fuse_ctrl
     end
   end
 
-  // eFuse requester: the reader during a load, the main sequence otherwise
+  // eFuse requester: the reader during a load, the main sequence otherwise.
+  // A read carries bit 0, because remaining_r has no reset and its encode
+  // would put an unknown bit select on the interface.
   always_comb begin
     acc_want = 1'b0;
     acc_prog = 1'b0;
     acc_addr = rec_slot_r;
-    acc_bit  = next_bit;
+    acc_bit  = '0;
     if (loading_r) begin
       acc_want = rd_want;
       acc_addr = rd_slot_r[FUSE_ADDR_W-1:0];
@@ -280,6 +282,7 @@ module cnm_fuse_ctrl
         ST_PROG_BIT: begin
           acc_want = (remaining_r != '0);
           acc_prog = 1'b1;
+          acc_bit  = next_bit;
         end
         ST_SEAL: begin
           acc_want = 1'b1;
@@ -631,6 +634,9 @@ module cnm_fuse_ctrl
   // eFuse interface
   a_req_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_efuse.req |-> !i_efuse.busy);
+
+  a_req_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_efuse.req |-> !$isunknown(o_efuse));
 
   a_req_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_efuse.req |=> !o_efuse.req);
