@@ -735,6 +735,13 @@ is refused with CMD_ERR while BUSY or FUSE_BUSY is set, or when first > last or
 last > 175. CTRL.RELOAD loads and checks the chain only. CTRL.FUSE_PROG is
 refused while BUSY or FUSE_BUSY is set.
 
+In the field build a RUN or RELOAD that is accepted while the online engine is
+in a slice does not stop the ports at once. BUSY rises as usual, but
+FUNC_READY and the ports stay up until the engine has restored the way under
+test and ended its slice, and only then does the operation start (see
+`Offline commands during a slice`_). Without a slice the operation starts in
+the same cycle as in the factory build.
+
 A RUN and its retests use the element table as it was when the RUN started.
 While BUSY is set, and in the cycles between a RUN or RELOAD write and BUSY
 rising, a write to ELEM\ *e* is refused with ``err`` and changes nothing. The
@@ -1021,6 +1028,10 @@ TAP Update-DR while the previous access is in flight  ignored
 TAP reset while its access is in flight in ``clk``    dropped if not yet issued, otherwise it
                                                       completes and its result is discarded
 RUN, RELOAD or FUSE_PROG while busy                   refused, CMD_ERR
+RUN or RELOAD while an online slice runs              accepted as usual, BUSY rises, the ports
+                                                      stay ready until the engine has ended the
+                                                      slice (see `Offline commands during a
+                                                      slice`_)
 Register write to STATUS sticky bit while it is set   the write of 1 clears it; an event in the
 again in the same cycle                               same cycle wins and keeps it set
 TAP and APB accesses pending at once                  carried out one after the other, each
@@ -1085,11 +1096,12 @@ With no bit set in the mask the engine stays idle.
 
 An array counts as initialized when every word holds data that was written to
 it. All 128 arrays become initialized when the power-on flow ends, because
-the flow writes every word. Any later offline operation (CTRL.RUN or
-CTRL.RELOAD) leaves the contents undefined, so it clears every bit.
-Software sets bits again through ``ONL_INIT`` once it has rewritten a way.
-Writing ``ONL_INIT`` while an offline operation starts is not useful, since
-the operation wins.
+the flow writes every word. A later CTRL.RUN overwrites every word, so it
+clears every bit, in the cycle after FUNC_READY falls. Software sets bits
+again through ``ONL_INIT`` once it has rewritten a way. Writing ``ONL_INIT``
+in that cycle is not useful, since the RUN wins. A CTRL.RELOAD keeps the
+contents (see `Offline commands during a slice`_), so it leaves every bit as
+it is.
 
 Transparent algorithms
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1220,10 +1232,69 @@ the slice. The handshake and the timeout are in `Way lock`_. A lock timeout
 logs ``LOCK_TIMEOUT`` and ends the slice.
 
 A pinned word is written back in true polarity at the end of every slice that
-did not repair it. An offline operation or a reset ends a slice at once: the
-engine drops its operation and the lock request, the ports forget the slice
-and nothing is restored, because the offline operation leaves the contents
-undefined. Clearing ``ONL_CTRL.EN`` lets the running slice finish.
+did not repair it. Clearing ``ONL_CTRL.EN`` lets the running slice finish.
+A reset ends a slice at once: the engine drops its operation and the lock
+request, the ports forget the slice and nothing is restored, so the words of
+the way under test are undefined after it.
+
+Offline commands during a slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A RUN or RELOAD is accepted or refused by the same rules whether a slice runs
+or not, and BUSY rises in the cycle after the command is accepted. When the
+engine is in a slice (``ONL_STATUS`` bit 11), the scheduler holds the command
+back and asks the engine to end the slice. The ports stay functional in the
+meantime: FUNC_READY stays high, the bank under test keeps the rules of
+`Rules at the data port`_, and the engine takes its cycles as in any slice.
+FUNC_READY and the ports' ``ready`` fall in the cycle after bit 11 falls, and
+the command then runs as specified for it. When no slice runs, the command
+starts in the cycle it is accepted, as before. The engine starts no new slice
+while a command waits for it.
+
+How the engine ends the slice depends on its state in the cycle in which
+BUSY rises:
+
+=============================================== ===============================================
+Engine state (``ONL_STATUS`` code)              Steps before the command runs
+=============================================== ===============================================
+Run start (2), prediction pass (4), signature   The engine drops its operation and goes to the
+check (7)                                       slice end (10)
+Test pass (5)                                   It stops the pass as on a write hit, restores
+                                                every inverted word (6), then goes to the slice
+                                                end
+Restore (6)                                     It finishes the restore, then goes to the slice
+                                                end
+Pinned word write-back (8), slice end (10),     It finishes the step and goes on to the slice
+lock release (11)                               end
+Waiting for the lock before an attempt (3)      It withdraws the request at once, without
+                                                waiting for the timeout, and goes to the slice
+                                                end. Nothing is inverted in this state.
+Soft repair (9), or waiting for the lock for a  The repair runs to its end and logs
+repair (3)                                      ``REPAIRED``, ``UNREPAIRABLE`` or
+                                                ``LOCK_TIMEOUT`` as usual, then the slice ends
+=============================================== ===============================================
+
+The slice end writes back a pinned word and releases a granted lock with the
+usual handshake, and bit 11 falls only after ``gnt`` has been seen low. Every
+word of the way under test then holds its last functional write in true
+polarity, so a RELOAD that loads the same repair as the collars hold leaves
+every word of every array as it was. Two words are exceptions, because their
+cells failed. A pinned word goes back to its own row, as at the end of a slice
+that logs ``TRANSIENT``, and a row that an ``UNREPAIRABLE`` slice left on a
+retired spare returns to its failing main row with the reload.
+
+A slice ended this way writes no log entry of its own, and a located address
+whose retests have not finished is dropped without an entry. The slice counts
+in ``ONL_SLICES`` as an ended slice. A write hit while the slice is being
+ended counts as an abort as in any slice: in a test pass it stops the pass,
+and the restore that follows also serves the command. The log, its counters
+and ``ONL_SLICES`` are kept through RUN and RELOAD, and only a reset clears
+them.
+
+From acceptance to bit 11 falling the engine needs at most one restore walk
+(three engine operations per word), one pinned write-back and the lock
+release. A soft repair in progress adds its own time, which includes up to
+``ONL_TIMEOUT`` cycles of waiting for the lock.
 
 Log and interrupts
 ~~~~~~~~~~~~~~~~~~
@@ -1350,10 +1421,17 @@ Write of the word during its pinned write-back  The device write wins and the en
                                                 dropped
 Engine operation in a stolen cycle              ``ready`` is low for that one cycle on the bank,
                                                 whichever way the request was for
-Offline operation or ``i_rst_n`` during a slice The slice ends at once without a log entry, the
-                                                lock request drops and every bit of
-                                                ``ONL_INIT`` is cleared (reset clears the
-                                                registers too)
+RUN or RELOAD accepted during a slice           The slice is ended as in `Offline commands
+                                                during a slice`_ while the ports stay up, then
+                                                the command runs. A RUN clears every bit of
+                                                ``ONL_INIT``, a RELOAD keeps them.
+Second RUN, RELOAD or FUSE_PROG while a slice   Refused with CMD_ERR, because BUSY is set
+is being ended
+``ONL_CTRL`` write while a slice is being ended Stored and used as during any slice. The slice
+                                                is ended all the same.
+``i_rst_n`` during a slice, also while it is    The slice ends at once without a log entry or
+being ended                                     restore, the lock request drops, the way under
+                                                test is undefined and the registers are reset
 Fuse programming when a repair starts           The repair waits for it to end before it takes
                                                 the image
 Write of ``ONL_CTRL``, mask or interval during  Used from the next slice on. Clearing EN lets the
