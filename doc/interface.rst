@@ -1274,8 +1274,8 @@ repair (3)                                      ``REPAIRED``, ``UNREPAIRABLE`` o
                                                 ``LOCK_TIMEOUT`` as usual, then the slice ends
 =============================================== ===============================================
 
-The slice end writes back a pinned word and releases a granted lock with the
-usual handshake, and bit 11 falls only after ``gnt`` has been seen low. Every
+The slice end writes back a pinned word and releases the lock with the usual
+handshake, so ``gnt`` is low by the cycle in which bit 11 falls. Every
 word of the way under test then holds its last functional write in true
 polarity, so a RELOAD that loads the same repair as the collars hold leaves
 every word of every array as it was. Two words are exceptions, because their
@@ -1292,7 +1292,7 @@ and ``ONL_SLICES`` are kept through RUN and RELOAD, and only a reset clears
 them.
 
 From acceptance to bit 11 falling the engine needs at most one restore walk
-(three engine operations per word), one pinned write-back and the lock
+(three engine operations per word), two writes of a pinned word and the lock
 release. A soft repair in progress adds its own time, which includes up to
 ``ONL_TIMEOUT`` cycles of waiting for the lock.
 
