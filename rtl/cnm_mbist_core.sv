@@ -84,6 +84,9 @@ module cnm_mbist_core
 
   // Scheduler
   logic func_en;
+  logic onl_stop;
+  logic onl_idle;
+  logic sched_reload;
   act_cmd_t act;
   arr_type_e sess_type;
   logic march_start;
@@ -303,6 +306,9 @@ module cnm_mbist_core
     .i_cmd_reload     (cmd_reload),
     .i_fuse_busy      (fuse_prog_busy),
     .o_func_en        (func_en),
+    .o_onl_stop       (onl_stop),
+    .i_onl_idle       (onl_idle),
+    .o_reload         (sched_reload),
     .o_act            (act),
     .o_type           (sess_type),
     .o_march_start    (march_start),
@@ -500,6 +506,9 @@ module cnm_mbist_core
       .i_func_en      (func_en),
       .i_poweron_done (poweron_done),
       .i_fuse_busy    (fuse_prog_busy),
+      .i_stop         (onl_stop),
+      .i_reload       (sched_reload),
+      .o_idle         (onl_idle),
       .i_reg_req      (onl_reg_req),
       .o_reg_rsp      (onl_reg_rsp),
       .o_cmd          (onl_cmd),
@@ -542,7 +551,8 @@ module cnm_mbist_core
   end else begin : g_factory
     logic unused_field_in;
 
-    assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp};
+    assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp,
+                               onl_stop, sched_reload};
     assign bp_dat_req      = i_dat_req;
     assign o_dat_ready     = bp_dat_ready;
     assign o_dat_rdata     = bp_dat_rdata;
@@ -555,6 +565,7 @@ module cnm_mbist_core
     assign rec_irq_trigger = 1'b0;
     assign rec_irq_frozen  = 1'b0;
     assign o_lock_req      = '0;
+    assign onl_idle        = 1'b1;
   end
 
   // Func ready follows the bank ports' ready exactly: one cycle after

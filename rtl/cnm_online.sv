@@ -19,6 +19,11 @@ module cnm_online
     input logic i_poweron_done,
     input logic i_fuse_busy,
 
+    // Offline command waiting for the end of the slice
+    input  logic i_stop,
+    input  logic i_reload,
+    output logic o_idle,
+
     // Register block
     input  reg_req_t i_reg_req,
     output reg_rsp_t o_reg_rsp,
@@ -75,6 +80,7 @@ module cnm_online
       .i_log         (log_r),
       .i_poweron_done(i_poweron_done),
       .i_func_en     (i_func_en),
+      .i_reload      (i_reload),
       .o_init        (init)
   );
 
@@ -129,6 +135,7 @@ module cnm_online
   logic in_slice;
   logic main_run;
   logic retry_locked;
+  logic lock_abandon;
 
   assign rsp = i_rsp[bank_r];
   assign done = op_r.valid && rsp.done;
@@ -136,6 +143,9 @@ module cnm_online
   assign in_slice = (state_r != ONL_IDLE) && (state_r != ONL_WAIT);
   assign main_run = (run_r == RUN_MAIN) || (run_r == RUN_LOCATE);
   assign retry_locked = !locked && (attempts_r >= cfg.retry);
+
+  // A stop withdraws a lock request unless a soft repair waits for the lock
+  assign lock_abandon = i_stop && (lock_return_r != ONL_REPAIR);
 
   // March sequencing of the passes and the restore
   logic seq_pcmd_set;
@@ -161,6 +171,7 @@ module cnm_online
       .i_rst_n      (i_rst_n),
       .i_func_en    (i_func_en),
       .i_state      (state_r),
+      .i_stop       (i_stop),
       .i_alg        (alg_r),
       .i_main_run   (main_run),
       .i_retest_addr(retest_addr_r),
@@ -203,7 +214,7 @@ module cnm_online
       .i_func_en (i_func_en),
       .i_bank    (bank_r),
       .i_way     (way_r),
-      .i_wait    (state_r == ONL_LOCK),
+      .i_wait    (state_r == ONL_LOCK && !lock_abandon),
       .i_release (state_r == ONL_RELEASE),
       .i_timeout (cfg.timeout),
       .o_req     (lock_req),
@@ -285,7 +296,7 @@ module cnm_online
             state_r <= ONL_IDLE;
           end else if (!cfg.mask[cand_r]) begin
             cand_r <= cand_r + 1'b1;
-          end else if (interval_cnt_r >= cfg.interval) begin
+          end else if (interval_cnt_r >= cfg.interval && !i_stop) begin
             cand_r <= cand_r + 1'b1;
             interval_cnt_r <= '0;
             bank_r <= cand_r[DAT_ARRAY_W-1-:BANK_W];
@@ -306,7 +317,9 @@ module cnm_online
 
         // Way lock
         ONL_LOCK: begin
-          if (lock_req && lock_gnt) begin
+          if (lock_abandon) begin
+            state_r <= ONL_END;
+          end else if (lock_req && lock_gnt) begin
             state_r <= lock_return_r;
             pcmd_r  <= port_cmd(PCMD_BEGIN, '0, 1'b0, 1'b0, 1'b0);
           end else if (lock_req && timeout) begin
@@ -325,7 +338,9 @@ module cnm_online
           pcmd_r <= port_cmd(PCMD_BEGIN, '0, 1'b0, 1'b0, 1'b0);
           located_r <= located_r && !main_run;
           wb_return_r <= ONL_PRED;
-          if (!main_run && pin_valid_r) begin
+          if (i_stop) begin
+            state_r <= ONL_END;
+          end else if (!main_run && pin_valid_r) begin
             state_r <= ONL_PIN_WB;
           end else begin
             state_r <= ONL_PRED;
@@ -343,6 +358,10 @@ module cnm_online
             end else begin
               state_r <= (!locked && attempts_r + 4'd1 >= cfg.retry) ? ONL_LOCK : ONL_BEGIN;
             end
+          end else if (i_stop) begin
+            // Stop for an offline command: a test pass is restored first
+            state_r <= (state_r == ONL_TEST) ? ONL_RESTORE : ONL_END;
+            why_r   <= WHY_ABORT;
           end else if (seq_rb_fail && main_run) begin
             located_r <= 1'b1;
             fail_addr_r <= pin_valid_r ? pin_addr_r : seq_addr;
@@ -358,7 +377,9 @@ module cnm_online
 
         ONL_RESTORE: begin
           if (seq_restore_end) begin
-            if (why_r == WHY_ABORT) begin
+            if (i_stop) begin
+              state_r <= ONL_END;
+            end else if (why_r == WHY_ABORT) begin
               state_r <= retry_locked ? ONL_LOCK : ONL_BEGIN;
             end else begin
               state_r <= ONL_CHECK;
@@ -368,7 +389,9 @@ module cnm_online
 
         // Signature compare and the decision of each run
         ONL_CHECK: begin
-          if (main_run && located_r) begin
+          if (i_stop) begin
+            state_r <= ONL_END;
+          end else if (main_run && located_r) begin
             retest_addr_r <= fail_addr_r;
             run_r <= RUN_RETEST1;
             state_r <= ONL_BEGIN;
@@ -496,6 +519,7 @@ module cnm_online
     o_cmd.pin_data = pin_r;
   end
 
+  assign o_idle = !in_slice;
   assign o_irq_error = log_valid_r && (log_r.kind != LOG_REPAIRED);
   assign status = {2'b00, pin_valid_r, locked, in_slice, bank_r, way_r, state_r};
 
@@ -517,6 +541,11 @@ module cnm_online
   a_no_write_under_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked && lock_gnt |-> !rsp.wr_hit)
   else $error("online: the controller wrote the locked way");
+
+  a_no_slice_on_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    i_stop && !in_slice |=> !in_slice)
+  else $error("online: slice started while an offline command waits");
 
   a_irq_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_error |=> !o_irq_error)

@@ -21,6 +21,7 @@ module cnm_online_regs
     // Initialized arrays
     input  logic                      i_poweron_done,
     input  logic                      i_func_en,
+    input  logic                      i_reload,
     output logic [NUM_DAT_ARRAYS-1:0] o_init
 );
 
@@ -150,9 +151,9 @@ module cnm_online_regs
   assign o_cfg.timeout = timeout_r;
 
   // Initialized vector. The power-on flow writes every word, so every array
-  // counts as initialized when it ends. Any later offline operation leaves
-  // the contents undefined and clears the whole vector, and software sets
-  // bits again through INIT once it has rewritten a way.
+  // counts as initialized when it ends. A later RUN overwrites the contents
+  // and clears the whole vector, and software sets bits again through INIT
+  // once it has rewritten a way. A RELOAD keeps the contents and the vector.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       poweron_done_q <= 1'b0;
@@ -166,7 +167,7 @@ module cnm_online_regs
       end
       if (i_poweron_done && !poweron_done_q) begin
         init_r <= '1;
-      end else if (poweron_done_q && func_en_q && !i_func_en) begin
+      end else if (poweron_done_q && func_en_q && !i_func_en && !i_reload) begin
         init_r <= '0;
       end
     end

@@ -15,6 +15,7 @@ module cnm_online_seq
 
     // Slice control
     input onl_state_e             i_state,
+    input logic                   i_stop,
     input logic       [      1:0] i_alg,
     input logic                   i_main_run,
     input logic       [ROW_W-1:0] i_retest_addr,
@@ -326,8 +327,9 @@ module cnm_online_seq
 
       // Prediction and test passes
       ONL_PRED, ONL_TEST: begin
-        if (hit_q) begin
-          // Write hit: the port has already blocked the engine's writes
+        if (hit_q || i_stop) begin
+          // Write hit, or a stop for an offline command. On a hit the port
+          // has already blocked the engine's writes.
           o_op_drop = 1'b1;
           if (i_state == ONL_TEST) begin
             addr_nxt = '0;

@@ -23,6 +23,9 @@ module cnm_sched
     input  logic                        i_cmd_reload,
     input  logic                        i_fuse_busy,
     output logic                        o_func_en,
+    output logic                        o_onl_stop,
+    input  logic                        i_onl_idle,
+    output logic                        o_reload,
     output act_cmd_t                    o_act,
     output arr_type_e                   o_type,
     output logic                        o_march_start,
@@ -86,7 +89,8 @@ module cnm_sched
     ST_RERUN_PICK,
     ST_SOLO_NEXT,
     ST_CHAIN_START,
-    ST_CHAIN_WAIT
+    ST_CHAIN_WAIT,
+    ST_ONL_STOP
   } state_e;
 
   typedef enum logic [2:0] {
@@ -388,9 +392,9 @@ module cnm_sched
       case (state_q)
         // Wait for commands
         ST_IDLE: begin
+          // A running online slice is ended first, with the ports up
           if (run_ok) begin
             flow_q <= FLOW_RUN;
-            func_en_q <= 1'b0;
             busy_q <= 1'b1;
             with_ra_q <= 1'b1;
             march_alg_q <= i_alg;
@@ -404,12 +408,28 @@ module cnm_sched
             phase_q <= PH_PASS;
             ovf_map_q <= '0;
             rerun_w_q <= '0;
-            state_q <= ST_SEEK;
+            if (i_onl_idle) begin
+              func_en_q <= 1'b0;
+              state_q   <= ST_SEEK;
+            end else begin
+              state_q <= ST_ONL_STOP;
+            end
           end else if (reload_ok) begin
             flow_q <= FLOW_RELOAD;
-            func_en_q <= 1'b0;
             busy_q <= 1'b1;
-            state_q <= ST_CHAIN_START;
+            if (i_onl_idle) begin
+              func_en_q <= 1'b0;
+              state_q   <= ST_CHAIN_START;
+            end else begin
+              state_q <= ST_ONL_STOP;
+            end
+          end
+        end
+
+        ST_ONL_STOP: begin
+          if (i_onl_idle) begin
+            func_en_q <= 1'b0;
+            state_q   <= (flow_q == FLOW_RUN) ? ST_SEEK : ST_CHAIN_START;
           end
         end
 
@@ -658,6 +678,8 @@ module cnm_sched
   end
 
   assign o_func_en = func_en_q;
+  assign o_onl_stop = (state_q == ST_ONL_STOP);
+  assign o_reload = (flow_q == FLOW_RELOAD);
   assign o_act = act_q;
   assign o_type = type_q;
   assign o_march_start = march_start_q;
@@ -808,6 +830,10 @@ module cnm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fuse_load_done |-> rt_state_q == RT_WAIT_FUSE)
   else $error("unexpected fuse load done");
+
+  a_onl_stop_ports_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_onl_stop |-> o_func_en && o_busy)
+  else $error("ports stopped while the online slice is ended");
 
   a_chain_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
