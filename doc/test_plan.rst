@@ -59,7 +59,10 @@ online             Online engine and the eight online ports at a depth of 16 wor
                    snoop after every operation on a word and a write hit between
                    each pair (R1), and hits while the engine's write waits; random
                    hits up to the lock; a failing spare, a row already on a spare
-                   (R3), no spare left; reset and an offline run mid-slice; lock
+                   (R3), no spare left; reset and an offline run mid-slice; a RUN
+                   or RELOAD accepted in the prediction pass, the test pass, the
+                   restore, a retest, a soft repair and the wait for the lock,
+                   with every word checked against the model afterwards; lock
                    timeouts and a grant crossing the release (R10); the registers
                    and log. The ``online_bank`` lines repeat six of them with the
                    real bank port, its collars and the fault-injecting macros.

@@ -63,6 +63,9 @@ module tb_cnm_online
   img_rsp_t img_rsp;
   logic irq_repair;
   logic irq_error;
+  logic onl_stop;
+  logic onl_reload;
+  logic onl_idle;
 
   dat_req_t [NUM_BANKS-1:0] dat_req;
   logic [NUM_BANKS-1:0] dat_ready;
@@ -79,6 +82,9 @@ module tb_cnm_online
       .i_func_en     (func_en),
       .i_poweron_done(poweron_done),
       .i_fuse_busy   (fuse_busy),
+      .i_stop        (onl_stop),
+      .i_reload      (onl_reload),
+      .o_idle        (onl_idle),
       .i_reg_req     (reg_req),
       .o_reg_rsp     (reg_rsp),
       .o_cmd         (cmd),
@@ -1194,6 +1200,142 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // Offline command while a slice runs. The testbench plays the scheduler:
+  // it holds the stop until the engine leaves its slice and takes the ports
+  // in the next cycle. The ports must keep serving traffic meanwhile.
+  task automatic offline_command(bit reload, int bank, output int unsigned stop_cycles);
+    int unsigned reads_before;
+    bit ready_before;
+    reads_before = reads_taken[bank];
+    stop_cycles  = 0;
+    ready_before = 1'b1;
+    @(posedge clk);
+    onl_reload <= reload;
+    onl_stop   <= 1'b1;
+    do begin
+      @(negedge clk);
+      stop_cycles++;
+      if (!dat_ready[bank] && !ready_before) begin
+        fail("data port not ready two cycles in a row while the slice is ended");
+      end
+      ready_before = dat_ready[bank];
+      if (stop_cycles > 20_000) begin
+        fail("engine did not end its slice");
+        break;
+      end
+    end while (!onl_idle);
+    @(posedge clk);
+    func_en  <= 1'b0;
+    onl_stop <= 1'b0;
+    if (stop_cycles > 20 && reads_taken[bank] == reads_before) begin
+      fail("no functional read taken while the slice was ended");
+    end
+    repeat (4) @(posedge clk);
+    if (lock_req[bank].req) fail("lock request held after the slice ended");
+  endtask
+
+  typedef enum int {
+    OFF_PRED,
+    OFF_TEST,
+    OFF_RESTORE,
+    OFF_RETEST,
+    OFF_REPAIR,
+    OFF_LOCK
+  } offline_point_e;
+
+  // Each point of the slice in turn: prediction pass (RUN), test pass,
+  // restore after a write hit, retest of a hard fault (RELOAD), soft repair
+  // (RUN) and the wait for the lock (RELOAD). Afterwards every word of the
+  // way must hold its last functional write, and a RELOAD must leave the
+  // initialized vector as it was.
+  task automatic offline_case(offline_point_e point);
+    int id;
+    int bank;
+    int way;
+    int ids[$];
+    bit reload;
+    int unsigned stop_cycles;
+    logic [31:0] slices_before;
+    logic [31:0] word;
+    logic [DAT_BITS-1:0] data;
+
+    id = (point == OFF_REPAIR || point == OFF_RETEST) ? 16 + 5 : 32 + 9;
+    bank = id / NUM_WAYS;
+    way = id % NUM_WAYS;
+    ids = '{id};
+    reload = (point != OFF_PRED && point != OFF_REPAIR);
+    mon_bank = bank;
+    mon_way = way;
+    mon_word = 0;
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+
+    if (point == OFF_REPAIR || point == OFF_RETEST) begin
+      data = shadow[key_of(bank, way, 7)];
+      add_fault(F_STUCK, bank, way, 7, 17, data[17]);
+    end
+    if (point == OFF_RESTORE) begin
+      half_hit_word = 3;
+    end
+    if (point == OFF_LOCK) begin
+      grant_on[bank] = 1'b0;
+    end
+
+    start_engine(ids, 2, (point == OFF_LOCK) ? 0 : 3, 2, 3000, 100000);
+    case (point)
+      OFF_PRED: wait (u_dut.state_r == ONL_PRED);
+      OFF_TEST: wait (in_test);
+      OFF_RESTORE: wait (u_dut.state_r == ONL_RESTORE);
+      OFF_RETEST: wait (u_dut.run_r == 2'd2 && u_dut.state_r == ONL_TEST);
+      OFF_REPAIR: wait (u_dut.state_r == ONL_REPAIR);
+      default: wait (lock_req[bank].req);
+    endcase
+    case (point)
+      OFF_PRED: repeat (60) @(posedge clk);
+      OFF_TEST, OFF_RETEST: repeat (300) @(posedge clk);
+      OFF_RESTORE: repeat (12) @(posedge clk);
+      OFF_REPAIR: repeat (3) @(posedge clk);
+      default: repeat (20) @(posedge clk);
+    endcase
+    reg_read(ONL_SLICES, slices_before);
+    offline_command(reload, bank, stop_cycles);
+    $display("slice ended %0d cycles after the command", stop_cycles);
+
+    // The slice ended on its own terms
+    if (point == OFF_REPAIR) expect_log(LOG_REPAIRED, id, 7);
+    check_log();
+    reg_read(ONL_SLICES, word);
+    if (word[15:0] != slices_before[15:0] + 16'd1) begin
+      fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0] + 1));
+    end
+    check_aborts((point == OFF_RESTORE) ? 1 : 0);
+    if (point == OFF_TEST && restores != 1) fail($sformatf("%0d restores, expected 1", restores));
+    if (point == OFF_REPAIR && mem_phys(bank, way, 7) != DAT_ROWS) fail("row 7 not on spare 0");
+    if (point != OFF_REPAIR && loads.size() != 0) fail("a stopped slice loaded a spare");
+    check_memory(ids);
+
+    // The initialized vector after the command
+    reg_read(ONL_INIT0 + 5'(id / 32), word);
+    if (word[id%32] != reload) begin
+      fail($sformatf(
+           "initialized bit of array %0d is %0d after a %s",
+           id,
+           word[id%32],
+           reload ? "RELOAD" : "RUN"
+           ));
+    end
+
+    // Ports back. A RELOAD kept the contents, a RUN rewrote them.
+    traffic_on[bank] = 1'b0;
+    grant_on[bank]   = 1'b1;
+    if (!reload) fill_memory(4);
+    repeat (4) @(posedge clk);
+    func_en <= 1'b1;
+    repeat (4) @(posedge clk);
+    stop_engine();
+    if (reload) check_memory(ids);
+  endtask
+
   // Register block: reset values, a bad offset, stored limits, the log
   // FIFO with its loss count, counters and the initialized vector
   task automatic regs_case();
@@ -1257,6 +1399,8 @@ module tb_cnm_online
     cyc = 0;
     reg_req = '0;
     fuse_busy = 1'b0;
+    onl_stop = 1'b0;
+    onl_reload = 1'b0;
     grant_on = '1;
     foreach (dat_req[b]) dat_req[b] = '0;
     rd_pending = '0;
@@ -1290,6 +1434,12 @@ module tb_cnm_online
       "reset": interrupt_case(1'b0);
       "offline": interrupt_case(1'b1);
       "lock_timeout": lock_timeout_case();
+      "offline_pred": offline_case(OFF_PRED);
+      "offline_test": offline_case(OFF_TEST);
+      "offline_restore": offline_case(OFF_RESTORE);
+      "offline_retest": offline_case(OFF_RETEST);
+      "offline_repair": offline_case(OFF_REPAIR);
+      "offline_lock": offline_case(OFF_LOCK);
       "regs": regs_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
