@@ -171,9 +171,10 @@ have not been run.
   word is found and repaired, but that word's data is lost; the online
   port's read-after-write assertion must be switched off in tests that
   inject such faults. A second damaged word in one slice is not held.
-- A RUN or RELOAD, or a reset, ends an online slice at once without a
-  restore, so words the slice had inverted stay inverted. The specification
-  declares array contents undefined after those operations.
+- A reset ends an online slice at once without a restore, so words the
+  slice had inverted stay inverted. The specification declares array
+  contents undefined after a reset. A RUN or RELOAD ends the slice with a
+  restore first, which no top-level test covers yet.
 - If every free spare fails its test during an online soft repair of a row
   that had no spare, the last spare tried stays loaded in the collar until
   the next chain load. A fuse programming command that starts after a soft
