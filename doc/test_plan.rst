@@ -67,7 +67,10 @@ online             Online engine and the eight online ports at a depth of 16 wor
                    (R3), no spare left; every free spare failing, with and without
                    the row on a spare, with the collar's entries checked against
                    the image; a repair whose lock times out; reset and an offline
-                   run mid-slice; lock timeouts and a grant crossing the release
+                   run mid-slice; a RUN or RELOAD accepted in the prediction pass,
+                   the test pass, the restore, a retest, a soft repair and the wait
+                   for the lock, with every word checked against the model
+                   afterwards; lock timeouts and a grant crossing the release
                    (R10); the registers and log. The ``online_bank`` lines repeat
                    seven of them with the real bank port, its collars and the
                    fault-injecting macros.

@@ -172,9 +172,10 @@ have not been run.
   word is found and repaired, but that word's data is lost; the online
   port's read-after-write assertion must be switched off in tests that
   inject such faults. A second damaged word in one slice is not held.
-- A RUN or RELOAD, or a reset, ends an online slice at once without a
-  restore, so words the slice had inverted stay inverted. The specification
-  declares array contents undefined after those operations.
+- A reset ends an online slice at once without a restore, so words the
+  slice had inverted stay inverted. The specification declares array
+  contents undefined after a reset. A RUN or RELOAD ends the slice with a
+  restore first, which no top-level test covers yet.
 - The row, index and retired fields of the factory collars' repair registers
   and of all tag and snoop-filter collars are not reset (resetting them
   would cost about 11% of the collar area), so in a gate-level run from
