@@ -140,11 +140,13 @@ def read_operators(path):
     return names
 
 
-def candidate_lines(root, operators):
+def candidate_lines(root, operators, units=None):
     """(file, line number, text, unit, class) of every line an operator applies to."""
     candidates = []
     for path in sorted(glob.glob(os.path.join(root, "rtl", "*.sv"))):
         if os.path.basename(path) in SKIP_FILES:
+            continue
+        if units and not re.fullmatch(units, os.path.basename(path)[:-3]):
             continue
         relative = os.path.relpath(path, root)
         unit = os.path.basename(path)[:-3]
@@ -246,6 +248,7 @@ def main():
                         help="draw from one class only, to refill rows of that class")
     parser.add_argument("--source", default="build/mutants/random-source.bin",
                         help="random source file, written from a fixed seed")
+    parser.add_argument("--units", help="draw only from units whose name matches this pattern")
     args = parser.parse_args()
 
     operators = read_operators(os.path.join(args.root, args.operators))
@@ -262,7 +265,7 @@ def main():
     taken = {(row[1], row[2]) for row in rows}
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
 
-    candidates = [item for item in candidate_lines(args.root, operators)
+    candidates = [item for item in candidate_lines(args.root, operators, args.units)
                   if (item[0], str(item[1])) not in taken]
     control = shuffled([item for item in candidates if item[4] == "control"], args.source)
     data = shuffled([item for item in candidates if item[4] == "data"], args.source)
