@@ -63,6 +63,9 @@ module tb_cnm_sched;
   logic [31:0] poweron_cycles;
   logic run_done;
   logic cmd_err;
+  logic onl_stop;
+  logic onl_idle;
+  logic sched_reload;
 
   cnm_sched dut (
     .i_clk            (clk),
@@ -78,6 +81,9 @@ module tb_cnm_sched;
     .i_cmd_reload     (cmd_reload),
     .i_fuse_busy      (fuse_busy),
     .o_func_en        (func_en),
+    .o_onl_stop       (onl_stop),
+    .i_onl_idle       (onl_idle),
+    .o_reload         (sched_reload),
     .o_act            (act),
     .o_type           (sess_type),
     .o_march_start    (march_start),
@@ -750,9 +756,27 @@ module tb_cnm_sched;
     if (!expect_err && cmd_err_count != err_before) fail({ctx, ": unexpected command error"});
   endtask
 
+  // An online slice that ends hold cycles after the command: the ports stay
+  // up and further commands are refused until then, and they stop in the
+  // cycle after the engine reports the slice ended
+  task automatic hold_online(input int hold, input bit reload, input string ctx);
+    repeat (hold) begin
+      if (!func_en || !busy || !onl_stop) fail({ctx, ": ports or stop dropped while the slice ends"});
+      if (sched_reload != reload) fail({ctx, ": reload flag"});
+      @(negedge clk);
+    end
+    command(1, 0, 1, {ctx, " second run"});
+    command(0, 1, 1, {ctx, " second reload"});
+    if (!func_en || !onl_stop) fail({ctx, ": ports stopped before the slice ended"});
+    if (events.size() != 0) fail({ctx, ": session before the slice ended"});
+    onl_idle = 1'b1;
+    @(negedge clk);
+    if (func_en || onl_stop) fail({ctx, ": ports not stopped the cycle after the slice ended"});
+  endtask
+
   task automatic on_demand(input int first, input int last, input int bud, input march_alg_e a,
                            input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
-                           input bit with_reload = 0);
+                           input bit with_reload = 0, input int hold = 0);
     int done_before;
     @(negedge clk);
     range_first = 8'(first);
@@ -762,7 +786,9 @@ module tb_cnm_sched;
     cfg_row_fast = rf;
     cfg_bg_mask = bg;
     done_before = run_done_count;
+    if (hold > 0) onl_idle = 1'b0;
     command(1, with_reload, 0, ctx);
+    if (hold > 0) hold_online(hold, 1'b0, ctx);
     if (func_en || !busy) fail({ctx, ": run did not start"});
     // Registers change during the run, the scheduler must keep its copy
     range_first = 8'($urandom());
@@ -784,11 +810,13 @@ module tb_cnm_sched;
     if (run_done_count != done_before + 1) fail({ctx, ": run_done count"});
   endtask
 
-  task automatic reload(input string ctx);
+  task automatic reload(input string ctx, input int hold = 0);
     sess_t s;
     int done_before;
     done_before = run_done_count;
+    if (hold > 0) onl_idle = 1'b0;
     command(0, 1, 0, ctx);
+    if (hold > 0) hold_online(hold, 1'b1, ctx);
     if (func_en || !busy) fail({ctx, ": reload did not start"});
     next_event(s);
     if (!s.chain) fail({ctx, ": session during a reload"});
@@ -814,6 +842,7 @@ module tb_cnm_sched;
     cmd_run = 0;
     cmd_reload = 0;
     fuse_busy = 0;
+    onl_idle = 1'b1;
     poweron_flow = 0;
     monitor_reset();
 
@@ -963,6 +992,10 @@ module tb_cnm_sched;
                   NUM_BG'($urandom()), $sformatf("random run %0d", i));
       end
       reload("reload");
+
+      // Commands while an online slice runs
+      on_demand(20, 60, 16, ALG_MARCH_X, 1'b0, 13'h1, "run held by an online slice", 1'b0, 37);
+      reload("reload held by an online slice", 12);
 
       // Chain check failure keeps the ports off until a good reload
       chain_fail = 1;
