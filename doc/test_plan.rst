@@ -26,6 +26,10 @@ tb_cnm_sched       Session membership under budgets 1, 16 and 32, distinct lanes
 RA unit tests      Seeded repairable fault maps delivered in March C- order with an
                    independent repairability check, and the directed cases of the
                    repair model and the repeat-run rule
+ra_spare_row0      Column at the spare-row limit with spare row 0 failing in it in
+                   the first run, in both runs or not at all, beside a column that
+                   takes the spare I/O: the lane counts main rows only, so spare
+                   row 0 is flagged bad when the array is unrepairable
 tb_cnm_signature   Worked LFSR and MISR example, all 18 stuck-at faults, aliasing
                    at widths 4 and 8, fuse check against a software model
 tb_cnm_fuse_ctrl   Record loading and apply rules, programming with read-back,

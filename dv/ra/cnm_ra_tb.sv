@@ -1202,6 +1202,33 @@ module cnm_ra_tb;
     if (!image[id].col.valid || image[id].col.idx != 50) fail("column 50 not repaired");
   endtask
 
+  // Spare row 0 sits at the first physical row past the main rows, so a
+  // lane that counts it with the main rows calls a column must-repair one
+  // fail early. Column 12 fails in four main rows, one per spare row, and
+  // column 50 in five, which takes the spare I/O. Spare row 0 also fails in
+  // column 12, in the first run only, in both runs, or not at all.
+  task automatic directed_spare_row0_count();
+    int id;
+    int l;
+    id = 15;
+    l  = lane_of(id);
+    for (int variant = 0; variant < 3; variant++) begin
+      map_clear(l, ARR_DAT);
+      fused_clear(fused[id]);
+      trans_run[l] = 1;
+      // One stuck value for every failing row, so every row of a column
+      // fails in the same read elements and the lane counts them together
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) stuck_one[l][r] = 1'b0;
+      for (int k = 0; k <= NUM_SPARE_ROWS; k++) add_cell(l, 100 + 10 * k, 50);
+      for (int k = 0; k < NUM_SPARE_ROWS; k++) add_cell(l, 300 + 10 * k, 12);
+      if (variant < 2) add_cell(l, DAT_ROWS + 0, 12, variant == 0 ? 1 : 0);
+      one_array(id, variant != 1, $sformatf("spare row 0 in a column at the limit (%0d)", variant));
+      // Column 50 is the only column that must be repaired, so column 12 is
+      // included and the failing spare row 0 is bad in both runs
+      if (variant == 1 && !results[id].spare_bad[0]) fail("spare 0 failing in column 12 not flagged bad");
+    end
+  endtask
+
   task automatic directed_lockstep();
     int ids[$];
     int back_to_back;
@@ -1548,6 +1575,7 @@ module cnm_ra_tb;
     case (test_kind)
       "ra_random": random_maps(maps);
       "ra_repeat": repeat_maps(maps);
+      "ra_spare_row0": directed_spare_row0_count();
       "ra_directed": begin
         directed_unrepairable();
         directed_spare_after_alloc();
