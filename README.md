@@ -199,9 +199,19 @@ have not been run.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- Of the 30 planted bugs, two survivors are waived with their reasons
-  (`dv/mutants/waivers.tsv`); one of the two (m36) rests on a written
-  argument, not a tool proof.
+- Two planted-bug survivors, m28 and m43, are waived with their reasons
+  (`dv/mutants/waivers.tsv`). Both rest on written arguments, not tool
+  proofs, because each is a reset value that is never seen and the
+  equivalence checker splits the design at the register that hides it.
+- Planted bug m41 (the restore walk's first-word flag held at 1) survives.
+  Its only effect is a restore-start command in place of each restore step,
+  which sets a flag that is already set, so we expect it to be equivalent,
+  but no tool proof was made and no test can catch it.
+- Planted bug m45 (a loop bound one past the last bank in the recorder
+  queue) survives. Its equivalence proof did not finish in 400 seconds, with
+  a hundred of about 700 partitions left.
+- The line of planted bug m20 no longer holds its old text, so the row no
+  longer applies and is reported as gone.
 - CI takes longer than its ten-minute aim: a local `.ci/run` took 33 minutes
   on an 8-core machine, mostly the Verilator builds, the top-level tests of
   both builds (`online_clean_all` alone about 21 minutes) and the mutant
