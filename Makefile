@@ -145,3 +145,13 @@ snoop-latency:
 	grep -h '^snoop-latency:' $(BUILD_DIR)/snoop-latency/online_snoop_latency/sim.log \
 	  || echo "snoop-latency: no figure, the test did not get that far"; \
 	exit $$status
+
+# Formal proofs of dv/formal by SymbiYosys, two at a time
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: formal
+
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_TIMEOUT)

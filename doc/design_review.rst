@@ -97,9 +97,8 @@ Findings
        and the loss record takes the first free slot ahead of new events.
      - ``rec_r9`` and ``rec_overload`` (``dv/recorder``), which check the
        record stream against a model and the numbering assertion of the
-       queue. ``dv/recorder/formal/rec_contiguous.sby`` proves the numbering
-       invariant by k-induction at 2 banks and 4 slots. It has no make
-       target yet.
+       queue. ``dv/formal/rec_contiguous.sby`` proves the numbering invariant
+       by k-induction at 2 banks and 4 slots (``make formal``).
    * - R10
      - Steady writes keep one write to the way pending, so the way lock is
        never granted and online test stops.

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs of dv/formal and print one result line each."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+FORMAL_DIR = pathlib.Path(__file__).resolve().parent
+TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2")
+
+
+def proof_options(sby_file):
+    """Mode and depth from the [options] section, as the proof runs them."""
+    options = {}
+    section = None
+    for line in sby_file.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line.strip("[]")
+            continue
+        if section == "options" and line and not line.startswith("#"):
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
+    return options.get("mode", "?"), options.get("depth", "?")
+
+
+def run_proof(sby_file, build, timeout):
+    name = sby_file.stem
+    mode, depth = proof_options(sby_file)
+    work = build / name
+    if work.exists():
+        shutil.rmtree(work)
+    start = time.monotonic()
+    try:
+        result = subprocess.run(
+            ["sby", "-f", "-d", str(work), sby_file.name],
+            cwd=FORMAL_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+            text=True, timeout=timeout, check=False)
+        output = result.stdout
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        code = None
+    seconds = time.monotonic() - start
+    build.mkdir(parents=True, exist_ok=True)
+    (build / f"{name}.log").write_text(output)
+
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
+    status = done[-1][0] if done else None
+    if mode == "prove":
+        how = f"k-induction, depth {depth}"
+    elif mode == "bmc":
+        how = f"bounded, depth {depth}"
+    else:
+        how = f"mode {mode}, depth {depth}"
+
+    if code is None:
+        return False, f"FAIL {name}: {how}, timed out after {timeout} s"
+    if code == 0 and status == "PASS":
+        return True, f"PASS {name}: {how}, {seconds:.0f} s"
+    reason = status.lower() if status else f"no result, exit {code}"
+    return False, f"FAIL {name}: {how}, {reason} after {seconds:.0f} s, see {build / name}.log"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True, help="folder for the proof runs")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per proof")
+    parser.add_argument("--only", action="append", default=[], help="proof name, repeatable")
+    args = parser.parse_args()
+
+    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    if missing:
+        print(f"FAIL formal: missing tool {', '.join(missing)}")
+        print("formal: 0 passed, 1 failed")
+        return 1
+
+    proofs = sorted(FORMAL_DIR.glob("*.sby"))
+    if args.only:
+        unknown = set(args.only) - {proof.stem for proof in proofs}
+        if unknown:
+            print(f"FAIL formal: no proof named {', '.join(sorted(unknown))}")
+            return 1
+        proofs = [proof for proof in proofs if proof.stem in args.only]
+    if not proofs:
+        print("FAIL formal: no proofs found")
+        return 1
+
+    build = pathlib.Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = [pool.submit(run_proof, proof, build, args.timeout) for proof in proofs]
+        for job in jobs:
+            ok, line = job.result()
+            print(line, flush=True)
+            if ok:
+                passed += 1
+            else:
+                failed += 1
+
+    print(f"formal: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
