@@ -146,8 +146,9 @@ snoop-latency:
 	  || echo "snoop-latency: no figure, the test did not get that far"; \
 	exit $$status
 
-# Formal proofs of dv/formal by SymbiYosys, two at a time
-FORMAL_JOBS ?= 2
+# Formal proofs of dv/formal by SymbiYosys. Each proof runs its base case and
+# induction step as two processes, so one proof at a time keeps to two cores.
+FORMAL_JOBS ?= 1
 FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal

@@ -8,7 +8,9 @@ module cnm_bank_port
   import cnm_pkg::*;
 #(
     parameter int unsigned BANK = 0,
-    parameter bit ENTRY_LOAD = 1'b0
+    parameter bit ENTRY_LOAD = 1'b0,
+    parameter int unsigned DAT_DEPTH = DAT_ROWS,
+    parameter int unsigned DAT_WAYS = NUM_WAYS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -50,6 +52,8 @@ module cnm_bank_port
   localparam int unsigned SF_ID = SF_ID_BASE + BANK * SFS_PER_BANK;
   localparam int unsigned TAG_ROW_W = $clog2(TAG_PHYS_ROWS);
   localparam int unsigned SF_ROW_W = $clog2(SF_PHYS_ROWS);
+  localparam int unsigned DAT_LROW_W = $clog2(DAT_DEPTH);
+  localparam int unsigned DAT_PROW_W = $clog2(DAT_DEPTH + NUM_SPARE_ROWS);
 
   // Background word with polarity, bit j at physical address a. The code
   // is decoded once, so every bit is a small OR of decoded terms.
@@ -190,11 +194,11 @@ module cnm_bank_port
   end
 
   // Active bits
-  logic [NUM_WAYS-1:0] act_dat;
+  logic [DAT_WAYS-1:0] act_dat;
   logic [TAGS_PER_BANK-1:0] act_tag;
   logic [SFS_PER_BANK-1:0] act_sf;
 
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_act_dat
+  for (genvar w = 0; w < DAT_WAYS; w++) begin : g_act_dat
     assign act_dat[w] = i_act.valid & (i_act.id == ARRAY_ID_W'(DAT_ID + w));
   end
   for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_act_tag
@@ -205,7 +209,7 @@ module cnm_bank_port
   end
 
   // Active bits held by the collars
-  logic [NUM_WAYS-1:0] dat_active;
+  logic [DAT_WAYS-1:0] dat_active;
   logic [TAGS_PER_BANK-1:0] tag_active;
   logic [SFS_PER_BANK-1:0] sf_active;
 
@@ -249,14 +253,14 @@ module cnm_bank_port
   // collar can OR them into its shift path. They are also forced to zero
   // while the collars are in reset, so that a collar reset clears the valid
   // bits whatever the load registers hold, as at power-up.
-  logic [NUM_WAYS-1:0] load_sel;
+  logic [DAT_WAYS-1:0] load_sel;
   logic [NUM_SPARE_ROWS-1:0] load_hit;
   logic [NUM_SPARE_ROWS-1:0] load_set;
   logic [ROW_W-1:0] load_row;
 
   if (ENTRY_LOAD) begin : g_entry_load
     logic load_here;
-    logic [NUM_WAYS-1:0] load_sel_q;
+    logic [DAT_WAYS-1:0] load_sel_q;
     logic [NUM_SPARE_ROWS-1:0] load_hit_q;
     logic [NUM_SPARE_ROWS-1:0] load_set_q;
     logic [ROW_W-1:0] load_row_q;
@@ -270,7 +274,7 @@ module cnm_bank_port
         load_set_q <= '0;
         load_row_q <= '0;
       end else begin
-        for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int w = 0; w < DAT_WAYS; w++) begin
           load_sel_q[w] <= load_here && i_entry_load.way == WAY_W'(w);
         end
         for (int e = 0; e < NUM_SPARE_ROWS; e++) begin
@@ -302,10 +306,10 @@ module cnm_bank_port
 
   // Data port, request side
   logic dat_fire;
-  logic [NUM_WAYS-1:0] dat_func_ce;
-  logic [NUM_WAYS-1:0] dat_func_we;
-  col_entry_t [NUM_WAYS-1:0] dat_col;
-  spare_entry_t [NUM_WAYS-1:0][NUM_SPARE_ROWS-1:0] dat_spare;
+  logic [DAT_WAYS-1:0] dat_func_ce;
+  logic [DAT_WAYS-1:0] dat_func_we;
+  col_entry_t [DAT_WAYS-1:0] dat_col;
+  spare_entry_t [DAT_WAYS-1:0][NUM_SPARE_ROWS-1:0] dat_spare;
   logic dat_hit;
   logic [SPARE_W-1:0] dat_hit_idx;
   logic [PHYS_ADDR_W-1:0] dat_func_row;
@@ -315,14 +319,14 @@ module cnm_bank_port
 
   assign dat_fire = i_dat_req.valid & ready;
 
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat_ctl
+  for (genvar w = 0; w < DAT_WAYS; w++) begin : g_dat_ctl
     assign dat_func_ce[w] = dat_fire & (i_dat_req.way == WAY_W'(w));
     assign dat_func_we[w] = dat_func_ce[w] & i_dat_req.write;
   end
 
   // Only the addressed way is remapped, so the data arrays share one remap
   assign {dat_hit, dat_hit_idx} = spare_hit(dat_spare[i_dat_req.way], i_dat_req.addr);
-  assign dat_func_row = dat_hit ? PHYS_ADDR_W'(DAT_ROWS) | PHYS_ADDR_W'(dat_hit_idx)
+  assign dat_func_row = dat_hit ? PHYS_ADDR_W'(DAT_DEPTH) | PHYS_ADDR_W'(dat_hit_idx)
                                 : PHYS_ADDR_W'(i_dat_req.addr);
   assign dat_row = test_mode ? op_q.addr : dat_func_row;
 
@@ -332,9 +336,9 @@ module cnm_bank_port
   logic dat_group_spare_q;
 
   always_ff @(posedge i_clk) begin
-    dat_group_spare_q <= dat_row >= PHYS_ADDR_W'(DAT_ROWS);
-    dat_group_hi_q <= dat_row < PHYS_ADDR_W'(DAT_ROWS) && dat_row[ROW_W-1];
-    dat_group_lo_q <= dat_row < PHYS_ADDR_W'(DAT_ROWS) && !dat_row[ROW_W-1];
+    dat_group_spare_q <= dat_row >= PHYS_ADDR_W'(DAT_DEPTH);
+    dat_group_hi_q <= dat_row < PHYS_ADDR_W'(DAT_DEPTH) && dat_row[DAT_LROW_W-1];
+    dat_group_lo_q <= dat_row < PHYS_ADDR_W'(DAT_DEPTH) && !dat_row[DAT_LROW_W-1];
   end
 
   cnm_io_shift #(
@@ -352,7 +356,7 @@ module cnm_bank_port
   // nonzero word, so the way mux is an OR, and its first level is the data
   // part of the slot words.
   logic [WAY_W-1:0] dat_rd_way_q;
-  logic [NUM_WAYS-1:0][DAT_PHYS_BITS-1:0] dat_rdata;
+  logic [DAT_WAYS-1:0][DAT_PHYS_BITS-1:0] dat_rdata;
   logic [SLOTS_PER_BANK-1:0][DAT_PHYS_BITS-1:0] dat_slot_word;
   logic [DAT_PHYS_BITS-1:0] dat_rd_phys;
 
@@ -364,7 +368,7 @@ module cnm_bank_port
     dat_rd_phys = '0;
     for (int k = 0; k < SLOTS_PER_BANK; k++) begin
       dat_slot_word[k] = '0;
-      for (int w = k; w < NUM_WAYS; w += SLOTS_PER_BANK) begin
+      for (int w = k; w < DAT_WAYS; w += SLOTS_PER_BANK) begin
         dat_slot_word[k] |= dat_rdata[w];
       end
       dat_rd_phys |= dat_slot_word[k];
@@ -467,22 +471,23 @@ module cnm_bank_port
   end
 
   // Collars, chained in id order within each segment
-  logic [NUM_WAYS:0] dat_chain;
+  logic [DAT_WAYS:0] dat_chain;
   logic [TAGS_PER_BANK:0] tag_chain;
   logic [SFS_PER_BANK:0] sf_chain;
 
   assign dat_chain[0] = i_chain_dat;
   assign tag_chain[0] = i_chain_tag;
   assign sf_chain[0]  = i_chain_sf;
-  assign o_chain_dat  = dat_chain[NUM_WAYS];
+  assign o_chain_dat  = dat_chain[DAT_WAYS];
   assign o_chain_tag  = tag_chain[TAGS_PER_BANK];
   assign o_chain_sf   = sf_chain[SFS_PER_BANK];
 
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat
+  for (genvar w = 0; w < DAT_WAYS; w++) begin : g_dat
     cnm_collar #(
         .TYPE      (ARR_DAT),
         .ID        (DAT_ID + w),
-        .ENTRY_LOAD(ENTRY_LOAD)
+        .ENTRY_LOAD(ENTRY_LOAD),
+        .LROWS     (DAT_DEPTH)
     ) u_collar (
         .i_clk         (i_clk),
         .i_rst_n       (collar_rst_n),
@@ -491,7 +496,7 @@ module cnm_bank_port
         .i_test_mode   (test_mode),
         .i_test_ce     (test_dat_ce),
         .i_test_we     (op_q.write),
-        .i_row         (dat_row),
+        .i_row         (dat_row[DAT_PROW_W-1:0]),
         .i_group_lo    (dat_group_lo_q),
         .i_group_hi    (dat_group_hi_q),
         .i_group_spare (dat_group_spare_q),
@@ -600,7 +605,7 @@ module cnm_bank_port
     for (int k = 0; k < SLOTS_PER_BANK; k++) begin
       logic dat_busy;
       dat_busy = 1'b0;
-      for (int w = k; w < NUM_WAYS; w += SLOTS_PER_BANK) begin
+      for (int w = k; w < DAT_WAYS; w += SLOTS_PER_BANK) begin
         dat_busy |= dat_active[w];
       end
       slot_word[k] = MAX_PHYS_BITS'(dat_slot_word[k]);
@@ -640,6 +645,7 @@ module cnm_bank_port
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_dat_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dat_func_we))
@@ -647,11 +653,27 @@ module cnm_bank_port
 
   a_dat_remap_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dat_fire && dat_row >= PHYS_ADDR_W'(DAT_ROWS)
+    dat_fire && dat_row >= PHYS_ADDR_W'(DAT_DEPTH)
     |-> dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].valid
         && !dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].retired
         && dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].row == i_dat_req.addr)
   else $error("bank %0d: data remap to a spare that is not valid for the row", BANK);
+
+  logic dat_row_mapped;
+
+  always_comb begin
+    dat_row_mapped = 1'b0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      dat_row_mapped |= dat_spare[i_dat_req.way][i].valid && !dat_spare[i_dat_req.way][i].retired
+          && dat_spare[i_dat_req.way][i].row == i_dat_req.addr;
+    end
+  end
+
+  a_dat_main_unmapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dat_fire && dat_row < PHYS_ADDR_W'(DAT_DEPTH)
+    |-> dat_row == PHYS_ADDR_W'(i_dat_req.addr) && !dat_row_mapped)
+  else $error("bank %0d: data access to a main row that is mapped to a spare", BANK);
 
   for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag_remap_check
     a_tag_remap_usable :
@@ -702,12 +724,16 @@ module cnm_bank_port
   else $error("bank %0d: report without a compared read", BANK);
 
   for (genvar k = 0; k < SLOTS_PER_BANK; k++) begin : g_slot_checks
-    localparam int unsigned NUM_DAT_MEMBERS = NUM_WAYS / SLOTS_PER_BANK;
+    localparam int unsigned NUM_DAT_MEMBERS = (DAT_WAYS + SLOTS_PER_BANK - 1) / SLOTS_PER_BANK;
 
     logic [NUM_DAT_MEMBERS+1:0] members;
 
     for (genvar n = 0; n < NUM_DAT_MEMBERS; n++) begin : g_dat_member
-      assign members[n] = dat_active[k+n*SLOTS_PER_BANK];
+      if (k + n * SLOTS_PER_BANK < DAT_WAYS) begin : g_way
+        assign members[n] = dat_active[k+n*SLOTS_PER_BANK];
+      end else begin : g_no_way
+        assign members[n] = 1'b0;
+      end
     end
 
     if (k < TAGS_PER_BANK) begin : g_tag_member
@@ -728,7 +754,7 @@ module cnm_bank_port
   end
 
   if (ENTRY_LOAD) begin : g_load_checks
-    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat_stable
+    for (genvar w = 0; w < DAT_WAYS; w++) begin : g_dat_stable
       a_load_other_collar :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
           i_entry_load.valid
@@ -766,5 +792,6 @@ module cnm_bank_port
   a_ready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(ready))
   else $error("bank %0d: unknown ready", BANK);
+`endif
 
 endmodule

@@ -10,9 +10,9 @@ module cnm_collar
     parameter arr_type_e TYPE = ARR_DAT,
     parameter int unsigned ID = 0,
     parameter bit ENTRY_LOAD = 1'b0,
-    localparam int unsigned LROWS = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
+    parameter int unsigned LROWS = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
     localparam int unsigned LROW_W = $clog2(LROWS),
-    localparam int unsigned PROWS = phys_rows(TYPE),
+    localparam int unsigned PROWS = LROWS + NUM_SPARE_ROWS,
     localparam int unsigned PROW_W = $clog2(PROWS),
     localparam int unsigned PBITS = phys_bits(TYPE)
 ) (
@@ -163,7 +163,8 @@ module cnm_collar
   assign ram_we = i_func_we | (test_access & i_test_we);
 
   cnm_ram_repairable #(
-      .TYPE(TYPE)
+      .TYPE (TYPE),
+      .DEPTH(LROWS)
   ) u_ram (
       .i_clk        (i_clk),
       .i_ce         (ram_ce),
@@ -176,6 +177,7 @@ module cnm_collar
       .o_rdata      (o_rdata)
   );
 
+`ifndef SYNTHESIS
   // Assertions
   logic rows_unique;
 
@@ -283,5 +285,6 @@ module cnm_collar
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> rows_unique)
     else $error("collar %0d: entry load left two valid entries on one row", ID);
   end
+`endif
 
 endmodule

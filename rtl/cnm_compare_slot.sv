@@ -131,6 +131,7 @@ module cnm_compare_slot
 
   assign o_rpt = rpt_q;
 
+`ifndef SYNTHESIS
   // Assertions
   a_rpt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(rpt_q))
@@ -146,5 +147,6 @@ module cnm_compare_slot
       $past(s1_first_q)
   )))
   else $error("compare slot: failing report without its bit");
+`endif
 
 endmodule

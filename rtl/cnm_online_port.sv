@@ -254,6 +254,7 @@ module cnm_online_port
     o_rsp.rdata   = i_bp_rdata;
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_steal_not_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) steal_r |=> !steal_r)
@@ -287,7 +288,6 @@ module cnm_online_port
         !(o_bp_req.valid && o_bp_req.write && eng_go))
   else $error("online port %0d: engine write landed after a write hit", BANK);
 
-`ifndef SYNTHESIS
   // Functional reads return the last functional write, whatever the online
   // engine is doing. Words are tracked from their first functional write and
   // forgotten while the bank port is not ready (offline test or reset).

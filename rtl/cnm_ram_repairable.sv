@@ -9,7 +9,8 @@ module cnm_ram_repairable
   import cnm_pkg::*;
 #(
     parameter  arr_type_e   TYPE   = ARR_DAT,
-    localparam int unsigned ROWS   = phys_rows(TYPE),
+    parameter  int unsigned DEPTH  = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
+    localparam int unsigned ROWS   = DEPTH + NUM_SPARE_ROWS,
     localparam int unsigned BITS   = phys_bits(TYPE),
     localparam int unsigned ROW_AW = $clog2(ROWS)
 ) (
@@ -49,7 +50,7 @@ module cnm_ram_repairable
     logic sel_spare;
 
     // Macro select
-    assign spare_row = i_row >= ROW_AW'(DAT_ROWS);
+    assign spare_row = i_row >= ROW_AW'(DEPTH);
     assign hi_row = i_row[ROW_AW-2];
     assign top_ce = i_ce & ~spare_row;
     assign lo_ce = top_ce & ~hi_row;
@@ -60,7 +61,7 @@ module cnm_ram_repairable
         .clk    (i_clk),
         .ce_in  (lo_ce),
         .we_in  (i_we),
-        .addr_in(i_row[7:0]),
+        .addr_in(8'(i_row[ROW_AW-3:0])),
         .wd_in  (i_wdata[DAT_BITS-1:0]),
         .rd_out (lo_rdata)
     );
@@ -69,7 +70,7 @@ module cnm_ram_repairable
         .clk    (i_clk),
         .ce_in  (hi_ce),
         .we_in  (i_we),
-        .addr_in(i_row[7:0]),
+        .addr_in(8'(i_row[ROW_AW-3:0])),
         .wd_in  (i_wdata[DAT_BITS-1:0]),
         .rd_out (hi_rdata)
     );
@@ -78,7 +79,7 @@ module cnm_ram_repairable
         .clk    (i_clk),
         .ce_in  (top_ce),
         .we_in  (i_we),
-        .addr_in(i_row[8:0]),
+        .addr_in(9'(i_row[ROW_AW-2:0])),
         .wd_in  (TOP_BITS'(i_wdata[BITS-1])),
         .rd_out (top_rdata)
     );

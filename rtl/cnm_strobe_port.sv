@@ -95,6 +95,7 @@ module cnm_strobe_port
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_func_we))
@@ -107,5 +108,6 @@ module cnm_strobe_port
   a_err_no_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && multi_strobe |-> o_func_ce == '0)
   else $error("cnm_strobe_port: access with several strobes");
+`endif
 
 endmodule

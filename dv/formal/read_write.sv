@@ -1,0 +1,498 @@
+// Read-after-write proof: online port, bank port, collars and 8-word arrays
+// of one bank, with the cache side free and an online engine that keeps the
+// rules of the data port
+module cnm_fml_read_write
+  import cnm_pkg::*;
+  import cnm_online_pkg::*;
+(
+    input logic next_rst_n,
+    input logic next_func_en,
+    input dat_req_t next_dat_req,
+    input logic next_chain_shift,
+    input logic next_chain_dat,
+    input logic next_chain_tag,
+    input logic next_chain_sf,
+    input port_cmd_e next_cmd_kind,
+    input logic [WAY_W-1:0] next_cmd_way,
+    input logic [ROW_W-1:0] next_cmd_ptr,
+    input logic next_cmd_low_pol,
+    input logic next_cmd_high_pol,
+    input logic next_cmd_cur_pol,
+    input logic next_new_op,
+    input logic next_new_op_write,
+    input logic [ROW_W-1:0] next_new_op_addr,
+    input logic [DAT_BITS-1:0] next_free_wdata,
+    input logic [7:0] next_starve,
+    input logic next_pin_valid,
+    input logic [ROW_W-1:0] next_pin_addr
+);
+
+  localparam int unsigned DEPTH = 8;
+  localparam int unsigned WAYS = 2;
+
+  // The trace starts in reset
+  logic clk;
+  logic started;
+
+  cnm_fml_clock u_clock (.clk(clk));
+
+  // Inputs change only at the rising edge, as they would from flops
+  logic rst_n = 1'b0;
+  logic func_en;
+  dat_req_t dat_req;
+  logic chain_shift;
+  logic chain_dat;
+  logic chain_tag;
+  logic chain_sf;
+  port_cmd_e cmd_kind;
+  logic [WAY_W-1:0] cmd_way;
+  logic [ROW_W-1:0] cmd_ptr;
+  logic cmd_low_pol;
+  logic cmd_high_pol;
+  logic cmd_cur_pol;
+  logic new_op;
+  logic new_op_write;
+  logic [ROW_W-1:0] new_op_addr;
+  logic [DAT_BITS-1:0] free_wdata;
+  logic [7:0] starve;
+  logic pin_valid;
+  logic [ROW_W-1:0] pin_addr;
+
+  always @(posedge clk) begin
+    rst_n <= next_rst_n;
+    func_en <= next_func_en;
+    dat_req <= next_dat_req;
+    chain_shift <= next_chain_shift;
+    chain_dat <= next_chain_dat;
+    chain_tag <= next_chain_tag;
+    chain_sf <= next_chain_sf;
+    cmd_kind <= next_cmd_kind;
+    cmd_way <= next_cmd_way;
+    cmd_ptr <= next_cmd_ptr;
+    cmd_low_pol <= next_cmd_low_pol;
+    cmd_high_pol <= next_cmd_high_pol;
+    cmd_cur_pol <= next_cmd_cur_pol;
+    new_op <= next_new_op;
+    new_op_write <= next_new_op_write;
+    new_op_addr <= next_new_op_addr;
+    free_wdata <= next_free_wdata;
+    starve <= next_starve;
+    pin_valid <= next_pin_valid;
+    pin_addr <= next_pin_addr;
+  end
+
+  initial started = 1'b0;
+
+  logic ready_q;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    ready_q <= u_bp.ready;
+    if (!started) assume (!rst_n);
+  end
+
+  // Design
+  onl_cmd_t cmd;
+  onl_rsp_t rsp;
+  dat_req_t bp_req;
+  logic bp_ready;
+  dat_rdata_t bp_rdata;
+  logic dat_ready;
+  dat_rdata_t dat_rdata;
+
+  tag_rdata_t tag_rdata;
+  sf_rdata_t sf_rdata;
+  logic tag_ready;
+  logic sf_ready;
+  logic port_err;
+  logic chain_dat_out;
+  logic chain_tag_out;
+  logic chain_sf_out;
+  fail_rpt_t [SLOTS_PER_BANK-1:0] rpt;
+
+  cnm_online_port #(
+      .BANK (0),
+      .DEPTH(DEPTH)
+  ) u_op (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_dat_req  (dat_req),
+      .o_dat_ready(dat_ready),
+      .o_dat_rdata(dat_rdata),
+      .o_bp_req   (bp_req),
+      .i_bp_ready (bp_ready),
+      .i_bp_rdata (bp_rdata),
+      .i_cmd      (cmd),
+      .o_rsp      (rsp)
+  );
+
+  cnm_bank_port #(
+      .BANK      (0),
+      .ENTRY_LOAD(1'b1),
+      .DAT_DEPTH (DEPTH),
+      .DAT_WAYS  (WAYS)
+  ) u_bp (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_func_en    (func_en),
+      .i_dat_req    (bp_req),
+      .o_dat_ready  (bp_ready),
+      .o_dat_rdata  (bp_rdata),
+      .i_tag_req    ('0),
+      .o_tag_ready  (tag_ready),
+      .o_tag_rdata  (tag_rdata),
+      .i_sf_req     ('0),
+      .o_sf_ready   (sf_ready),
+      .o_sf_rdata   (sf_rdata),
+      .o_port_err   (port_err),
+      .i_type       (ARR_DAT),
+      .i_act        ('0),
+      .i_op         ('0),
+      .o_rpt        (rpt),
+      .i_chain_shift(chain_shift),
+      .i_chain_dat  (chain_dat),
+      .o_chain_dat  (chain_dat_out),
+      .i_chain_tag  (chain_tag),
+      .o_chain_tag  (chain_tag_out),
+      .i_chain_sf   (chain_sf),
+      .o_chain_sf   (chain_sf_out),
+      .i_entry_load ('0)
+  );
+
+  // Reference: last functional write of every word of ways 0 and 1
+  logic [DAT_BITS-1:0] shadow[WAYS][DEPTH];
+  logic [WAYS-1:0][DEPTH-1:0] known;
+
+  // Engine side as the rules give it: the slice tables the engine has sent,
+  // the polarity each word of the target way is stored in, and the pending
+  // operation with the polarity its write leaves
+  logic active;
+  logic [WAY_W-1:0] way;
+  logic [ROW_W-1:0] ptr;
+  logic low_pol;
+  logic high_pol;
+  logic cur_pol;
+  logic restoring;
+  logic [ROW_W-1:0] rptr;
+  logic rcur_pol;
+  logic [DEPTH-1:0] stored_pol;
+
+  logic op_valid;
+  logic op_write;
+  logic [ROW_W-1:0] op_addr;
+  logic [DAT_BITS-1:0] op_wdata;
+  logic op_pol;
+
+  function automatic logic table_pol(input logic [ROW_W-1:0] addr, input logic [ROW_W-1:0] p,
+                                     input logic low, input logic high, input logic cur,
+                                     input logic in_restore, input logic [ROW_W-1:0] rp,
+                                     input logic rcur);
+    logic pol;
+    pol = (addr == p) ? cur : (addr < p) ? low : high;
+    if (in_restore) begin
+      if (addr < rp) pol = 1'b0;
+      else if (addr == rp) pol = rcur;
+    end
+    return pol;
+  endfunction
+
+  // Tables after a command, for the consistency rules
+  logic [ROW_W-1:0] next_ptr;
+  logic next_low;
+  logic next_high;
+  logic next_cur;
+  logic next_restoring;
+  logic [ROW_W-1:0] next_rptr;
+  logic next_rcur;
+  logic consistent;
+  logic all_true;
+
+  always @(*) begin
+    next_ptr = ptr;
+    next_low = low_pol;
+    next_high = high_pol;
+    next_cur = cur_pol;
+    next_restoring = restoring;
+    next_rptr = rptr;
+    next_rcur = rcur_pol;
+    case (cmd_kind)
+      PCMD_ELEM: begin
+        next_ptr  = cmd_ptr;
+        next_low  = cmd_low_pol;
+        next_high = cmd_high_pol;
+        next_cur  = cmd_cur_pol;
+      end
+      PCMD_STEP: begin
+        next_ptr = cmd_ptr;
+        next_cur = cmd_cur_pol;
+      end
+      PCMD_RESTORE: begin
+        next_restoring = 1'b1;
+        next_rptr = cmd_ptr;
+        next_rcur = cmd_cur_pol;
+      end
+      PCMD_RSTEP: begin
+        next_rptr = cmd_ptr;
+        next_rcur = cmd_cur_pol;
+      end
+      default: ;
+    endcase
+    consistent = 1'b1;
+    all_true = 1'b1;
+    for (int a = 0; a < DEPTH; a++) begin
+      if (stored_pol[a] != table_pol(ROW_W'(a), next_ptr, next_low, next_high, next_cur,
+                                     next_restoring, next_rptr, next_rcur)) begin
+        consistent = 1'b0;
+      end
+      if (stored_pol[a]) all_true = 1'b0;
+    end
+  end
+
+  assign cmd.bank = '0;
+  assign cmd.way = cmd_way;
+  assign cmd.cmd = cmd_kind;
+  assign cmd.ptr = cmd_ptr;
+  assign cmd.low_pol = cmd_low_pol;
+  assign cmd.high_pol = cmd_high_pol;
+  assign cmd.cur_pol = cmd_cur_pol;
+  assign cmd.op_valid = op_valid;
+  assign cmd.op_write = op_write;
+  assign cmd.op_addr = op_addr;
+  assign cmd.op_wdata = op_wdata;
+  assign cmd.starve = starve;
+  assign cmd.pin_valid = pin_valid;
+  assign cmd.pin_addr = pin_addr;
+  assign cmd.pin_data = shadow[way[0]][pin_addr[2:0]];
+
+  // Functional side as the online port sees it
+  logic func_go;
+  logic func_write_target;
+  logic eng_flip_target;
+
+  assign func_go = dat_req.valid && dat_ready;
+  assign func_write_target = func_go && dat_req.write && active && dat_req.way == way;
+
+  // A new engine operation: a write stores the true word with the word's
+  // polarity flipped when it is the word the tables expect to flip
+  logic [ROW_W-1:0] flip_addr;
+  logic new_pol;
+
+  assign flip_addr = restoring ? rptr : ptr;
+  assign new_pol = stored_pol[new_op_addr[2:0]] ^ (new_op_addr == flip_addr);
+
+  always @(posedge clk) begin
+    if (!rst_n || !bp_ready) begin
+      known <= '0;
+      active <= 1'b0;
+      restoring <= 1'b0;
+      stored_pol <= '0;
+      op_valid <= 1'b0;
+    end else begin
+      // Functional writes
+      if (func_go && dat_req.write) begin
+        shadow[dat_req.way[0]][dat_req.addr[2:0]] <= dat_req.wdata;
+        known[dat_req.way[0]][dat_req.addr[2:0]] <= 1'b1;
+      end
+      if (func_write_target && restoring && dat_req.addr == rptr) begin
+        stored_pol[dat_req.addr[2:0]] <= 1'b0;
+        rcur_pol <= 1'b0;
+      end
+
+      // Engine operations
+      if (op_valid && rsp.done) begin
+        op_valid <= 1'b0;
+        if (op_write && !rsp.dropped) begin
+          stored_pol[op_addr[2:0]] <= op_pol;
+          if (!restoring && op_addr == ptr) cur_pol <= ~cur_pol;
+          if (restoring && op_addr == rptr) rcur_pol <= ~rcur_pol;
+        end
+      end
+      if (new_op && !op_valid) begin
+        op_valid <= 1'b1;
+        op_write <= new_op_write;
+        op_addr  <= new_op_addr;
+        op_pol   <= new_pol;
+        op_wdata <= known[way[0]][new_op_addr[2:0]] ?
+            shadow[way[0]][new_op_addr[2:0]] ^ {DAT_BITS{new_pol}} : free_wdata;
+      end
+
+      // Commands
+      case (cmd_kind)
+        PCMD_BEGIN: begin
+          active <= 1'b1;
+          way <= cmd_way;
+          restoring <= 1'b0;
+          ptr <= '0;
+          low_pol <= 1'b0;
+          high_pol <= 1'b0;
+          cur_pol <= 1'b0;
+        end
+        PCMD_ELEM, PCMD_STEP, PCMD_RESTORE, PCMD_RSTEP: begin
+          ptr <= next_ptr;
+          low_pol <= next_low;
+          high_pol <= next_high;
+          cur_pol <= next_cur;
+          restoring <= next_restoring;
+          rptr <= next_rptr;
+          rcur_pol <= next_rcur;
+        end
+        PCMD_END: begin
+          active <= 1'b0;
+          restoring <= 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Environment
+  always @(posedge clk) begin
+    if (started) begin
+      // Offline work and the repair chain only while the ports are off, and
+      // the loaded repair holds each row at most once
+      if (chain_shift) assume (!func_en);
+      if (u_bp.ready && !ready_q) begin
+        for (int w = 0; w < WAYS; w++) begin
+          for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+            for (int j = i + 1; j < NUM_SPARE_ROWS; j++) begin
+              assume (!(spare_usable(w, i) && spare_usable(w, j) &&
+                        u_bp.dat_spare[w][i].row == u_bp.dat_spare[w][j].row));
+            end
+          end
+        end
+      end
+
+      // Requests to ways 0 and 1 and the 8 words
+      if (dat_req.valid) assume (dat_req.way < WAY_W'(WAYS) && dat_req.addr < ROW_W'(DEPTH));
+      if (pin_valid) assume (active && pin_addr < ROW_W'(DEPTH) && known[way[0]][pin_addr[2:0]]);
+
+      // Engine: commands with no operation pending, each keeping the tables
+      // true to the stored polarities
+      if (cmd_kind != PCMD_NONE) assume (!op_valid && !(new_op && !op_valid));
+      case (cmd_kind)
+        PCMD_NONE: ;
+        PCMD_BEGIN: assume (all_true && cmd_way < WAY_W'(WAYS));
+        PCMD_ELEM, PCMD_STEP:
+        assume (active && !restoring && cmd_ptr < ROW_W'(DEPTH) && consistent);
+        PCMD_RESTORE: assume (active && cmd_ptr < ROW_W'(DEPTH) && consistent);
+        PCMD_RSTEP: assume (active && restoring && cmd_ptr < ROW_W'(DEPTH) && consistent);
+        PCMD_END: assume (active && all_true);
+        default: assume (1'b0);
+      endcase
+      if (new_op && !op_valid) assume (active && new_op_addr < ROW_W'(DEPTH));
+    end
+  end
+
+  function automatic logic spare_usable(input int w, input int i);
+    return u_bp.dat_spare[w][i].valid && !u_bp.dat_spare[w][i].retired;
+  endfunction
+
+  // Check: a functional read of a written word returns the last write
+  logic check_q;
+  logic [DAT_BITS-1:0] expect_q;
+
+  always @(posedge clk) begin
+    if (!rst_n || !bp_ready) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q  <= func_go && !dat_req.write && known[dat_req.way[0]][dat_req.addr[2:0]];
+      expect_q <= shadow[dat_req.way[0]][dat_req.addr[2:0]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n && check_q) assert (dat_rdata == expect_q);
+  end
+
+  // Invariants that carry the induction: the port's tables are the
+  // engine's, and every written word sits in its physical row with its
+  // stored polarity
+  always @(posedge clk) begin
+    if (started && rst_n && bp_ready) begin
+      assert (u_op.active_r == active);
+      if (active) begin
+        assert (u_op.way_r == way && way < WAY_W'(WAYS));
+        assert (u_op.restoring_r == restoring);
+        assert (u_op.ptr_r == ptr && ptr < ROW_W'(DEPTH));
+        assert (u_op.low_pol_r == low_pol && u_op.high_pol_r == high_pol);
+        assert (u_op.cur_pol_r == cur_pol);
+        if (restoring) assert (u_op.rptr_r == rptr && u_op.rcur_pol_r == rcur_pol);
+        for (int a = 0; a < DEPTH; a++) begin
+          assert (stored_pol[a] == table_pol(ROW_W'(a), ptr, low_pol, high_pol, cur_pol,
+                                             restoring, rptr, rcur_pol));
+        end
+      end else begin
+        assert (stored_pol == '0);
+      end
+      if (op_valid) begin
+        assert (active && op_addr < ROW_W'(DEPTH));
+        assert (u_op.eng_pending);
+      end
+
+      // A pending write that no longer holds the true word is one the port
+      // will drop
+      if (op_valid && op_write && !(restoring ? (u_op.cancel_r && op_addr == rptr) : u_op.abort_r))
+      begin
+        assert (op_pol == (stored_pol[op_addr[2:0]] ^ (op_addr == flip_addr)));
+        if (known[way[0]][op_addr[2:0]]) begin
+          assert (op_wdata == (shadow[way[0]][op_addr[2:0]] ^ {DAT_BITS{op_pol}}));
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    logic [DEPTH-1:0][DAT_PHYS_BITS-1:0] stored;
+    logic [DEPTH-1:0][DAT_PHYS_BITS-1:0] expected;
+    logic [DEPTH-1:0] remapped;
+
+    for (genvar a = 0; a < DEPTH; a++) begin : g_word
+      logic hit;
+      logic [SPARE_W-1:0] index;
+      logic [DAT_BITS-1:0] logical;
+
+      always @(*) begin
+        hit = 1'b0;
+        index = '0;
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          if (spare_usable(w, i) && u_bp.dat_spare[w][i].row == ROW_W'(a)) begin
+            hit = 1'b1;
+            index = SPARE_W'(i);
+          end
+        end
+        if (hit) begin
+          stored[a] = {u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[2].u_spare.u_macro.mem[index],
+                       u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[1].u_spare.u_macro.mem[index],
+                       u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[0].u_spare.u_macro.mem[index]}
+                      [DAT_PHYS_BITS-1:0];
+        end else if (a < DEPTH / 2) begin
+          stored[a] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[a][0],
+                       u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_lo.u_macro.mem[a]};
+        end else begin
+          stored[a] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[a][0],
+                       u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_hi.u_macro.mem[a-DEPTH/2]};
+        end
+        logical = shadow[w][a];
+        if (active && way == WAY_W'(w) && stored_pol[a]) logical = ~logical;
+      end
+
+      cnm_io_shift #(
+          .BITS (DAT_BITS),
+          .WRITE(1'b1)
+      ) u_shift (
+          .i_col (u_bp.dat_col[w]),
+          .i_data(logical),
+          .o_data(expected[a])
+      );
+    end
+
+    always @(posedge clk) begin
+      if (started && rst_n && bp_ready) begin
+        for (int a = 0; a < DEPTH; a++) begin
+          if (known[w][a]) assert (stored[a] == expected[a]);
+        end
+      end
+    end
+  end
+
+endmodule
