@@ -92,6 +92,7 @@ module cnm_online_lock
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   a_lock_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
@@ -113,5 +114,6 @@ module cnm_online_lock
   a_locked_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> req_r)
   else $error("online: lock held without a request");
+`endif
 
 endmodule

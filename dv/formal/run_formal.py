@@ -11,7 +11,7 @@ import sys
 import time
 
 FORMAL_DIR = pathlib.Path(__file__).resolve().parent
-TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2")
+TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2", "bitwuzla")
 
 
 def proof_options(sby_file):
@@ -26,7 +26,11 @@ def proof_options(sby_file):
         if section == "options" and line and not line.startswith("#"):
             key, _, value = line.partition(" ")
             options[key] = value.strip()
-    return options.get("mode", "?"), options.get("depth", "?")
+    depth = options.get("depth", "?")
+    if options.get("multiclock") == "on" and depth.isdigit():
+        # The formal clock takes one solver step per edge
+        depth = f"{depth} steps ({int(depth) // 2} cycles)"
+    return options.get("mode", "?"), depth
 
 
 def run_proof(sby_file, build, timeout):
