@@ -297,3 +297,89 @@ every read.
   word under test in every free cycle between its operations, covering the
   two writes of one element to one word. Every read returns the last
   functional write.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one harness and
+one ``.sby`` file each, and prints one line per proof with its mode, depth and
+run time. The target fails when a proof fails, ends undecided or cannot run.
+Each property is also written as a concurrent assertion at the end of its RTL
+module, so every simulator test checks it too.
+
+The proofs read the RTL with ``SYNTHESIS`` defined, which leaves out the
+concurrent assertions, because the formal front end takes immediate
+assertions only. Proofs of logic behind gated clocks use a formal clock that
+makes one edge per solver step, so their depth counts two steps per clock
+cycle. The memory macros are replaced by formal views that hold their first
+8 rows and assert that no access goes above them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 28 12
+
+   * - Proof
+     - Property
+     - Size
+     - Mode
+   * - ``rec_contiguous``
+     - Recorder sequence numbers are contiguous, and every lost event is
+       counted in a loss record.
+     - Recorder at 2 banks, 4 FIFO slots and 16 records
+     - k-induction, depth 8
+   * - ``remap``
+     - A functional access goes to spare row *i* only when entry *i* of the
+       addressed array's repair register is valid, not retired and holds the
+       row, and the image has not retired that spare. A main row is used only
+       when no usable entry holds it. Every register holds a row at most
+       once, and the I/O shift never reads the failing I/O or the unused spare
+       I/O.
+     - Field-build bank port with 2 data ways of 8 words, and its 4 tag and 2
+       snoop-filter arrays at full depth, macro outputs free
+     - k-induction, depth 8 steps (4 cycles)
+   * - ``read_write``
+     - A functional read returns the last functional write, whatever the
+       online engine does.
+     - Online port and field-build bank port with 2 data ways of 8 words,
+       collars, RAM wrappers and formal macro views
+     - k-induction, depth 8 steps (4 cycles)
+   * - ``way_lock``
+     - A lock request rises only after two quiet cycles with the grant seen
+       low, the lock is taken only on a grant to a request and held only
+       under it, the request line names the engine's bank and way, and an
+       ungranted request ends within ``ONL_TIMEOUT`` cycles.
+     - The engine's lock unit, with any grant on every bank
+     - k-induction, depth 8
+
+The remap proof lets the repair chain shift any bits while the ports are
+off, and takes the registers as a checked load of the repair image when the
+ports come up: each row at most once, a retired spare not valid, and the
+image's retired marks equal to the registers'. Entry loads then follow the
+soft repair rules (a free spare, the row's other entry cleared, never two
+loads in a row to one collar), and each spare that a load clears is retired
+in the image. Fuse loading is covered only through that assumption on the
+loaded image.
+
+The read-write proof lets the cache side issue any request to either data
+way, lets the chain load any repair while the ports are off, and follows one
+freely chosen word, so it holds for every word. The online engine is free
+within the rules of the data port: it sends a command only with no operation
+pending, every command keeps the port's tables equal to the polarity each
+word is stored in, the restore pointer moves up one word at a time, every
+engine write goes to the word the tables flip and stores the true word with
+its polarity flipped, and a pinned word is served with its true value and
+kept one cycle past its release. A new slice never starts while a word is
+pinned. The proof holds the repair fixed while the ports are up (no entry
+load) and leaves out the tag and snoop-filter ports and offline operations,
+which only run while the ports are off.
+
+The way-lock proof lets the grant of every bank change in any cycle, and lets
+the engine wait and release at any time, holding only the bank, the way and
+the timeout steady under a request and waiting for as long as it requests.
+
+Two properties have no proof yet. That a slice finishes within its retry
+bound is checked in simulation only, by the engine's slice bound assertion
+(``a_slice_bound`` in ``cnm_online``). Soft repair that runs out of spares
+leaves the last spare it tried loaded in the collar, although the image
+marks that spare retired, until the next chain load. The remap proof does
+not model that case, because the specification allows it.

@@ -11,6 +11,8 @@ smtbmc yices
 read_verilog -formal clock.v
 read_slang -D SYNTHESIS cnm_pkg.sv cnm_online_pkg.sv cnm_clock_gate.sv cnm_io_shift.sv cnm_strobe_port.sv cnm_compare_slot.sv macros.sv cnm_ram_repairable.sv cnm_collar.sv cnm_bank_port.sv cnm_online_port.sv read_write.sv --top cnm_fml_read_write
 prep -flatten -top cnm_fml_read_write
+memory_map
+opt_clean
 setundef -undriven -anyseq
 
 [files]

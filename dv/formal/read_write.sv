@@ -24,7 +24,9 @@ module cnm_fml_read_write
     input logic [DAT_BITS-1:0] next_free_wdata,
     input logic [7:0] next_starve,
     input logic next_pin_valid,
-    input logic [ROW_W-1:0] next_pin_addr
+    input logic [ROW_W-1:0] next_pin_addr,
+    input logic            next_watch_way,
+    input logic [2:0]      next_watch_addr
 );
 
   localparam int unsigned DEPTH = 8;
@@ -84,10 +86,14 @@ module cnm_fml_read_write
   initial started = 1'b0;
 
   logic ready_q;
+  logic pin_valid_q;
+  logic [ROW_W-1:0] pin_addr_q;
 
   always @(posedge clk) begin
     started <= 1'b1;
     ready_q <= u_bp.ready;
+    pin_valid_q <= pin_valid;
+    pin_addr_q <= pin_addr;
     if (!started) assume (!rst_n);
   end
 
@@ -159,9 +165,23 @@ module cnm_fml_read_write
       .i_entry_load ('0)
   );
 
-  // Reference: last functional write of every word of ways 0 and 1
-  logic [DAT_BITS-1:0] shadow[WAYS][DEPTH];
-  logic [WAYS-1:0][DEPTH-1:0] known;
+  // Reference: the last functional write of one word of way 0 or 1, chosen
+  // freely at the start, so the proof holds for every word
+  logic watch_way;
+  logic [2:0] watch_addr;
+  logic [DAT_BITS-1:0] shadow;
+  logic known;
+
+  always @(posedge clk) begin
+    if (!started) begin
+      watch_way  <= next_watch_way;
+      watch_addr <= next_watch_addr;
+    end
+  end
+
+  function automatic logic watched(input logic [WAY_W-1:0] w, input logic [ROW_W-1:0] a);
+    return w == WAY_W'(watch_way) && a == ROW_W'(watch_addr);
+  endfunction
 
   // Engine side as the rules give it: the slice tables the engine has sent,
   // the polarity each word of the target way is stored in, and the pending
@@ -262,7 +282,7 @@ module cnm_fml_read_write
   assign cmd.starve = starve;
   assign cmd.pin_valid = pin_valid;
   assign cmd.pin_addr = pin_addr;
-  assign cmd.pin_data = shadow[way[0]][pin_addr[2:0]];
+  assign cmd.pin_data = watched(way, pin_addr) ? shadow : free_wdata;
 
   // Functional side as the online port sees it
   logic func_go;
@@ -282,7 +302,7 @@ module cnm_fml_read_write
 
   always @(posedge clk) begin
     if (!rst_n || !bp_ready) begin
-      known <= '0;
+      known <= 1'b0;
       active <= 1'b0;
       restoring <= 1'b0;
       stored_pol <= '0;
@@ -290,8 +310,10 @@ module cnm_fml_read_write
     end else begin
       // Functional writes
       if (func_go && dat_req.write) begin
-        shadow[dat_req.way[0]][dat_req.addr[2:0]] <= dat_req.wdata;
-        known[dat_req.way[0]][dat_req.addr[2:0]] <= 1'b1;
+        if (watched(dat_req.way, dat_req.addr)) begin
+          shadow <= dat_req.wdata;
+          known  <= 1'b1;
+        end
       end
       if (func_write_target && restoring && dat_req.addr == rptr) begin
         stored_pol[dat_req.addr[2:0]] <= 1'b0;
@@ -312,8 +334,8 @@ module cnm_fml_read_write
         op_write <= new_op_write;
         op_addr  <= new_op_addr;
         op_pol   <= new_pol;
-        op_wdata <= known[way[0]][new_op_addr[2:0]] ?
-            shadow[way[0]][new_op_addr[2:0]] ^ {DAT_BITS{new_pol}} : free_wdata;
+        op_wdata <= (known && watched(way, new_op_addr)) ?
+            shadow ^ {DAT_BITS{new_pol}} : free_wdata;
       end
 
       // Commands
@@ -364,22 +386,31 @@ module cnm_fml_read_write
 
       // Requests to ways 0 and 1 and the 8 words
       if (dat_req.valid) assume (dat_req.way < WAY_W'(WAYS) && dat_req.addr < ROW_W'(DEPTH));
-      if (pin_valid) assume (active && pin_addr < ROW_W'(DEPTH) && known[way[0]][pin_addr[2:0]]);
+      if (pin_valid) assume (active && pin_addr < ROW_W'(DEPTH) && (known || !watched(way, pin_addr)));
+
+      // The engine keeps the pinned word one cycle past the release, which is
+      // when the port returns a read taken in the last pinned cycle
+      if (pin_valid_q) assume (pin_addr == pin_addr_q);
 
       // Engine: commands with no operation pending, each keeping the tables
-      // true to the stored polarities
+      // true to the stored polarities, the restore walking upwards, and
+      // writes only to the word the tables flip
       if (cmd_kind != PCMD_NONE) assume (!op_valid && !(new_op && !op_valid));
       case (cmd_kind)
         PCMD_NONE: ;
-        PCMD_BEGIN: assume (all_true && cmd_way < WAY_W'(WAYS));
+        PCMD_BEGIN: assume (all_true && cmd_way < WAY_W'(WAYS) && !pin_valid && !pin_valid_q);
         PCMD_ELEM, PCMD_STEP:
         assume (active && !restoring && cmd_ptr < ROW_W'(DEPTH) && consistent);
-        PCMD_RESTORE: assume (active && cmd_ptr < ROW_W'(DEPTH) && consistent);
-        PCMD_RSTEP: assume (active && restoring && cmd_ptr < ROW_W'(DEPTH) && consistent);
+        PCMD_RESTORE: assume (active && !restoring && cmd_ptr < ROW_W'(DEPTH) && consistent);
+        PCMD_RSTEP: assume (active && restoring && cmd_ptr == rptr + 1'b1 &&
+                            cmd_ptr <= ROW_W'(DEPTH) && consistent);
         PCMD_END: assume (active && all_true);
         default: assume (1'b0);
       endcase
-      if (new_op && !op_valid) assume (active && new_op_addr < ROW_W'(DEPTH));
+      if (new_op && !op_valid) begin
+        assume (active && new_op_addr < ROW_W'(DEPTH));
+        if (new_op_write) assume (new_op_addr == flip_addr);
+      end
     end
   end
 
@@ -395,8 +426,8 @@ module cnm_fml_read_write
     if (!rst_n || !bp_ready) begin
       check_q <= 1'b0;
     end else begin
-      check_q  <= func_go && !dat_req.write && known[dat_req.way[0]][dat_req.addr[2:0]];
-      expect_q <= shadow[dat_req.way[0]][dat_req.addr[2:0]];
+      check_q  <= func_go && !dat_req.write && known && watched(dat_req.way, dat_req.addr);
+      expect_q <= shadow;
     end
   end
 
@@ -404,11 +435,20 @@ module cnm_fml_read_write
     if (started && rst_n && check_q) assert (dat_rdata == expect_q);
   end
 
-  // Invariants that carry the induction: the port's tables are the
-  // engine's, and every written word sits in its physical row with its
-  // stored polarity
+  // Invariants that carry the induction: the repair holds each row once,
+  // the port's tables are the engine's, and every written word sits in its
+  // physical row with its stored polarity
   always @(posedge clk) begin
     if (started && rst_n && bp_ready) begin
+      assert (u_bp.load_sel == '0 && u_bp.load_hit == '0);
+      for (int w = 0; w < WAYS; w++) begin
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          for (int j = i + 1; j < NUM_SPARE_ROWS; j++) begin
+            assert (!(spare_usable(w, i) && spare_usable(w, j) &&
+                      u_bp.dat_spare[w][i].row == u_bp.dat_spare[w][j].row));
+          end
+        end
+      end
       assert (u_op.active_r == active);
       if (active) begin
         assert (u_op.way_r == way && way < WAY_W'(WAYS));
@@ -416,7 +456,7 @@ module cnm_fml_read_write
         assert (u_op.ptr_r == ptr && ptr < ROW_W'(DEPTH));
         assert (u_op.low_pol_r == low_pol && u_op.high_pol_r == high_pol);
         assert (u_op.cur_pol_r == cur_pol);
-        if (restoring) assert (u_op.rptr_r == rptr && u_op.rcur_pol_r == rcur_pol);
+        if (restoring) assert (u_op.rptr_r == rptr && u_op.rcur_pol_r == rcur_pol && rptr <= ROW_W'(DEPTH));
         for (int a = 0; a < DEPTH; a++) begin
           assert (stored_pol[a] == table_pol(ROW_W'(a), ptr, low_pol, high_pol, cur_pol,
                                              restoring, rptr, rcur_pol));
@@ -427,6 +467,7 @@ module cnm_fml_read_write
       if (op_valid) begin
         assert (active && op_addr < ROW_W'(DEPTH));
         assert (u_op.eng_pending);
+        if (op_write) assert (op_addr == flip_addr);
       end
 
       // A pending write that no longer holds the true word is one the port
@@ -434,65 +475,64 @@ module cnm_fml_read_write
       if (op_valid && op_write && !(restoring ? (u_op.cancel_r && op_addr == rptr) : u_op.abort_r))
       begin
         assert (op_pol == (stored_pol[op_addr[2:0]] ^ (op_addr == flip_addr)));
-        if (known[way[0]][op_addr[2:0]]) begin
-          assert (op_wdata == (shadow[way[0]][op_addr[2:0]] ^ {DAT_BITS{op_pol}}));
+        if (known && watched(way, op_addr)) begin
+          assert (op_wdata == (shadow ^ {DAT_BITS{op_pol}}));
         end
       end
     end
   end
 
+  // The watched word in its physical row, with its stored polarity
+  logic [WAYS-1:0][DAT_PHYS_BITS-1:0] stored_way;
+  logic [DAT_PHYS_BITS-1:0] stored;
+  logic [DAT_PHYS_BITS-1:0] expected;
+  logic [DAT_BITS-1:0] logical;
+
   for (genvar w = 0; w < WAYS; w++) begin : g_way
-    logic [DEPTH-1:0][DAT_PHYS_BITS-1:0] stored;
-    logic [DEPTH-1:0][DAT_PHYS_BITS-1:0] expected;
-    logic [DEPTH-1:0] remapped;
+    logic hit;
+    logic [SPARE_W-1:0] index;
 
-    for (genvar a = 0; a < DEPTH; a++) begin : g_word
-      logic hit;
-      logic [SPARE_W-1:0] index;
-      logic [DAT_BITS-1:0] logical;
-
-      always @(*) begin
-        hit = 1'b0;
-        index = '0;
-        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-          if (spare_usable(w, i) && u_bp.dat_spare[w][i].row == ROW_W'(a)) begin
-            hit = 1'b1;
-            index = SPARE_W'(i);
-          end
-        end
-        if (hit) begin
-          stored[a] = {u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[2].u_spare.u_macro.mem[index],
-                       u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[1].u_spare.u_macro.mem[index],
-                       u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[0].u_spare.u_macro.mem[index]}
-                      [DAT_PHYS_BITS-1:0];
-        end else if (a < DEPTH / 2) begin
-          stored[a] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[a][0],
-                       u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_lo.u_macro.mem[a]};
-        end else begin
-          stored[a] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[a][0],
-                       u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_hi.u_macro.mem[a-DEPTH/2]};
-        end
-        logical = shadow[w][a];
-        if (active && way == WAY_W'(w) && stored_pol[a]) logical = ~logical;
-      end
-
-      cnm_io_shift #(
-          .BITS (DAT_BITS),
-          .WRITE(1'b1)
-      ) u_shift (
-          .i_col (u_bp.dat_col[w]),
-          .i_data(logical),
-          .o_data(expected[a])
-      );
-    end
-
-    always @(posedge clk) begin
-      if (started && rst_n && bp_ready) begin
-        for (int a = 0; a < DEPTH; a++) begin
-          if (known[w][a]) assert (stored[a] == expected[a]);
+    always @(*) begin
+      hit = 1'b0;
+      index = '0;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (spare_usable(w, i) && u_bp.dat_spare[w][i].row == ROW_W'(watch_addr)) begin
+          hit = 1'b1;
+          index = SPARE_W'(i);
         end
       end
+      if (hit) begin
+        stored_way[w] = {u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[2].u_spare.u_macro.mem[index],
+                         u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[1].u_spare.u_macro.mem[index],
+                         u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[0].u_spare.u_macro.mem[index]}
+                        [DAT_PHYS_BITS-1:0];
+      end else if (!watch_addr[2]) begin
+        stored_way[w] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[watch_addr][0],
+                         u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_lo.u_macro.mem[watch_addr[1:0]]};
+      end else begin
+        stored_way[w] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[watch_addr][0],
+                         u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_hi.u_macro.mem[watch_addr[1:0]]};
+      end
     end
+  end
+
+  always @(*) begin
+    stored  = stored_way[watch_way];
+    logical = shadow;
+    if (active && way == WAY_W'(watch_way) && stored_pol[watch_addr]) logical = ~logical;
+  end
+
+  cnm_io_shift #(
+      .BITS (DAT_BITS),
+      .WRITE(1'b1)
+  ) u_shift (
+      .i_col (u_bp.dat_col[watch_way]),
+      .i_data(logical),
+      .o_data(expected)
+  );
+
+  always @(posedge clk) begin
+    if (started && rst_n && bp_ready && known) assert (stored == expected);
   end
 
 endmodule
