@@ -149,7 +149,7 @@ snoop-latency:
 # Formal proofs of dv/formal by SymbiYosys. Each proof runs its base case and
 # induction step as two processes, so one proof at a time keeps to two cores.
 FORMAL_JOBS ?= 1
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 300
 
 .PHONY: formal
 

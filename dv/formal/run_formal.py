@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -40,15 +42,18 @@ def run_proof(sby_file, build, timeout):
     if work.exists():
         shutil.rmtree(work)
     start = time.monotonic()
+    # The proof runs in a session of its own, so that a time-out ends the
+    # solvers too and not only sby
+    proc = subprocess.Popen(
+        ["sby", "-f", "-d", str(work), sby_file.name],
+        cwd=FORMAL_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+        text=True, start_new_session=True)
     try:
-        result = subprocess.run(
-            ["sby", "-f", "-d", str(work), sby_file.name],
-            cwd=FORMAL_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-            text=True, timeout=timeout, check=False)
-        output = result.stdout
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        output, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        output, _ = proc.communicate()
         code = None
     seconds = time.monotonic() - start
     build.mkdir(parents=True, exist_ok=True)
