@@ -342,7 +342,7 @@ cycle. The memory macros are replaced by formal views that hold their first
        online engine does.
      - Online port and field-build bank port with 2 data ways of 8 words,
        collars, RAM wrappers and formal macro views
-     - k-induction, depth 8 steps (4 cycles)
+     - k-induction, depth 8 steps (4 cycles), undecided (see below)
    * - ``way_lock``
      - A lock request rises only after two quiet cycles with the grant seen
        low, the lock is taken only on a grant to a request and held only
@@ -377,9 +377,15 @@ The way-lock proof lets the grant of every bank change in any cycle, and lets
 the engine wait and release at any time, holding only the bank, the way and
 the timeout steady under a request and waiting for as long as it requests.
 
-Two properties have no proof yet. That a slice finishes within its retry
-bound is checked in simulation only, by the engine's slice bound assertion
-(``a_slice_bound`` in ``cnm_online``). Soft repair that runs out of spares
-leaves the last spare it tried loaded in the collar, although the image
-marks that spare retired, until the next chain load. The remap proof does
-not model that case, because the specification allows it.
+Two properties have no proof yet. The read-write proof passes its base case (4
+cycles from reset), but its induction step does not finish within the target's
+five minutes, and runs stopped after more than 10 minutes had no answer, so
+``make formal`` fails on it. The property is checked in simulation by the
+online port's ``a_func_read_last_write``. That a slice finishes within its
+retry bound is checked in simulation only, by the engine's slice bound
+assertion (``a_slice_bound`` in ``cnm_online``).
+
+Soft repair that runs out of spares leaves the last spare it tried loaded in
+the collar, although the image marks that spare retired, until the next chain
+load. The remap proof does not model that case, because the specification
+allows it.
