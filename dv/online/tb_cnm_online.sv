@@ -63,6 +63,9 @@ module tb_cnm_online
   img_rsp_t img_rsp;
   logic irq_repair;
   logic irq_error;
+  logic onl_stop;
+  logic onl_reload;
+  logic onl_idle;
 
   dat_req_t [NUM_BANKS-1:0] dat_req;
   logic [NUM_BANKS-1:0] dat_ready;
@@ -79,6 +82,9 @@ module tb_cnm_online
       .i_func_en     (func_en),
       .i_poweron_done(poweron_done),
       .i_fuse_busy   (fuse_busy),
+      .i_stop        (onl_stop),
+      .i_reload      (onl_reload),
+      .o_idle        (onl_idle),
       .i_reg_req     (reg_req),
       .o_reg_rsp     (reg_rsp),
       .o_cmd         (cmd),
@@ -393,14 +399,22 @@ module tb_cnm_online
   int unsigned error_irqs;
   entry_load_t loads[$];
   logic [NUM_BANKS-1:0] lock_prev;
+  longint unsigned last_load_cycle;
+  longint unsigned error_irq_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
       foreach (port_rsp[b]) if (port_rsp[b].done) engine_ops++;
       foreach (lock_req[b]) if (lock_req[b].req && !lock_prev[b]) lock_requests++;
       if (irq_repair) repair_irqs++;
-      if (irq_error) error_irqs++;
-      if (entry_load.valid) loads.push_back(entry_load);
+      if (irq_error) begin
+        error_irqs++;
+        error_irq_cycle = cyc;
+      end
+      if (entry_load.valid) begin
+        loads.push_back(entry_load);
+        last_load_cycle = cyc;
+      end
     end
     foreach (lock_req[b]) lock_prev[b] <= rst_n && lock_req[b].req;
   end
@@ -1095,6 +1109,154 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // Every free spare fails its test. The collar must end as the image says,
+  // before the UNREPAIRABLE entry. With on_spare the row starts on spare 0,
+  // whose cell has gone bad, and spare 0 is loaded back at the end.
+  function automatic bit collar_valid(int bank, int way, int index);
+    if (REAL_BANK && bank == 0) return real_spare[way][index].valid;
+    case (bank)
+      1: return g_bank[1].u_mem.spare_valid[way][index];
+      2: return g_bank[2].u_mem.spare_valid[way][index];
+      default: return g_bank[3].u_mem.spare_valid[way][index];
+    endcase
+  endfunction
+
+  function automatic int collar_row(int bank, int way, int index);
+    if (REAL_BANK && bank == 0) return int'(real_spare[way][index].row);
+    case (bank)
+      1: return int'(g_bank[1].u_mem.spare_row[way][index]);
+      2: return int'(g_bank[2].u_mem.spare_row[way][index]);
+      default: return int'(g_bank[3].u_mem.spare_row[way][index]);
+    endcase
+  endfunction
+
+  task automatic all_spares_fail_case(bit on_spare);
+    int bank = REAL_BANK ? 0 : 2;
+    int way = 9;
+    int id = bank * NUM_WAYS + way;
+    int row = 7;
+    int ids[$] = '{id};
+    int tried[$];
+    int last;
+    img_entry_t original;
+    img_entry_t expected;
+    entry_load_t want;
+    logic [DAT_BITS-1:0] word;
+    word = shadow[key_of(bank, way, row)];
+    if (REAL_BANK) begin
+      void'(cnm_fault_pkg::add_stuck_at(id, row, 17, word[17]));
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS + i, 40, 1'b0));
+        tried.push_back(i);
+      end
+    end else if (on_spare) begin
+      image[id].spare[0] = '{valid: 1'b1, row: 9'(row), fused: 1'b1, cand: 1'b0};
+      mem_spare(bank, way, 0, 1'b1, row);
+      mem_set(bank, way, DAT_ROWS, word);
+      add_fault(F_STUCK, bank, way, DAT_ROWS, 9, word[9]);
+      for (int i = 1; i < NUM_SPARE_ROWS; i++) begin
+        add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
+        tried.push_back(i);
+      end
+    end else begin
+      for (int i = 0; i < NUM_SPARE_ROWS; i += 2) begin
+        image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+        mem_spare(bank, way, i, 1'b1, 100 + i);
+      end
+      add_fault(F_STUCK, bank, way, row, 17, word[17]);
+      for (int i = 1; i < NUM_SPARE_ROWS; i += 2) begin
+        add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
+        tried.push_back(i);
+      end
+    end
+    original = image[id];
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+    start_engine(ids, 2, 3, 2, 16, 1000);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_UNREPAIRABLE, id, row);
+    check_log();
+
+    // Loads: each spare tried in turn, then the collar put back
+    last = tried[tried.size()-1];
+    if (loads.size() != tried.size() + 1) begin
+      fail($sformatf("%0d entry loads, expected %0d: %p", loads.size(), tried.size() + 1, loads));
+    end else begin
+      foreach (tried[k]) begin
+        want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: 2'(tried[k]), row: 9'(row),
+                 clear: (k > 0) || on_spare, clear_spare: (k > 0) ? 2'(tried[k-1]) : 2'd0};
+        if (loads[k] != want) fail($sformatf("load %0d is %p, expected %p", k, loads[k], want));
+      end
+      want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: on_spare ? 2'd0 : 2'(last),
+               row: 9'(row), clear: 1'b1, clear_spare: 2'(last)};
+      if (!on_spare) want.row = loads[tried.size()].row;
+      if (loads[tried.size()] != want) begin
+        fail($sformatf("closing load is %p, expected %p", loads[tried.size()], want));
+      end
+    end
+
+    // Image: the spares tried are retired candidates, the rest unchanged
+    expected = original;
+    foreach (tried[k]) begin
+      expected.retired[tried[k]] = 1'b1;
+      expected.spare[tried[k]].cand = 1'b1;
+    end
+    if (image[id] != expected) fail($sformatf("image %p, expected %p", image[id], expected));
+
+    // The collar's remap matches the image
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      bit want_valid;
+      want_valid = image[id].spare[i].valid && !image[id].retired[i];
+      if (collar_valid(bank, way, i) !== want_valid ||
+          (want_valid && collar_row(bank, way, i) != int'(image[id].spare[i].row))) begin
+        fail($sformatf("collar entry %0d valid %0d row %0d, image %p", i, collar_valid(bank, way, i),
+                       collar_row(bank, way, i), image[id]));
+      end
+    end
+    if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != (on_spare ? DAT_ROWS : row)) begin
+      fail($sformatf("row %0d reads physical row %0d", row, mem_phys(bank, way, row)));
+    end
+
+    // The log entry comes once the ports use the final entries
+    if (error_irq_cycle < last_load_cycle + 2) begin
+      fail($sformatf("error event in cycle %0d, closing load in %0d", error_irq_cycle, last_load_cycle));
+    end
+    if (repair_irqs != 0 || error_irqs != 1) begin
+      fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
+    end
+    check_memory(ids);
+  endtask
+
+  // The way lock never comes for a repair: the engine logs the timeout with
+  // the address, and the repair writes the image entry back as it read it,
+  // which releases the image for fuse programming
+  task automatic repair_lock_timeout_case();
+    int id = 48 + 4;
+    int ids[$] = '{id};
+    img_entry_t original;
+    logic [DAT_BITS-1:0] word;
+    image[id].spare[2] = '{valid: 1'b1, row: 9'd3, fused: 1'b1, cand: 1'b0};
+    mem_spare(3, 4, 2, 1'b1, 3);
+    mem_set(3, 4, DAT_ROWS + 2, shadow[key_of(3, 4, 3)]);
+    original = image[id];
+    word = shadow[key_of(3, 4, 7)];
+    add_fault(F_STUCK, 3, 4, 7, 3, word[3]);
+    traffic_on[3] = 1'b1;
+    target_way[3] = 4;
+    grant_on[3] = 1'b0;
+    start_engine(ids, 2, 15, 2, 16, 60);
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_LOCK_TIMEOUT, id, 7);
+    check_log();
+    if (image[id] != original) fail($sformatf("image %p, expected %p", image[id], original));
+    if (img_writes != 1) fail($sformatf("%0d image writes, expected the one release", img_writes));
+    if (loads.size() != 0 || repair_irqs != 0) fail("a load or repair without the lock");
+    if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+    check_memory(ids);
+  endtask
+
   // Reset, or an offline operation, in the middle of a test pass
   task automatic interrupt_case(bit offline);
     int id = offline ? 16 + 1 : 9;
@@ -1194,6 +1356,142 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // Offline command while a slice runs. The testbench plays the scheduler:
+  // it holds the stop until the engine leaves its slice and takes the ports
+  // in the next cycle. The ports must keep serving traffic meanwhile.
+  task automatic offline_command(bit reload, int bank, output int unsigned stop_cycles);
+    int unsigned reads_before;
+    bit ready_before;
+    reads_before = reads_taken[bank];
+    stop_cycles  = 0;
+    ready_before = 1'b1;
+    @(posedge clk);
+    onl_reload <= reload;
+    onl_stop   <= 1'b1;
+    do begin
+      @(negedge clk);
+      stop_cycles++;
+      if (!dat_ready[bank] && !ready_before) begin
+        fail("data port not ready two cycles in a row while the slice is ended");
+      end
+      ready_before = dat_ready[bank];
+      if (stop_cycles > 20_000) begin
+        fail("engine did not end its slice");
+        break;
+      end
+    end while (!onl_idle);
+    @(posedge clk);
+    func_en  <= 1'b0;
+    onl_stop <= 1'b0;
+    if (stop_cycles > 20 && reads_taken[bank] == reads_before) begin
+      fail("no functional read taken while the slice was ended");
+    end
+    repeat (4) @(posedge clk);
+    if (lock_req[bank].req) fail("lock request held after the slice ended");
+  endtask
+
+  typedef enum int {
+    OFF_PRED,
+    OFF_TEST,
+    OFF_RESTORE,
+    OFF_RETEST,
+    OFF_REPAIR,
+    OFF_LOCK
+  } offline_point_e;
+
+  // Each point of the slice in turn: prediction pass (RUN), test pass,
+  // restore after a write hit, retest of a hard fault (RELOAD), soft repair
+  // (RUN) and the wait for the lock (RELOAD). Afterwards every word of the
+  // way must hold its last functional write, and a RELOAD must leave the
+  // initialized vector as it was.
+  task automatic offline_case(offline_point_e point);
+    int id;
+    int bank;
+    int way;
+    int ids[$];
+    bit reload;
+    int unsigned stop_cycles;
+    logic [31:0] slices_before;
+    logic [31:0] word;
+    logic [DAT_BITS-1:0] data;
+
+    id = (point == OFF_REPAIR || point == OFF_RETEST) ? 16 + 5 : 32 + 9;
+    bank = id / NUM_WAYS;
+    way = id % NUM_WAYS;
+    ids = '{id};
+    reload = (point != OFF_PRED && point != OFF_REPAIR);
+    mon_bank = bank;
+    mon_way = way;
+    mon_word = 0;
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+
+    if (point == OFF_REPAIR || point == OFF_RETEST) begin
+      data = shadow[key_of(bank, way, 7)];
+      add_fault(F_STUCK, bank, way, 7, 17, data[17]);
+    end
+    if (point == OFF_RESTORE) begin
+      half_hit_word = 3;
+    end
+    if (point == OFF_LOCK) begin
+      grant_on[bank] = 1'b0;
+    end
+
+    start_engine(ids, 2, (point == OFF_LOCK) ? 0 : 3, 2, 3000, 100000);
+    case (point)
+      OFF_PRED: wait (u_dut.state_r == ONL_PRED);
+      OFF_TEST: wait (in_test);
+      OFF_RESTORE: wait (u_dut.state_r == ONL_RESTORE);
+      OFF_RETEST: wait (u_dut.run_r == 2'd2 && u_dut.state_r == ONL_TEST);
+      OFF_REPAIR: wait (u_dut.state_r == ONL_REPAIR);
+      default: wait (lock_req[bank].req);
+    endcase
+    case (point)
+      OFF_PRED: repeat (60) @(posedge clk);
+      OFF_TEST, OFF_RETEST: repeat (300) @(posedge clk);
+      OFF_RESTORE: repeat (12) @(posedge clk);
+      OFF_REPAIR: repeat (3) @(posedge clk);
+      default: repeat (20) @(posedge clk);
+    endcase
+    reg_read(ONL_SLICES, slices_before);
+    offline_command(reload, bank, stop_cycles);
+    $display("slice ended %0d cycles after the command", stop_cycles);
+
+    // The slice ended on its own terms
+    if (point == OFF_REPAIR) expect_log(LOG_REPAIRED, id, 7);
+    check_log();
+    reg_read(ONL_SLICES, word);
+    if (word[15:0] != slices_before[15:0] + 16'd1) begin
+      fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0] + 1));
+    end
+    check_aborts((point == OFF_RESTORE) ? 1 : 0);
+    if (point == OFF_TEST && restores != 1) fail($sformatf("%0d restores, expected 1", restores));
+    if (point == OFF_REPAIR && mem_phys(bank, way, 7) != DAT_ROWS) fail("row 7 not on spare 0");
+    if (point != OFF_REPAIR && loads.size() != 0) fail("a stopped slice loaded a spare");
+    check_memory(ids);
+
+    // The initialized vector after the command
+    reg_read(ONL_INIT0 + 5'(id / 32), word);
+    if (word[id%32] != reload) begin
+      fail($sformatf(
+           "initialized bit of array %0d is %0d after a %s",
+           id,
+           word[id%32],
+           reload ? "RELOAD" : "RUN"
+           ));
+    end
+
+    // Ports back. A RELOAD kept the contents, a RUN rewrote them.
+    traffic_on[bank] = 1'b0;
+    grant_on[bank]   = 1'b1;
+    if (!reload) fill_memory(4);
+    repeat (4) @(posedge clk);
+    func_en <= 1'b1;
+    repeat (4) @(posedge clk);
+    stop_engine();
+    if (reload) check_memory(ids);
+  endtask
+
   // Register block: reset values, a bad offset, stored limits, the log
   // FIFO with its loss count, counters and the initialized vector
   task automatic regs_case();
@@ -1257,6 +1555,8 @@ module tb_cnm_online
     cyc = 0;
     reg_req = '0;
     fuse_busy = 1'b0;
+    onl_stop = 1'b0;
+    onl_reload = 1'b0;
     grant_on = '1;
     foreach (dat_req[b]) dat_req[b] = '0;
     rd_pending = '0;
@@ -1287,9 +1587,18 @@ module tb_cnm_online
       "spare_fault": spare_fault_case();
       "respare": respare_case();
       "no_spare": no_spare_case();
+      "all_spares_fail": all_spares_fail_case(1'b0);
+      "all_spares_fail_respare": all_spares_fail_case(1'b1);
+      "repair_lock_timeout": repair_lock_timeout_case();
       "reset": interrupt_case(1'b0);
       "offline": interrupt_case(1'b1);
       "lock_timeout": lock_timeout_case();
+      "offline_pred": offline_case(OFF_PRED);
+      "offline_test": offline_case(OFF_TEST);
+      "offline_restore": offline_case(OFF_RESTORE);
+      "offline_retest": offline_case(OFF_RETEST);
+      "offline_repair": offline_case(OFF_REPAIR);
+      "offline_lock": offline_case(OFF_LOCK);
       "regs": regs_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
