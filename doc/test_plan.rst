@@ -367,8 +367,8 @@ off, and takes the registers as a checked load of the repair image when the
 ports come up: each row at most once, a retired spare not valid, and the
 image's retired marks equal to the registers'. Entry loads then follow the
 soft repair rules (a free spare, the row's other entry cleared, never two
-loads in a row to one collar), and each spare that a load clears is retired
-in the image. Fuse loading is covered only through that assumption on the
+loads in a row to one collar), or take any one spare out, and each spare
+that a load clears is retired in the image. Fuse loading is covered only through that assumption on the
 loaded image.
 
 The read-write proof lets the cache side issue any request to either data
@@ -395,8 +395,3 @@ five minutes, and runs stopped after more than 10 minutes had no answer, so
 online port's ``a_func_read_last_write``. That a slice finishes within its
 retry bound is checked in simulation only, by the engine's slice bound
 assertion (``a_slice_bound`` in ``cnm_online``).
-
-Soft repair that runs out of spares leaves the last spare it tried loaded in
-the collar, although the image marks that spare retired, until the next chain
-load. The remap proof does not model that case, because the specification
-allows it.

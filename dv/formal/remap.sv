@@ -159,7 +159,7 @@ module cnm_fml_remap
     load_q  <= entry_load.valid && entry_load.bank == '0 && rst_n;
     load_r  <= entry_load;
     if (load_q) begin
-      if (load_r.clear && load_r.clear_spare != load_r.spare) begin
+      if (load_r.clear) begin
         image_retired[load_r.way][load_r.clear_spare] <= 1'b1;
       end
     end
@@ -189,13 +189,17 @@ module cnm_fml_remap
 
       // Entry loads as soft repair issues them: while the ports are up, not
       // next to a chain shift, into a free spare, clearing any other entry
-      // that holds the row
+      // that holds the row. A load that clears its own spare only takes that
+      // spare out, and any spare may be taken out.
       if (entry_load.valid) assume (ready && !chain_shift);
       if (entry_load.valid && entry_load.bank == '0) begin
         assume (entry_load.way < WAY_W'(WAYS) && entry_load.row < ROW_W'(DEPTH));
+        assume (!load_q || load_r.way != entry_load.way);
+      end
+      if (entry_load.valid && entry_load.bank == '0 &&
+          !(entry_load.clear && entry_load.clear_spare == entry_load.spare)) begin
         assume (!dat_spare[entry_load.way][entry_load.spare].valid);
         assume (!image_retired[entry_load.way][entry_load.spare]);
-        assume (!load_q || load_r.way != entry_load.way);
         for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
           if (SPARE_W'(i) != entry_load.spare &&
               usable(dat_spare[entry_load.way][i], entry_load.row)) begin
