@@ -101,20 +101,36 @@ def main():
         print("FAIL formal: no proofs found")
         return 1
 
+    # Proofs listed as known issues still run and are reported, but a
+    # failure among them does not fail the target
+    known = {}
+    known_path = FORMAL_DIR / "known.tsv"
+    if known_path.is_file():
+        for line in known_path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, reason = line.split("\t", 1)
+                known[name] = reason
+
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
+    known_lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = [pool.submit(run_proof, proof, build, args.timeout) for proof in proofs]
-        for job in jobs:
+        for proof, job in zip(proofs, jobs):
             ok, line = job.result()
-            print(line, flush=True)
-            if ok:
+            if proof.stem in known:
+                line = "KNOWN " + line
+                known_lines.append(f"{proof.stem} ({'passes' if ok else 'fails'}): {known[proof.stem]}")
+            elif ok:
                 passed += 1
             else:
                 failed += 1
+            print(line, flush=True)
 
-    print(f"formal: {passed} passed, {failed} failed")
+    for line in known_lines:
+        print(f"known issue: {line}")
+    print(f"formal: {passed} passed, {failed} failed, {len(known_lines)} known")
     return 0 if failed == 0 else 1
 
 
