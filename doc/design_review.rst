@@ -4,7 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show. A second review of the plan added R12 to R17, and a review of
-the shared compare slots and gated repair registers added R18 to R20. Each row gives
+the shared compare slots and gated repair registers added R18 to R20. A review
+of three later changes (failing cells in the repeat-run rule, offline commands
+during an online slice, and soft repair next to fuse programming) added R21 to
+R26. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -205,3 +208,83 @@ Findings
        and a unit over its line is reworked.
      - ``make synth`` and ``make synth BUILD=field``, with the figures by
        unit in the README.
+   * - R21
+     - Row 7 of array 51 is under soft repair (state 9), spare 1 is loaded and
+       its ~x write is done when a RELOAD is accepted. The table of offline
+       commands during a slice says the repair runs to its end and logs
+       ``REPAIRED``, so the image gets spare 1 and the reload keeps it. The
+       table of soft repair and fuse programming says the slice ends at once
+       and the image keeps its old value, so the reload puts row 7 back on its
+       failing main row, with no log entry and no ONL_REPAIR interrupt. The
+       two give different IMAGE_LO, ONL_LOG, interrupt and read data.
+     - medium
+     - Open. Proposed: drop the "ends at once" row, so that a RUN or RELOAD
+       accepted while the repair holds the image waits for the repair to end
+       and for its image write, as the offline-command table says.
+     - Not yet.
+   * - R22
+     - A RUN with ALGO 2 and RANGE 0 to 19 is accepted while bank 2 way 7 is
+       in its test pass. BUSY rises, the restore takes thousands of cycles, and
+       software writes ALGO 3 and RANGE first 40, last 10 in that time. The
+       table of meeting requests says an ALGO write while BUSY is used from the
+       next RUN, but the CTRL text says a RUN keeps what it started with, and
+       this RUN starts only after the slice ends, so it would take March B.
+       Nothing says which RANGE, BGSEL or BUDGET it takes, and the new RANGE
+       was never checked (first > last).
+     - medium
+     - Open. Proposed: a RUN takes ALGO, BGSEL, RANGE, BUDGET and the element
+       table in the cycle it is accepted, and a write to any of them while
+       BUSY is stored for the next RUN. The table of meeting requests says so.
+     - Not yet.
+   * - R23
+     - A slice of bank 2 way 7 holds the way lock after its retries, and its
+       retest finds a hard fault. A FUSE_PROG with 20 candidates reached the
+       fuse controller a few cycles before the engine entered state 9
+       (*p* < *g*). The engine keeps the lock while it waits for FUSE_DONE,
+       so the controller holds every write and fill to way 7 through 20
+       records of up to 32 blown bits, each read back, and each eFuse
+       operation lasts as long as ``busy`` stays high, which nothing bounds. The lock is no longer short, and the slice
+       no longer ends within its retry bound.
+     - medium
+     - Open. Proposed: before it waits for FUSE_BUSY in state 9, the engine
+       releases a held lock with the usual handshake, and step 2 takes it
+       again after the image read is granted. Nothing is inverted then, and a
+       pinned word keeps its write rule.
+     - Not yet.
+   * - R24
+     - A soft repair's image write is granted in cycle *w*, so the
+       ``REPAIRED`` entry is written in *w* + 2. The log section pulses the
+       repair event in *w* + 1, which sets IRQ_STATUS bit 8 in *w* + 2. The
+       soft repair section sets the interrupt status bit in the cycle after
+       the entry, *w* + 3. A cycle-exact check of ``o_irq`` fails against one
+       of them.
+     - low
+     - Open. Proposed: the repair event pulses in the cycle the ``REPAIRED``
+       entry is written, as the error event does for ``UNREPAIRABLE``, so both
+       bits are set in *w* + 3. Change the log section to match.
+     - Not yet.
+   * - R25
+     - Row 7 of array 51 is not on a spare, and spares 1 and 3 fail their test,
+       so the collar is put back to main row 7 before ``UNREPAIRABLE``. A
+       RELOAD then follows. The section on offline commands during a slice
+       still says that such a row is left on a retired spare and returns to its
+       main row with the reload, so a model built from it expects word 7 to
+       change at the reload, while the collar already maps it to main row 7
+       and the reload changes nothing.
+     - low
+     - Open. Proposed: delete that exception. After the put-back load the
+       collars match the image, and the pinned word is the only exception.
+     - Not yet.
+   * - R26
+     - ONL_INTERVAL expires in cycle *t* and the engine takes array 37 (or
+       skips it with ``NOT_INIT``), and a RUN is accepted in the same cycle.
+       Bit 11 is 0 in *t*, so the command starts at once as in the factory
+       build, but the engine is in state 2 when BUSY rises in *t* + 1, so the
+       slice table ends a slice first. The cycle in which FUNC_READY falls,
+       ONL_SLICES and the log entry differ, and no rule says which wins or that
+       the order is free.
+     - low
+     - Open. Proposed: the engine starts or skips no array in the cycle a
+       command is accepted or later, and bit 11 in the acceptance cycle alone
+       decides whether the command waits for a slice.
+     - Not yet.
