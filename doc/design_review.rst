@@ -7,7 +7,7 @@ they could show. A second review of the plan added R12 to R17, and a review of
 the shared compare slots and gated repair registers added R18 to R20. A review
 of three later changes (failing cells in the repeat-run rule, offline commands
 during an online slice, and soft repair next to fuse programming) added R21 to
-R26. Each row gives
+R28. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -287,4 +287,37 @@ Findings
      - Open. Proposed: the engine starts or skips no array in the cycle a
        command is accepted or later, and bit 11 in the acceptance cycle alone
        decides whether the command waits for a slice.
+     - Not yet.
+   * - R27
+     - Row 100 of array 9 is on fused spare 0. In the first run spare row 0
+       fails at bit 40 only, so it is retired and row 100 gets spare 1. In the
+       kept run it fails at bit 90 only, with the same result. No cell fails in
+       both runs and main row 100 takes no part, so under the repeat-run rule
+       spare 1 is a new spare row without a hard cell, not a candidate, and
+       the array is transient. The retire paragraph makes spare 0 a retire
+       candidate and spare 1 "a fuse candidate too". If only the retire is
+       programmed, the next power-on without BIST maps row 100 to its main
+       row, which the fuses had taken out because it fails.
+     - medium
+     - Open. Proposed: one rule for fused spare rows. One that fails in an
+       included column in both runs, in any cells, is retired as a candidate
+       and the spare given to its row is always a candidate. One that fails in
+       one run only is kept, and nothing is retired.
+     - Not yet.
+   * - R28
+     - Row 7 of array 51 is on fused spare 1 and spare 0 holds row 3. A slice
+       finds spare row 1 failing and soft-repairs row 7 onto spare 2, so the
+       image has spare 1 retired and spare 2 on row 7, both candidates.
+       FUSE_PROG writes spare 1's retire record first and spare 2's row map
+       second. A reset after the retire is sealed, FUSE_FULL with one slot
+       left, or a row map that fails its read-back in both slots leaves only
+       the retire. The next power-on applies row map 1 = 7 and then the retire,
+       which clears entry 1, and with ``bist_on_reset`` 0 row 7 reads its
+       failing main row. The same happens to an offline retire of a fused
+       spare whose replacement has a higher index.
+     - medium
+     - Open. Proposed: within an array, program the row maps and the column
+       map before the retire records. A row map alone already moves its row
+       and clears the older entry, so a cut after it is safe, and a retire
+       then only blocks a spare that no longer holds a row.
      - Not yet.
