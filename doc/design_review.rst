@@ -302,7 +302,8 @@ Findings
      - Open. Proposed: one rule for fused spare rows. One that fails in an
        included column in both runs, in any cells, is retired as a candidate
        and the spare given to its row is always a candidate. One that fails in
-       one run only is kept, and nothing is retired.
+       the kept run only is retired and replaced in the image as a transient,
+       with no candidate.
      - Not yet.
    * - R28
      - Row 7 of array 51 is on fused spare 1 and spare 0 holds row 3. A slice
