@@ -29,21 +29,33 @@ SLANG_WAIVERS := rtl/lint/slang.f
 
 include tools/tools.mk
 
-# Verilator for the test runner; the runner fills the braces
+# Every model compiles the same Verilator runtime, so a compiler cache in
+# the build folder does that once per run
+OBJCACHE := $(shell command -v ccache)
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
+
+# Verilator for the test runner; the runner fills the braces. Every model
+# counts line, branch and cover-property hits, so the test runs give the
+# coverage data. The compile jobs take their slots from the runner.
 export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  -f {filelist} --top-module {top} -Mdir {mdir} -o vsim --build-jobs 4 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  --coverage-line --coverage-user \
+  -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
-  +verilator+seed+{seed} {plusargs}
+  +verilator+seed+{seed} +verilator+coverage+file+{coverage} {plusargs}
 
-.PHONY: all check-tools lint elab test poweron repair-maps synth mutants mutants-draw clean \
+# Cover points of the test plan, bound into every test
+COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv)) dv/coverage/cnm_cover.sv
+TEST_TIMES := dv/test_times.tsv
+
+.PHONY: all check-tools lint elab test coverage poweron repair-maps synth mutants mutants-draw clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
 check-tools:
-	@for tool in verilator slang python3 shuf $(TEAM_TOOLS); do \
+	@for tool in verilator verilator_coverage slang python3 shuf $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
@@ -72,7 +84,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(BUILD_DIR)/test \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --build-timeout $(BUILD_TIMEOUT) --results $(BUILD_DIR)/test/results.tsv
+	  --build-timeout $(BUILD_TIMEOUT) --results $(BUILD_DIR)/test/results.tsv \
+	  $(addprefix --extra-source ,$(COVER_SOURCES)) --times $(TEST_TIMES)
+
+# Line and branch coverage of rtl/ and the test plan's cover points, from
+# the Verilator runs of make test
+coverage:
+	python3 dv/coverage/coverage.py --build $(BUILD_DIR)/test --out $(BUILD_DIR)/coverage
 
 # Measured targets: power-on cycles at budget 16 with two fault
 # populations, and the 10,000 seeded fault maps of the analysis
@@ -108,7 +126,7 @@ mutants-draw:
 	  --out $(MUTANT_TABLE) --source $(BUILD_DIR)/mutants/random-source.bin
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test \
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/coverage \
 	  $(BUILD_DIR)/synth $(BUILD_DIR)/mutants
 
 # Murphi models of the way lock and the online bank port, run outside CI

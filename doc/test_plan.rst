@@ -297,3 +297,52 @@ every read.
   word under test in every free cycle between its operations, covering the
   two writes of one element to one word. Every read returns the last
   functional write.
+
+Coverage
+--------
+
+``make coverage`` merges the Verilator coverage of every passing test run of
+``make test`` (each Verilator model is built with line and user coverage, so
+the test runs themselves give the data) and sums the line and branch figures
+of each module in ``rtl/`` against 90% of lines and 90% of branches. Lines
+are those of the lcov file that ``verilator_coverage --write-info`` writes.
+Branches are the arms of every ``if``, ``case`` and ``?:``, each counted once
+at its place in the source, so the instances and parameter sets of a module
+in both builds count together. Lines that
+cannot be reached are listed with their reason in
+``dv/coverage/exclusions.tsv``, and a module below target gets tests, not
+exclusions. A module or cover point that is below target and listed in
+``dv/coverage/known_gaps.tsv`` is reported as a known issue.
+
+The cover points of the plan are cover properties in
+``dv/coverage/cnm_cover.sv``, bound into the units where they show. Both
+simulators compile them with every test, and the hit counts are read from
+the Verilator coverage data. A point counts as hit when at least one passing
+Verilator run reaches it.
+
+========================= ==================================================
+Cover point               Event
+========================= ==================================================
+``snoop_rmw``             A functional read of the word under test on the
+                          online port while the engine's write to that word
+                          is waiting, so the read falls inside its
+                          read-invert-write
+``write_half``            A write hit in the first element of the test pass
+                          after the engine has passed the middle of the way
+``spare_row_fault``       A fail report at a spare row reaching the analysis
+``unrepairable``          The analysis declares an array unrepairable, one
+                          failure past the spares
+``reset_in_program``      ``i_rst_n`` asserted while the fuse controller is
+                          programming or verifying a record
+``wrap_on_freeze``        The record that wraps the record RAM is written in
+                          the cycle the recorder freezes
+``abort_<alg>_e<n>``      A write hit aborting the test pass of a slice in
+                          element n, for every element of the transparent
+                          MATS+, March X, March C- and March B
+``lock_timeout``          A way-lock request ending by its timeout
+``loss_at_trigger``       The trigger firing on the cycle a loss record is
+                          written
+``budget_1``,             A session started under a budget of 1, 16 and 32
+``budget_16``,
+``budget_32``
+========================= ==================================================

@@ -184,6 +184,7 @@ class Runner:
         self.build_locks = {}
         self.build_results = {}
         self.lock = threading.Lock()
+        self.slots = None
 
     def fill(self, template, test, **fields):
         values = {
@@ -191,6 +192,7 @@ class Runner:
             "top": shlex.quote(test.top),
             "seed": str(self.args.seed),
             "plusargs": " ".join(shlex.quote(word) for word in test.plusargs),
+            "cover": " ".join(shlex.quote(path) for path in self.args.extra_source),
         }
         values.update(fields)
         return template.format(**values)
@@ -232,8 +234,9 @@ class Runner:
             os.makedirs(folder, exist_ok=True)
             command = self.fill(self.vlt_build_cmd, test, mdir=shlex.quote(folder))
             log = os.path.join(folder, "build.log")
+            env = dict(os.environ, MAKEFLAGS=self.slots.makeflags) if self.slots else None
             code, timed_out, _ = run_command(command, self.root, log,
-                                             self.args.build_timeout)
+                                             self.args.build_timeout, env)
             if timed_out:
                 result = (folder, "timeout", "Verilator build time-out")
             elif code != 0:
@@ -249,7 +252,11 @@ class Runner:
         model, kind, reason = self.verilator_build(test)
         if kind != "pass":
             return kind, reason
-        command = self.fill(self.vlt_run_cmd, test, mdir=shlex.quote(model))
+        coverage = os.path.join(folder, "verilator.dat")
+        if os.path.exists(coverage):
+            os.remove(coverage)
+        command = self.fill(self.vlt_run_cmd, test, mdir=shlex.quote(model),
+                            coverage=shlex.quote(coverage))
         log = os.path.join(folder, "verilator.log")
         code, timed_out, _ = run_command(command, self.root, log, self.args.timeout)
         if timed_out:
@@ -270,6 +277,36 @@ class Runner:
         else:
             kind, reason = self.run_verilator(test, folder)
         return test, sim, kind, reason, time.time() - start
+
+
+class Slots:
+    """Job slots in a jobserver FIFO, shared with the make runs of the builds.
+
+    A test or build holds one slot while it runs, and the make of a Verilator
+    build takes more from the same FIFO for its compile jobs, so that builds
+    and runs together never use more than the given number of cores."""
+
+    def __init__(self, count, folder):
+        self.path = os.path.join(folder, "jobserver.fifo")
+        if os.path.exists(self.path):
+            os.remove(self.path)
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
+        os.write(self.fd, b"+" * count)
+        self.makeflags = f"-j{count} --jobserver-auth=fifo:{self.path}"
+
+    def take(self):
+        try:
+            return os.read(self.fd, 1) or None
+        except BlockingIOError:
+            return None
+
+    def give(self, token):
+        os.write(self.fd, token)
+
+    def close(self):
+        os.close(self.fd)
+        os.remove(self.path)
 
 
 def build_name(key):
@@ -316,6 +353,9 @@ def main():
                         help="run only these tests")
     parser.add_argument("--sims", default="both", choices=("both",) + SIMS)
     parser.add_argument("--results", help="write a tab-separated result table")
+    parser.add_argument("--extra-source", action="append", default=[],
+                        help="source compiled into every test, such as a bind file")
+    parser.add_argument("--times", help="times of an earlier run, for the order of jobs")
     args = parser.parse_args()
 
     runner = Runner(args)
@@ -329,10 +369,12 @@ def main():
         errors.append(f"test name {name} is listed twice")
 
     # Each Verilator model is built once, and the tests that use it start when
-    # it is ready. A free worker takes the build or test expected to take
-    # longest, from the times of the previous run in the same folder.
+    # it is ready. A free slot takes the job that heads the longest chain of
+    # work: a build counts with its longest test. Times come from the previous
+    # run in the same folder, else from the --times table.
     times_path = os.path.join(runner.build, "times.tsv")
-    history = load_times(times_path)
+    history = load_times(args.times) if args.times else {}
+    history.update(load_times(times_path))
     builds = {}
     runs = []
     for test in tests:
@@ -356,7 +398,9 @@ def main():
 
     def priority(job):
         if job[0] == "build":
-            return expected("build", build_name(job[1]), "verilator")
+            longest = max((expected("run", run[1].name, run[2]) for run in waiting[job[1]]),
+                          default=0.0)
+            return expected("build", build_name(job[1]), "verilator") + longest
         return expected("run", job[1].name, job[2])
 
     passed = failed = 0
@@ -368,39 +412,53 @@ def main():
         failed += 1
     os.makedirs(runner.build, exist_ok=True)
     workers = max(args.jobs, 1)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        active = {}
-        while ready or active:
-            ready.sort(key=priority, reverse=True)
-            while ready and len(active) < workers:
-                job = ready.pop(0)
-                if job[0] == "build":
-                    future = pool.submit(timed, runner.verilator_build, job[2])
-                else:
-                    future = pool.submit(runner.run_one, job[1], job[2])
-                active[future] = job
-            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                job = active.pop(future)
-                if job[0] == "build":
-                    new_times[("build", build_name(job[1]), "verilator")] = future.result()
-                    ready.extend(waiting.pop(job[1]))
-                    continue
-                test, sim, kind, reason, seconds = future.result()
-                new_times[("run", test.name, sim)] = seconds
-                rows.append((test.name, sim, kind, reason))
-                verdict = "PASS" if kind == "pass" else "FAIL"
-                if test.known:
-                    known.append(f"{test.name} ({sim}, {'passes' if kind == 'pass' else 'fails'})")
-                    verdict = "KNOWN"
-                elif kind == "pass":
-                    passed += 1
-                else:
-                    failed += 1
-                detail = f"  {reason}" if reason else ""
-                print(f"{verdict:5} {sim:9} {test.name:32} {seconds:7.1f} s{detail}",
-                      flush=True)
+    runner.slots = Slots(workers, runner.build)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            active = {}
+            while ready or active:
+                ready.sort(key=priority, reverse=True)
+                while ready and len(active) < workers:
+                    token = runner.slots.take()
+                    if token is None and not active:
+                        # A build killed at its time-out can take its slots along
+                        token = b"+"
+                    if token is None:
+                        break
+                    job = ready.pop(0)
+                    if job[0] == "build":
+                        future = pool.submit(timed, runner.verilator_build, job[2])
+                    else:
+                        future = pool.submit(runner.run_one, job[1], job[2])
+                    active[future] = (job, token)
+                # A build's compile jobs hold slots too, so poll for their return
+                done, _ = concurrent.futures.wait(active, timeout=1.0,
+                                                  return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    job, token = active.pop(future)
+                    runner.slots.give(token)
+                    if job[0] == "build":
+                        new_times[("build", build_name(job[1]), "verilator")] = future.result()
+                        ready.extend(waiting.pop(job[1]))
+                        continue
+                    test, sim, kind, reason, seconds = future.result()
+                    new_times[("run", test.name, sim)] = seconds
+                    rows.append((test.name, sim, kind, reason))
+                    verdict = "PASS" if kind == "pass" else "FAIL"
+                    if test.known:
+                        known.append(f"{test.name} ({sim}, {'passes' if kind == 'pass' else 'fails'})")
+                        verdict = "KNOWN"
+                    elif kind == "pass":
+                        passed += 1
+                    else:
+                        failed += 1
+                    detail = f"  {reason}" if reason else ""
+                    print(f"{verdict:5} {sim:9} {test.name:32} {seconds:7.1f} s{detail}",
+                          flush=True)
+    finally:
+        runner.slots.close()
 
+    history = load_times(times_path)
     history.update(new_times)
     save_times(times_path, history)
     if args.results:

@@ -1,0 +1,18 @@
+// Cover points of the scheduler
+module cnm_cover_sched (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_session_start,
+    input logic [5:0] i_budget
+);
+
+  c_budget_1 :
+  cover property (@(posedge i_clk) i_rst_n && i_session_start && i_budget == 6'd1);
+
+  c_budget_16 :
+  cover property (@(posedge i_clk) i_rst_n && i_session_start && i_budget == 6'd16);
+
+  c_budget_32 :
+  cover property (@(posedge i_clk) i_rst_n && i_session_start && i_budget == 6'd32);
+
+endmodule
