@@ -21,7 +21,7 @@ SYNTH_EFFORT ?= medium
 # Simulator templates for the test runner. The runner fills the braces.
 # The random start state covers the design under test, whose scope the
 # runner finds in the testbench top.
-export SIM_RUN_CMD := $(SIM) sim -f {filelist} --top {top} --seed {seed} \
+export SIM_RUN_CMD := $(SIM) sim -f {filelist} {cover} --top {top} --seed {seed} \
   --two-state=random:{seed} --two-state-scope {scope} \
   --status {status} --status-ended {plusargs}
 
