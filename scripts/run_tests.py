@@ -384,8 +384,18 @@ def main():
                 if sim == "verilator" and os.path.isfile(os.path.join(runner.root, test.filelist)):
                     builds.setdefault((test.filelist, test.top), test)
 
+    # Without a time, a build is guessed from the size of its sources, so that
+    # the full-design models start first
+    source_bytes = {}
+    for key in builds:
+        paths = set(filelist_sources(runner.root, key[0]))
+        source_bytes[build_name(key)] = sum(os.path.getsize(path) for path in paths
+                                            if os.path.isfile(path))
+
     def expected(kind, name, sim):
-        return history.get((kind, name, sim), 600.0 if kind == "build" else 60.0)
+        if kind == "build":
+            return history.get((kind, name, sim), 60.0 + source_bytes.get(name, 0) / 2000.0)
+        return history.get((kind, name, sim), 60.0)
 
     ready = [("build", key, test) for key, test in builds.items()]
     waiting = {key: [] for key in builds}
