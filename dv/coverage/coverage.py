@@ -102,6 +102,32 @@ def cover_points(path):
     return hits
 
 
+def procedural(path):
+    """Whether a source holds a module with always blocks.
+
+    Packages, and modules of instances, assignments and elaboration checks in
+    initial blocks alone, give Verilator no line or branch points of their own."""
+    with open(path, errors="replace") as handle:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+    if re.search(r"^\s*package\b", text, re.M):
+        return False
+    return re.search(r"\balways\w*\b", text) is not None
+
+
+def property_ranges(path):
+    """Line ranges of the property declarations of a source."""
+    ranges = []
+    start = None
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            if re.match(r"\s*property\b", line):
+                start = number
+            elif start is not None and re.match(r"\s*endproperty\b", line):
+                ranges.append((start, number))
+                start = None
+    return ranges
+
+
 def in_ranges(number, ranges):
     return any(low <= number <= high for low, high in ranges)
 
@@ -157,12 +183,19 @@ def main():
             print(f"coverage: cannot run: {' '.join(command[:3])} failed\n{result.stderr}")
             return BROKEN
 
-    # Exclusions by source and line range
+    # Exclusions by source and line range, or of every property declaration
     excluded = {}
+    rtl_sources = sorted(glob.glob(os.path.join(args.rtl, "*.sv")))
     for source, lines, kind, reason in exclusions:
-        low, _, high = lines.partition("-")
-        excluded.setdefault(os.path.normpath(source), []).append(
-            (int(low), int(high or low), kind))
+        targets = rtl_sources if source == "*" else [source]
+        for target in targets:
+            target = os.path.normpath(target)
+            if lines == "property":
+                ranges = property_ranges(target)
+            else:
+                low, _, high = lines.partition("-")
+                ranges = [(int(low), int(high or low))]
+            excluded.setdefault(target, []).extend((low, high, kind) for low, high in ranges)
 
     # Sum by module, one module a source file
     modules = {}
@@ -190,6 +223,9 @@ def main():
     totals = [0, 0, 0, 0]
     for name in sources:
         if name not in modules:
+            if not procedural(os.path.join(args.rtl, name + ".sv")):
+                report.append(f"{name:24} {'-':>15} {'-':>15}  no procedural code to count")
+                continue
             report.append(f"{name:24} {'no data':>15} {'no data':>15}  no test run reached it")
             below.append(name)
             continue
