@@ -45,8 +45,8 @@ export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{coverage} {plusargs}
 
-# Cover points of the test plan, bound into every test
-COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv)) dv/coverage/cnm_cover.sv
+# Cover points of the test plan, bound into every test that holds their unit
+COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv))
 TEST_TIMES := dv/test_times.tsv
 
 .PHONY: all check-tools lint elab test coverage poweron repair-maps synth mutants mutants-draw clean \

@@ -314,10 +314,10 @@ cannot be reached are listed with their reason in
 exclusions. A module or cover point that is below target and listed in
 ``dv/coverage/known_gaps.tsv`` is reported as a known issue.
 
-The cover points of the plan are cover properties in
-``dv/coverage/cnm_cover.sv``, bound into the units where they show. Both
-simulators compile them with every test, and the hit counts are read from
-the Verilator coverage data. A point counts as hit when at least one passing
+The cover points of the plan are cover properties in the modules
+``dv/coverage/cnm_cover_*.sv``, each bound into the unit where its points
+show. Both simulators compile a cover module into every test that holds its
+unit, and the hit counts are read from the Verilator coverage data. A point counts as hit when at least one passing
 Verilator run reaches it.
 
 ========================= ==================================================

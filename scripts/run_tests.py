@@ -185,6 +185,7 @@ class Runner:
         self.build_results = {}
         self.lock = threading.Lock()
         self.slots = None
+        self.extra_cache = {}
 
     def fill(self, template, test, **fields):
         values = {
@@ -192,10 +193,34 @@ class Runner:
             "top": shlex.quote(test.top),
             "seed": str(self.args.seed),
             "plusargs": " ".join(shlex.quote(word) for word in test.plusargs),
-            "cover": " ".join(shlex.quote(path) for path in self.args.extra_source),
+            "cover": " ".join(shlex.quote(path) for path in self.extra_sources(test)),
         }
         values.update(fields)
         return template.format(**values)
+
+    def extra_sources(self, test):
+        """The extra sources whose bind targets are all modules of the test.
+
+        A bind into a module that the build lacks is refused by Verilator when
+        its connections name struct fields, so such a file is left out."""
+        key = test.filelist
+        with self.lock:
+            if key not in self.extra_cache:
+                modules = set()
+                for source in filelist_sources(self.root, test.filelist):
+                    try:
+                        with open(source, errors="replace") as handle:
+                            modules.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
+                    except OSError:
+                        continue
+                chosen = []
+                for path in self.args.extra_source:
+                    with open(os.path.join(self.root, path), errors="replace") as handle:
+                        targets = set(re.findall(r"^\s*bind\s+(\w+)", handle.read(), re.M))
+                    if targets <= modules:
+                        chosen.append(path)
+                self.extra_cache[key] = chosen
+            return self.extra_cache[key]
 
     def run_sim(self, test, folder):
         if not self.sim_cmd:

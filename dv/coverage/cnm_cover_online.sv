@@ -52,3 +52,13 @@ module cnm_cover_online (
   cover property (@(posedge i_clk) abort && i_alg == 2'd3 && i_elem == 3'd4);
 
 endmodule
+
+bind cnm_online cnm_cover_online u_cover_online (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_test_hit    (hit_q && state_r == ONL_TEST),
+    .i_alg         (alg_r),
+    .i_elem        (elem_r),
+    .i_past_half   (addr_r > (LAST_WORD >> 1)),
+    .i_lock_timeout(log_valid_r && log_r.kind == LOG_LOCK_TIMEOUT)
+);

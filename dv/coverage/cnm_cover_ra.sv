@@ -13,3 +13,11 @@ module cnm_cover_ra (
   cover property (@(posedge i_clk) i_rst_n && i_unrepairable);
 
 endmodule
+
+bind cnm_ra cnm_cover_ra u_cover_ra (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_spare_row_fault(i_evt.valid && !i_evt.col_mr &&
+                       i_evt.row >= ((i_type == ARR_DAT) ? cnm_pkg::DAT_ROWS : cnm_pkg::TAG_ROWS)),
+    .i_unrepairable   (o_unrep)
+);

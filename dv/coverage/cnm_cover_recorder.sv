@@ -15,3 +15,12 @@ module cnm_cover_recorder (
   cover property (@(posedge i_clk) i_rst_n && i_trigger && i_loss_head);
 
 endmodule
+
+bind cnm_recorder cnm_cover_recorder u_cover_recorder (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_wrap_write(write && wr_ptr_r == PTR_LAST),
+    .i_freeze    (freeze_now),
+    .i_trigger   (trig_now),
+    .i_loss_head (can_write && head.loss)
+);

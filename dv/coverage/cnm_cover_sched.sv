@@ -16,3 +16,10 @@ module cnm_cover_sched (
   cover property (@(posedge i_clk) i_rst_n && i_session_start && i_budget == 6'd32);
 
 endmodule
+
+bind cnm_sched cnm_cover_sched u_cover_sched (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_session_start(o_march_start),
+    .i_budget       (6'(budget_q))
+);
