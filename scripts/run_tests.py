@@ -398,8 +398,9 @@ def main():
     # work: a build counts with its longest test. Times come from the previous
     # run in the same folder, else from the --times table.
     times_path = os.path.join(runner.build, "times.tsv")
+    old_times = load_times(times_path)
     history = load_times(args.times) if args.times else {}
-    history.update(load_times(times_path))
+    history.update(old_times)
     builds = {}
     runs = []
     for test in tests:
@@ -474,10 +475,14 @@ def main():
                     runner.slots.give(token)
                     if job[0] == "build":
                         new_times[("build", build_name(job[1]), "verilator")] = future.result()
+                        save_times(times_path, {**old_times, **new_times})
                         ready.extend(waiting.pop(job[1]))
                         continue
                     test, sim, kind, reason, seconds = future.result()
                     new_times[("run", test.name, sim)] = seconds
+                    # Saved after every job, so that a stopped run still
+                    # leaves its times for the next
+                    save_times(times_path, {**old_times, **new_times})
                     rows.append((test.name, sim, kind, reason))
                     verdict = "PASS" if kind == "pass" else "FAIL"
                     if test.known:
@@ -493,9 +498,6 @@ def main():
     finally:
         runner.slots.close()
 
-    history = load_times(times_path)
-    history.update(new_times)
-    save_times(times_path, history)
     if args.results:
         with open(args.results, "w") as handle:
             for row in sorted(rows):
