@@ -178,7 +178,11 @@ def main():
          "--annotate-min", "1", merged],
     ]
     for command in commands:
-        result = subprocess.run(command, capture_output=True, text=True)
+        try:
+            result = subprocess.run(command, capture_output=True, text=True)
+        except OSError as error:
+            print(f"coverage: cannot run: {error}")
+            return BROKEN
         if result.returncode != 0:
             print(f"coverage: cannot run: {' '.join(command[:3])} failed\n{result.stderr}")
             return BROKEN
