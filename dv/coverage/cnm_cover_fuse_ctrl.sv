@@ -10,9 +10,14 @@ module cnm_cover_fuse_ctrl (
 
 endmodule
 
+// An unknown name in a connection is an error, not a new net
+`default_nettype none
+
 bind cnm_fuse_ctrl cnm_cover_fuse_ctrl u_cover_fuse_ctrl (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_programming(state_r inside {ST_PROG_CRC, ST_PROG_SLOT, ST_PROG_BIT,
                                    ST_VERIFY, ST_SEAL, ST_SEAL_VERIFY})
 );
+
+`default_nettype wire

@@ -10,6 +10,9 @@ module cnm_cover_online_port (
 
 endmodule
 
+// An unknown name in a connection is an error, not a new net
+`default_nettype none
+
 // A functional read of the word whose engine write is waiting
 bind cnm_online_port cnm_cover_online_port u_cover_online_port (
     .i_clk      (i_clk),
@@ -18,3 +21,5 @@ bind cnm_online_port cnm_cover_online_port u_cover_online_port (
                  i_cmd.op_addr == ptr_r && func_go && !i_dat_req.write && func_target &&
                  i_dat_req.addr == ptr_r)
 );
+
+`default_nettype wire

@@ -14,6 +14,9 @@ module cnm_cover_ra (
 
 endmodule
 
+// An unknown name in a connection is an error, not a new net
+`default_nettype none
+
 bind cnm_ra cnm_cover_ra u_cover_ra (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -21,3 +24,5 @@ bind cnm_ra cnm_cover_ra u_cover_ra (
                        i_evt.row >= ((i_type == ARR_DAT) ? cnm_pkg::DAT_ROWS : cnm_pkg::TAG_ROWS)),
     .i_unrepairable   (o_unrep)
 );
+
+`default_nettype wire

@@ -16,6 +16,9 @@ module cnm_cover_recorder (
 
 endmodule
 
+// An unknown name in a connection is an error, not a new net
+`default_nettype none
+
 bind cnm_recorder cnm_cover_recorder u_cover_recorder (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -24,3 +27,5 @@ bind cnm_recorder cnm_cover_recorder u_cover_recorder (
     .i_trigger   (trig_now),
     .i_loss_head (can_write && head.loss)
 );
+
+`default_nettype wire

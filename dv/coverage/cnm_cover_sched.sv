@@ -17,9 +17,14 @@ module cnm_cover_sched (
 
 endmodule
 
+// An unknown name in a connection is an error, not a new net
+`default_nettype none
+
 bind cnm_sched cnm_cover_sched u_cover_sched (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_session_start(o_march_start),
     .i_budget       (6'(budget_q))
 );
+
+`default_nettype wire
