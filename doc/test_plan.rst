@@ -314,7 +314,9 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one harness and
 one ``.sby`` file each, and prints one line per proof with its mode, depth and
-run time. The target fails when a proof fails, ends undecided or cannot run.
+run time. The target fails when a proof fails, ends undecided or cannot run,
+except a proof listed with its reason in ``dv/formal/known.tsv``, which still
+runs and is reported as a known issue.
 Each property is also written as a concurrent assertion at the end of its RTL
 module, so every simulator test checks it too.
 
@@ -395,3 +397,52 @@ five minutes, and runs stopped after more than 10 minutes had no answer, so
 online port's ``a_func_read_last_write``. That a slice finishes within its
 retry bound is checked in simulation only, by the engine's slice bound
 assertion (``a_slice_bound`` in ``cnm_online``).
+
+Coverage
+--------
+
+``make coverage`` merges the Verilator coverage of every passing test run of
+``make test`` (each Verilator model is built with line and user coverage, so
+the test runs themselves give the data) and sums the line and branch figures
+of each module in ``rtl/`` against 90% of lines and 90% of branches. Lines
+are those of the lcov file that ``verilator_coverage --write-info`` writes.
+Branches are the arms of every ``if``, ``case`` and ``?:``, each counted once
+at its place in the source, so the instances and parameter sets of a module
+in both builds count together. Lines that
+cannot be reached are listed with their reason in
+``dv/coverage/exclusions.tsv``, and a module below target gets tests, not
+exclusions. A module or cover point that is below target and listed in
+``dv/coverage/known_gaps.tsv`` is reported as a known issue.
+
+The cover points of the plan are cover properties in the modules
+``dv/coverage/cnm_cover_*.sv``, each bound into the unit where its points
+show. Both simulators compile a cover module into every test that holds its
+unit, and the hit counts are read from the Verilator coverage data. A point counts as hit when at least one passing
+Verilator run reaches it.
+
+========================= ==================================================
+Cover point               Event
+========================= ==================================================
+``snoop_rmw``             A functional read of the word under test on the
+                          online port while the engine's write to that word
+                          is waiting, so the read falls inside its
+                          read-invert-write
+``write_half``            A write hit in the first element of the test pass
+                          after the engine has passed the middle of the way
+``spare_row_fault``       A fail report at a spare row reaching the analysis
+``unrepairable``          The analysis declares an array unrepairable, one
+                          failure past the spares
+``reset_in_program``      ``i_rst_n`` asserted while the fuse controller is
+                          programming or verifying a record
+``wrap_on_freeze``        The record that wraps the record RAM is written in
+                          the cycle the recorder freezes
+``abort_<alg>_e<n>``      A write hit aborting the test pass of a slice in
+                          element n, for every element of the transparent
+                          MATS+, March X, March C- and March B
+``lock_timeout``          A way-lock request ending by its timeout
+``loss_at_trigger``       The trigger firing on the cycle a loss record is
+                          written
+``budget_1``,             A session started under a budget of 1, 16 and 32
+``budget_16``,
+``budget_32``
+========================= ==================================================
