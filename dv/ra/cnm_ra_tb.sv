@@ -1342,16 +1342,18 @@ module cnm_ra_tb;
   endtask
 
   // Exchanges between a column and a spare row under the repeat-run rule.
-  // Cell (30,11) fails in both runs, and rows 31 to 35 fail in column 11 in
-  // one run only, so that run excludes column 11 and the other spares row 30.
+  // Cell (30,11) fails in both runs (unless hard_cell is clear), and rows 31
+  // to 35 fail in column 11 in one run only, so that run excludes column 11
+  // and the other spares row 30.
   task automatic exchange_case(int id, int first_extra, int second_extra, bit wide_row,
-                               string tag, bit expect_col, bit expect_transient);
+                               string tag, bit expect_col, bit expect_transient,
+                               bit hard_cell = 1);
     int l;
     l = lane_of(id);
     map_clear(l, ARR_DAT);
     fused_clear(fused[id]);
     trans_run[l] = 1;
-    add_cell(l, 30, 11);
+    if (hard_cell) add_cell(l, 30, 11);
     if (wide_row) add_cell(l, 30, 40, 1);
     for (int r = first_extra; r < first_extra + 5 && first_extra > 0; r++) add_cell(l, r, 11, 1);
     for (int r = second_extra; r < second_extra + 5 && second_extra > 0; r++) add_cell(l, r, 11, 2);
@@ -1378,6 +1380,8 @@ module cnm_ra_tb;
     exchange_case(17, 0, 31, 0, "row then column", 1, 1);
     exchange_case(18, 0, 31, 1, "two-column row then column", 1, 1);
     exchange_case(19, 31, 40, 0, "same column", 1, 0);
+    // Without a common cell the column still counts as failing in every row
+    exchange_case(16, 31, 40, 0, "same column, different rows", 1, 0, 0);
   endtask
 
   task automatic directed_fused_no_retest();
