@@ -687,6 +687,17 @@ package cnm_fault_pkg;
     activity_on = 1'b0;
   endfunction
 
+  // Operations of one watched array as its macros see them, one per rising
+  // edge at which any of them is enabled, for the online monitor
+  typedef struct {
+    realtime at;
+    int unsigned row;
+    bit write;
+  } array_op_t;
+
+  int watch_id = -1;
+  array_op_t watch_ops[$];
+
   // Entry points of the macro models. They sit in a class so that a
   // simulator that copies functions into every caller builds them once.
   class macro_port;
@@ -756,7 +767,10 @@ package cnm_fault_pkg;
     endfunction
 
     // Any access of a macro of an array at a rising edge
-    static function void note(input macro_map_t map);
+    static function void note(input macro_map_t map, input logic write, input logic [127:0] addr);
+      if (map.mapped && int'(map.id) == watch_id && !$isunknown({write, addr}) && addr < map.rows &&
+          (watch_ops.size() == 0 || watch_ops[$].at != $realtime))
+        watch_ops.push_back('{$realtime, map.row_base + int'(addr), write});
       if (!activity_on || !map.mapped) return;
       if ($realtime != cycle_time) begin
         activity_close_cycle();

@@ -35,7 +35,7 @@ module fakeram_32x46 (
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (ce_in) begin
-      cnm_fault_pkg::macro_port::note(map);
+      cnm_fault_pkg::macro_port::note(map, we_in, 128'(addr_in));
       if (we_in) begin
         mem[addr_in] <= wd_in;
         if (in_package) cnm_fault_pkg::macro_port::write(map, 128'(addr_in), 128'(wd_in), cycle);
