@@ -1,5 +1,5 @@
 `timescale 1ns / 1ps
-// Field build with its models and port scoreboard, instantiated by the field testbenches
+// Field build with its models, monitors and port scoreboard, for the field testbenches
 module cnm_field_harness
   import cnm_pkg::*;
   import cnm_ref_pkg::*;
@@ -56,7 +56,6 @@ module cnm_field_harness
   initial begin
     rst_n = 1'b0;
     bist_on_reset = 1'b1;
-    write_hold = '0;
   end
 
   cnm_mbist_field u_dut (
@@ -134,29 +133,41 @@ module cnm_field_harness
       .o_rsp  (efuse_rsp)
   );
 
-  // Way-lock responder: grants a held request after lock_delay cycles,
-  // never while the bank's lock_deny bit is set
-  int unsigned lock_delay = 4;
-  logic [NUM_BANKS-1:0] lock_deny = '0;
-  int unsigned lock_wait[NUM_BANKS] = '{default: 0};
-  int unsigned lock_grants = 0;
+  cnm_lock_bfm u_lock (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_lock_req  (lock_req),
+      .o_lock_gnt  (lock_gnt),
+      .o_write_hold(write_hold),
+      .i_write_busy(write_busy),
+      .i_dat_req   (dat_req),
+      .i_dat_ready (dat_ready)
+  );
 
-  always @(posedge clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (lock_req[b].req !== 1'b1) begin
-        lock_wait[b] <= 0;
-        lock_gnt[b]  <= 1'b0;
-      end else if (!lock_gnt[b]) begin
-        lock_wait[b] <= lock_wait[b] + 1;
-        if (lock_wait[b] + 1 >= lock_delay && !lock_deny[b]) begin
-          lock_gnt[b] <= 1'b1;
-          lock_grants <= lock_grants + 1;
-        end
-      end
+  cnm_online_monitor u_mon (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_dat_req  (dat_req),
+      .i_dat_ready(dat_ready),
+      .i_lock_req (lock_req)
+  );
+
+  // Monitor reactions, posted at the falling edge at which they arise
+  logic [DAT_BITS-1:0] reaction_word = '0;
+
+  always @(negedge clk) begin
+    txn_t txn;
+    u_mon.step();
+    while (u_mon.snoop_posts.size() != 0) begin
+      txn = u_cache.new_txn(PORT_DAT, u_mon.watch_bank, 1'b0, u_mon.watch_way,
+                            u_mon.snoop_posts.pop_front(), '0);
+      txn.snoop = 1'b1;
+      void'(u_cache.post(txn));
     end
+    while (u_mon.write_posts.size() != 0)
+      void'(u_cache.post(u_cache.new_txn(PORT_DAT, u_mon.watch_bank, 1'b1, u_mon.watch_way,
+                                         u_mon.write_posts.pop_front(), reaction_word)));
   end
-
-  initial lock_gnt = '0;
 
   // Test bookkeeping
   string test_name = "field";
@@ -169,6 +180,11 @@ module cnm_field_harness
   int unsigned writes_taken = 0;
   int unsigned read_errors = 0;
 
+  // Checks of the online tests only, because offline runs hold the ports
+  bit online_checks = 1'b0;
+
+  initial u_apb.log_enable = 1'b0;
+
   function automatic void fail(input string msg);
     errors++;
     $display("ERROR: %s [%0t]: %s", test_name, $realtime, msg);
@@ -180,12 +196,12 @@ module cnm_field_harness
 
   task automatic finish_test();
     int unsigned total;
+    while (u_cache.completed.size() != 0) score(u_cache.completed.pop_front());
     total = errors + u_tap.error_count + u_apb.error_count + u_evt.error_count +
-        u_cache.violations + read_errors;
+        u_cache.violations + u_lock.violations + read_errors;
     finished = 1'b1;
-    note($sformatf(
-         "%0d reads checked, %0d not judged, %0d writes", reads_checked, reads_unknown, writes_taken
-         ));
+    note($sformatf("%0d reads checked, %0d not judged, %0d writes, %0d lock grants, %0d cycles",
+                   reads_checked, reads_unknown, writes_taken, u_lock.grants, cycle));
     if (total == 0) begin
       $display("PASS %s", test_name);
     end else begin
@@ -207,8 +223,14 @@ module cnm_field_harness
   // Port scoreboard
   // Completed requests of the cache BFM, judged in the order they were
   // taken. Reads of an array whose faults the model cannot vouch for are
-  // counted but not judged.
+  // counted but not judged, and so are reads of a word that an injected
+  // fault may have damaged (stale) until its next write.
   bit judged[NUM_ARRAYS];
+  bit stale[int];
+
+  function automatic void mark_stale(input int id, input int rows[$]);
+    foreach (rows[i]) stale[func_key(id, rows[i])] = 1'b1;
+  endfunction
 
   initial for (int id = 0; id < NUM_ARRAYS; id++) judged[id] = 1'b1;
 
@@ -229,7 +251,8 @@ module cnm_field_harness
 
   function automatic void judge_read(input int id, input int row, input logic [DAT_BITS-1:0] got);
     logic [DAT_BITS-1:0] want;
-    if (!func_read(id, row, want) || !judged[id] || escaped_row[id][row]) begin
+    if (!func_read(id, row, want) || !judged[id] || escaped_row[id][row] ||
+        stale.exists(func_key(id, row))) begin
       reads_unknown++;
       return;
     end
@@ -258,6 +281,8 @@ module cnm_field_harness
     if (txn.write) begin
       if (txn.port == PORT_DAT) begin
         func_write(array_of(txn, 0), txn.addr, txn.wdata);
+        if (stale.exists(func_key(array_of(txn, 0), txn.addr)))
+          stale.delete(func_key(array_of(txn, 0), txn.addr));
       end else begin
         strobe = txn.raw_strobe ? txn.strobe[TAGS_PER_BANK-1:0] : TAGS_PER_BANK'(1) << txn.target;
         // two or more strobes write nothing
@@ -472,6 +497,7 @@ module cnm_field_harness
     fuse_load(slots);
     clear_results();
     func_power_on();
+    stale.delete();
     cnm_fault_pkg::commit();
     for (int id = 0; id < NUM_ARRAYS; id++) begin
       judged[id] = 1'b1;
@@ -532,6 +558,54 @@ module cnm_field_harness
     poweron_cycles = int'(ready_cycle - release_cycle);
     note($sformatf("%s: func_ready after %0d cycles", label, poweron_cycles));
     @(negedge clk);
+  endtask
+
+  // Register access over the APB, one process for every transfer
+  bit reg_req_write;
+  logic [REG_ADDR_W-1:0] reg_req_addr;
+  logic [31:0] reg_req_data;
+  logic [31:0] reg_rsp_data;
+  int unsigned reg_posted = 0;
+  int unsigned reg_served = 0;
+  semaphore reg_lock = new(1);
+
+  initial begin
+    forever begin
+      wait (reg_posted != reg_served);
+      if (reg_req_write) u_apb.write_check(reg_req_addr, reg_req_data, 1'b0);
+      else u_apb.read_check(reg_req_addr, reg_rsp_data, 1'b0);
+      reg_served = reg_posted;
+    end
+  end
+
+  task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
+    reg_lock.get(1);
+    reg_req_write = write;
+    reg_req_addr = addr;
+    reg_req_data = wdata;
+    reg_posted++;
+    wait (reg_served == reg_posted);
+    rdata = reg_rsp_data;
+    reg_lock.put(1);
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    reg_access(1'b1, addr, data, unused);
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    reg_access(1'b0, addr, '0, data);
+  endtask
+
+  task automatic read_image(input int id, output img_entry_t entry);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    reg_write(REG_SEL, 32'(id));
+    reg_read(REG_IMAGE_LO, lo);
+    reg_read(REG_IMAGE_HI, hi);
+    entry = img_entry_t'({hi, lo});
   endtask
 
   // Result and image entries of a list of arrays, read over the APB. The
@@ -613,15 +687,27 @@ module cnm_field_harness
   assert property (p_known_outputs)
   else fail("a control output is unknown out of reset");
 
-  // The way of a lock request holds while the request does
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lock
-    a_lock_way_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) lock_req[b].req && $past(
-        lock_req[b].req
-    ) |-> $stable(
-        lock_req[b].way
-    ))
-    else fail($sformatf("bank %0d lock way changed while requested", b));
+  property p_no_lock_in_reset;
+    @(posedge clk) !rst_n |=> !$isunknown(lock_req) && lock_req == '0;
+  endproperty
+  a_no_lock_in_reset :
+  assert property (p_no_lock_in_reset)
+  else fail("a lock request is up in the cycle after a reset cycle");
+
+  // Online test never stalls the tag and snoop-filter ports
+  property p_tag_sf_ready;
+    @(posedge clk) online_checks && rst_n && func_ready |-> tag_ready == '1 && sf_ready == '1;
+  endproperty
+  a_tag_sf_ready :
+  assert property (p_tag_sf_ready)
+  else fail("a tag or snoop-filter port is not ready after func_ready");
+
+  // The online engine takes at most one cycle in a row from a waiting request
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_port
+    a_one_cycle_stall :
+    assert property (@(posedge clk) disable iff (!online_checks || !rst_n || !func_ready)
+                     dat_req[b].valid && !dat_ready[b] |=> dat_ready[b] || !func_ready)
+    else fail($sformatf("bank %0d data port held a request for two cycles in a row", b));
   end
 
 endmodule
