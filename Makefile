@@ -145,3 +145,11 @@ snoop-latency:
 	grep -h '^snoop-latency:' $(BUILD_DIR)/snoop-latency/online_snoop_latency/sim.log \
 	  || echo "snoop-latency: no figure, the test did not get that far"; \
 	exit $$status
+
+# Online test of all 128 data arrays, for a release
+.PHONY: online-all
+
+online-all:
+	python3 scripts/run_tests.py --tests 'dv/field/release_tests.txt' --build $(BUILD_DIR)/online-all \
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+	  --results $(BUILD_DIR)/online-all/results.tsv
