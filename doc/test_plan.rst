@@ -198,9 +198,12 @@ Test                     What it shows
 online_clean             March C- over two ways under traffic, then MATS+, March X and
                          March B: no log entry, no interrupt, images unchanged, every
                          word true afterwards, no lock without a write hit
-online_clean_all         MATS+ over all 128 data arrays with reads of one way per bank:
-                         128 slices, no log entry. It runs far longer than the
-                         others.
+online_clean_banks       MATS+ over one array per bank (way 5 * bank mod 16, which
+                         takes every value of way mod 4 and of way div 4) with reads
+                         of every way: no log entry
+online_clean_all         The same over all 128 data arrays. It runs far longer than
+                         the others, so it is left out of CI and run for a release
+                         by ``make online-all``.
 online_stuck_at          A stuck-at cell found, located, repaired and clean on the
                          next slice
 online_transition        Cells that cannot fall and cannot rise (R13)
@@ -215,11 +218,12 @@ online_respare           A fused spare fails in the field: soft repair to anothe
 online_no_spare          Every spare in use: logged unrepairable, image unchanged
 online_repair_traffic    Soft repair in way 5 while the other ways carry traffic, and
                          way 7's fused row and column untouched (R18)
-online_write_half        A write hit about halfway through the first element, and
+online_write_half        A write hit taken with exactly words 0 to 255 inverted, and
                          writes on both sides of the restore pointer
 online_march_b           March B with write hits swept over the first words and snoops
                          of those words in every free cycle (R1)
-online_snoop_rmw         Snoops of six words throughout a March C- slice
+online_snoop_rmw         Snoops of six words, each between the engine's read of the
+                         word and its write, in every element of a March C- slice
 online_lock_writes       Continuous writes to the way: each slice ends through the
                          lock (R10)
 online_reset_clk         ``i_rst_n`` in mid-slice with traffic, a request waiting from
@@ -232,10 +236,19 @@ online_snoop_latency     Snoops of the way under test and of another way, during
                          snoop and fails above 8. ``make snoop-latency`` runs it.
 ======================== ==============================================================
 
-The engine's position inside a slice is not visible at the pins, so write
-hits and snoops are placed by time from the polled engine state, not on a
-given operation. The sweep of ``online_march_b`` is meant to land between
-every pair of operations on the first words, but no test proves that it does.
+The engine's position inside a slice is not visible at the ports, so a
+monitor (``dv/bfm/cnm_online_monitor.sv``) watches the macros of the array
+under test. An operation at a rising edge at which the bank's data port took
+no request is the engine's. Three corner cases are steered by it and fail
+when it does not see them happen. ``online_snoop_rmw`` posts a snoop whenever
+the engine reads one of its words and counts the snoops that land before the
+engine's next operation, a write of that word. ``online_write_half`` posts
+its write hit when the 256th word is inverted and checks that exactly words 0
+to 255 are inverted when the port takes it. ``online_cx_inflight_write``
+checks that a write to the way is on the port in the cycle ``o_lock_req``
+rises, stops its writes once it sees the request, and expects one abort. The
+sweep of ``online_march_b`` still places its hits by time, and no test proves
+that it lands between every pair of operations on the first words.
 
 Cases of the design review
 --------------------------
