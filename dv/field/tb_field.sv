@@ -32,6 +32,17 @@ module tb_field;
   longint rec_origin;
   coh_evt_t idle_events[NUM_BANKS];
 
+  // Queues of the testbench change only in its own functions, which the
+  // simulator's random start state needs
+  function automatic void rec_log(input rec_action_t action);
+    rec_actions.push_back(action);
+  endfunction
+
+  function automatic void rec_clear();
+    rec_actions.delete();
+    u_harness.u_evt.log.delete();
+  endfunction
+
   // Test steps and tests, as static methods of a class so that Verilator
   // builds each body once instead of inlining it at every call
   class field_tests;
@@ -696,15 +707,14 @@ module tb_field;
       action.last  = txn.end_cycle;
       action.addr  = addr;
       action.data  = data;
-      rec_actions.push_back(action);
+      rec_log(action);
     endtask
 
     // A reset of the clk domain without BIST, from which the model starts
     static task rec_power_on();
       u_harness.power_on(1'b0, "power-on");
       rec_origin = u_harness.release_cycle;
-      rec_actions.delete();
-      u_harness.u_evt.log.delete();
+      rec_clear();
       for (int b = 0; b < NUM_BANKS; b++) idle_events[b] = '0;
     endtask
 
