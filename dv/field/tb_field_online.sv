@@ -1132,7 +1132,8 @@ module tb_field_online;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "online_clean";
     u_h.test_name = test_name;
     u_h.online_checks = 1'b1;
-    // after the models' own time-zero setup
+    // The TAP starts from a random state, so it is reset before its first TCK edge
+    u_h.tap_reset();
     @(negedge u_h.clk);
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
