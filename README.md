@@ -94,6 +94,7 @@ make repair-maps         # 10,000 seeded fault maps of the analysis
 make mutants             # planted-bug runs of dv/mutants/mutants.tsv
 make model               # Murphi models of the way lock (rumur), not in CI
 make snoop-latency       # cycles that online test adds to a snoop (one test of make test)
+make online-all          # online pass over all 128 data arrays, for a release
 ```
 
 The commands of the team's synthesis, layout, simulation and equivalence
@@ -158,14 +159,19 @@ have not been run.
   keeps no first-run cells of the excluded column. The row is repaired but
   gets no fuse record, so a later power-on without BIST uses the failing
   cell.
-- The online top-level tests (`dv/field/tb_field_online.sv`) run in the
-  simulator only: their testbench did not build in Verilator within the
-  test time-out, so line and branch coverage of them will need that fixed.
-  `online_clean_all` (a slice on every data array) alone takes about 21
-  minutes of CI.
-- In a top-level online test, whether a write hit or snoop lands between a
-  given pair of engine operations is placed by time, not observed, and no
-  write was ever in flight when a lock request rose in the lock tests.
+- The online top-level testbench builds in Verilator now, but only the
+  online tests listed `both` in `dv/field/tests.txt` have been run there.
+  The others run in the simulator only until their Verilator runs are
+  checked.
+- `online_clean_all` (a slice on every data array, about 21 minutes) is left
+  out of CI and run by `make online-all`. CI runs `online_clean_banks`, one
+  array per bank.
+- The online monitor at the macros sees a snoop inside a read-invert-write,
+  a write hit with exactly half the way inverted and a write on the port
+  when a lock request rises. That write is taken in the cycle the request
+  rises, because the cache controller model commits only the request it
+  presents, so no test has a write land after that cycle and before the
+  grant. The write hits of `online_march_b` are still placed by time.
 - A functional read returns the last functional write only for words the
   engine holds. A coupling or address-decoder fault that damages another
   word is found and repaired, but that word's data is lost; the online
@@ -208,5 +214,4 @@ have not been run.
   argument, not a tool proof.
 - CI takes longer than its ten-minute aim: a local `.ci/run` took 33 minutes
   on an 8-core machine, mostly the Verilator builds, the top-level tests of
-  both builds (`online_clean_all` alone about 21 minutes) and the mutant
-  run.
+  both builds and the mutant run.
