@@ -174,3 +174,11 @@ FORMAL_TIMEOUT ?= 300
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT)
+
+# Online test of all 128 data arrays, for a release
+.PHONY: online-all
+
+online-all:
+	python3 scripts/run_tests.py --tests 'dv/field/release_tests.txt' --build $(BUILD_DIR)/online-all \
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+	  --results $(BUILD_DIR)/online-all/results.tsv
