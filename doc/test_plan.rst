@@ -148,6 +148,14 @@ top_shared_lane           Two arrays of one lane (bank 0 ways 3 and 7), each wit
 top_transient             Faults in the first run only, in the retest only, and beside
                           a hard fault: the transient and hard flags, fuse records for
                           the hard rows only, and a power-on from those fuses (R2)
+top_transient_column      A hard cell under a column excluded in the first run only,
+                          repaired by a spare row in the retest: the row is the fuse
+                          candidate and the array is transient
+top_transient_row_column  The reverse: a spare row in the first run, the column in the
+                          retest, which covers the hard cell and is the only candidate
+top_transient_same_column Both runs exclude one column, once with a cell failing in
+                          both (a hard column) and once with none (a transient column,
+                          no record); then programming and a power-on without BIST
 top_r19_retest            Failing arrays at session positions 0 and 33 at budget 16,
                           each retested right after its own session (R19)
 top_r19_overflow          Lane overflow at positions 0 and 64 (both lane 0), rerun in

@@ -1358,6 +1358,109 @@ module tb_top;
     report_traffic("traffic");
   endtask
 
+  // Fuse programming of the candidates that the model expects from the
+  // image entries, then a power-on without BIST and traffic on the fault rows
+  task automatic program_and_restart(input int ids[$], input int want_count, input string label);
+    int count;
+    logic [31:0] data;
+    logic [31:0] expected[NUM_FUSE_RECORDS];
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    read_array_list(ids, results, images);
+    count = program_records(images, expected);
+    if (count != want_count)
+      fail($sformatf("%s: %0d fuse candidates, expected %0d", label, count, want_count));
+    reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
+    wait_status(ST_FUSE_DONE, 1'b1, 400, {label, " programming"});
+    reg_read(REG_FUSE, data);
+    if (int'(data[7:0]) != count || data[15:8] != 0)
+      fail($sformatf("%s: FUSE %08h after programming", label, data));
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) begin
+      if (s < count && !record_matches(u_efuse.peek(s), expected[s]))
+        fail($sformatf("%s: fuse slot %0d holds %08h, expected %08h", label, s, u_efuse.peek(s),
+                       expected[s]));
+      if (s >= count && u_efuse.peek(s) != '0)
+        fail($sformatf("%s: fuse slot %0d written", label, s));
+    end
+
+    power_on(1'b0, {label, " fuses without BIST"});
+    check_status_after_power_on(1'b0, {label, " fuses without BIST"});
+    check_array_list(ids, {label, " fuses without BIST"});
+    traffic_on(ids);
+    report_traffic("traffic");
+  endtask
+
+  // The reverse of top_transient_column. Row 30 of array 46 fails in both
+  // runs, alone in the first run, so that run takes a spare row. Rows 31 to
+  // 35 of the same column fail in the retest only, which then needs the
+  // column. The kept column covers the hard cell and is the fuse candidate,
+  // and the dropped spare row makes the array transient.
+  task automatic test_transient_row_column();
+    int ids[$];
+    logic [31:0] data;
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    stuck_at(46, 30, 11, 1'b1);
+    for (int row = 31; row <= 35; row++) windowed(46, row, 11, 1, 6, 11);
+    ids = '{46};
+
+    power_on(1'b1, "row then column");
+    check_status_after_power_on(1'b1, "row then column");
+    check_array_list(ids, "row then column");
+    if (!retested[46]) fail("model: array 46 needs no retest");
+    reg_read(REG_STATUS, data);
+    if (!data[ST_TRANSIENT]) fail($sformatf("STATUS %08h without TRANSIENT", data));
+
+    // Independently of the model: the column is kept as a candidate, no spare row
+    read_array_list(ids, results, images);
+    if (!results[46].hard || !results[46].transient || results[46].rows_used != 0 ||
+        !results[46].spio_used || !images[46].col.valid || images[46].col.idx != 11 ||
+        !images[46].col.cand)
+      fail($sformatf("first-run row replaced by a hard column: result %08h image %016h",
+                     results[46], images[46]));
+    program_and_restart(ids, 1, "row then column");
+  endtask
+
+  // Both runs exclude column 11. In array 47 the two runs share the failing
+  // cell of row 30, so the column is hard. In array 62 they share no cell,
+  // so the column stays in the repair as a transient and no record is made.
+  task automatic test_transient_same_column();
+    int ids[$];
+    logic [31:0] data;
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    cnm_fault_pkg::clear_all_faults();
+    u_efuse.erase_all();
+    stuck_at(47, 30, 11, 1'b1);
+    for (int row = 31; row <= 35; row++) windowed(47, row, 11, 1, 0, 6);
+    for (int row = 40; row <= 44; row++) windowed(47, row, 11, 1, 6, 11);
+    for (int row = 31; row <= 35; row++) windowed(62, row, 11, 1, 0, 6);
+    for (int row = 40; row <= 44; row++) windowed(62, row, 11, 1, 6, 11);
+    ids = '{47, 62};
+
+    power_on(1'b1, "same column");
+    check_status_after_power_on(1'b1, "same column");
+    check_array_list(ids, "same column");
+    foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
+    reg_read(REG_STATUS, data);
+    if (!data[ST_TRANSIENT]) fail($sformatf("STATUS %08h without TRANSIENT", data));
+
+    read_array_list(ids, results, images);
+    if (!results[47].hard || results[47].transient || results[47].rows_used != 0 ||
+        !results[47].spio_used || !images[47].col.valid || images[47].col.idx != 11 ||
+        !images[47].col.cand)
+      fail($sformatf("column with a hard cell in both runs: result %08h image %016h",
+                     results[47], images[47]));
+    if (results[62].hard || !results[62].transient || results[62].rows_used != 0 ||
+        !results[62].spio_used || !images[62].col.valid || images[62].col.idx != 11 ||
+        images[62].col.cand)
+      fail($sformatf("column without a common cell: result %08h image %016h", results[62],
+                     images[62]));
+    program_and_restart(ids, 1, "same column");
+  endtask
+
   // Retests at budget 16 of the arrays at session positions 0 and 33
   // (bank 0 ways 0 and 5, lanes 0 and 1), each right after its own session
   task automatic test_r19_retest();
@@ -1561,6 +1664,8 @@ module tb_top;
       "top_shared_lane": test_shared_lane();
       "top_transient": test_transient();
       "top_transient_column": test_transient_column();
+      "top_transient_row_column": test_transient_row_column();
+      "top_transient_same_column": test_transient_same_column();
       "top_r19_retest": test_r19_retest();
       "top_r19_overflow": test_r19_overflow();
       "top_overflow_pairs": test_overflow_pairs();
