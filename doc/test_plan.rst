@@ -242,6 +242,19 @@ online_reset_clk         ``i_rst_n`` in mid-slice with traffic, a request waitin
                          the first cycle after the reset, then a clean slice
 online_reset_tap         ``i_trst_n`` in mid-slice, with no effect on the slice
 online_cx_*              The directed cases of the protocol models listed below
+field_repair_no_spare    Every free spare row faulty, once for a row on no spare and
+                         once for a row on a fused spare that fails: ``UNREPAIRABLE``,
+                         the collar's loads one by one and its final entries against
+                         the image entry, and every word of the way read back
+field_fuse_vs_repair     FUSE_PROG before a soft repair takes the image, after its
+                         collar load, and at offsets from a point seen at the macro
+                         models halved until p = g and p = g - 1 are both hit: which
+                         side goes first, the records appended, the image, and a
+                         power-on from the records
+field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the test
+                         pass of a March C- slice: ports up until the slice has ended,
+                         no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
+                         read back word by word
 online_snoop_latency     Snoops of the way under test and of another way, during
                          slices, restores and locked slices at ``ONL_STARVE`` 1 and 4.
                          Prints the largest number of cycles the online test adds to a
