@@ -244,6 +244,8 @@ module tb_field_repair;
     judged = u_h.reads_checked;
     for (int r = 0; r < DAT_ROWS; r++) post_read(id, r);
     u_h.u_cache.wait_idle();
+    // the scoreboard takes the last completion at the next falling edge
+    cycles(2);
     if (u_h.reads_checked - judged != DAT_ROWS)
       fail($sformatf("array %0d: %0d of %0d reads judged", id, u_h.reads_checked - judged,
                      DAT_ROWS));
