@@ -163,7 +163,8 @@ top_transient_row_column  The reverse: a spare row in the first run, the column 
                           retest, which covers the hard cell and is the only candidate
 top_transient_same_column Both runs exclude one column, once with a cell failing in
                           both (a hard column) and once with none (a transient column,
-                          no record); then programming and a power-on without BIST
+                          no record), and a row with two other bits failing in each run
+                          (hard by row); then programming and a power-on without BIST
 top_r19_retest            Failing arrays at session positions 0 and 33 at budget 16,
                           each retested right after its own session (R19)
 top_r19_overflow          Lane overflow at positions 0 and 64 (both lane 0), rerun in

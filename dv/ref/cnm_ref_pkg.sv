@@ -810,6 +810,24 @@ package cnm_ref_pkg;
     return 1;
   endfunction
 
+  // A spare row allocation is hard when it covers a cell that failed in both
+  // runs. A row that needed a spare at once in either run (two or more
+  // failing main bits) is compared per row instead: it is hard when it failed
+  // in both runs.
+  function automatic bit must_repair_row(input int id, input bit [MAX_PHYS_BITS-1:0] cells);
+    int count;
+    count = 0;
+    for (int j = 0; j < main_bits(id); j++) if (cells[j]) count++;
+    return count >= 2;
+  endfunction
+
+  function automatic bit row_hard(input int id, input int r);
+    if (hard_map[id][r] != '0) return 1;
+    if (!retested[id]) return 0;
+    if (!must_repair_row(id, first_map[id][r]) && !must_repair_row(id, fail_map[id][r])) return 0;
+    return first_map[id][r] != '0 && fail_map[id][r] != '0;
+  endfunction
+
   // Check of one array's result and image entry against the failing cells.
   // Returns an empty string when they agree. Spare indices are free, so the
   // image is judged by validity, cost and the rows it holds.
@@ -906,7 +924,7 @@ package cnm_ref_pkg;
         if (!(start.spare[s].valid && start.spare[s].fused && !start.retired[s])) begin
           // new allocation
           if (dut.spare[s].fused) return $sformatf("new spare %0d marked fused", s);
-          expect_cand = first_unrepairable || (hard_map[id][dut.spare[s].row] != '0);
+          expect_cand = first_unrepairable || row_hard(id, int'(dut.spare[s].row));
           if (dut.spare[s].cand != expect_cand)
             return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand, expect_cand);
           if (expect_cand) any_cand = 1;

@@ -1426,6 +1426,8 @@ module tb_top;
   // Both runs exclude column 11. In array 47 the two runs share the failing
   // cell of row 30, so the column is hard. In array 62 they share no cell,
   // so the column stays in the repair as a transient and no record is made.
+  // Row 50 of array 63 needs a spare at once in both runs, with other bits
+  // each time, and is compared per row, so its spare is hard.
   task automatic test_transient_same_column();
     int ids[$];
     logic [31:0] data;
@@ -1438,7 +1440,11 @@ module tb_top;
     for (int row = 40; row <= 44; row++) windowed(47, row, 11, 1, 6, 11);
     for (int row = 31; row <= 35; row++) windowed(62, row, 11, 1, 0, 6);
     for (int row = 40; row <= 44; row++) windowed(62, row, 11, 1, 6, 11);
-    ids = '{47, 62};
+    windowed(63, 50, 3, 1, 0, 6);
+    windowed(63, 50, 4, 1, 0, 6);
+    windowed(63, 50, 5, 1, 6, 11);
+    windowed(63, 50, 6, 1, 6, 11);
+    ids = '{47, 62, 63};
 
     power_on(1'b1, "same column");
     check_status_after_power_on(1'b1, "same column");
@@ -1458,7 +1464,11 @@ module tb_top;
         images[62].col.cand)
       fail($sformatf("column without a common cell: result %08h image %016h", results[62],
                      images[62]));
-    program_and_restart(ids, 1, "same column");
+    if (!results[63].hard || results[63].transient || results[63].rows_used != 1 ||
+        results[63].spio_used)
+      fail($sformatf("row with other bits failing in each run: result %08h image %016h",
+                     results[63], images[63]));
+    program_and_restart(ids, 2, "same column");
   endtask
 
   // Retests at budget 16 of the arrays at session positions 0 and 33
