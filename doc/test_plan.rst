@@ -161,10 +161,10 @@ top_transient_column      A hard cell under a column excluded in the first run o
                           candidate and the array is transient
 top_transient_row_column  The reverse: a spare row in the first run, the column in the
                           retest, which covers the hard cell and is the only candidate
-top_transient_same_column Both runs exclude one column, once with a cell failing in
-                          both (a hard column) and once with none (a transient column,
-                          no record), and a row with two other bits failing in each run
-                          (hard by row); then programming and a power-on without BIST
+top_transient_same_column Both runs exclude one new column, with and without a cell
+                          failing in both, and a row failing in two other columns in
+                          each run: all three hard, none transient; then programming and
+                          a power-on without BIST
 top_r19_retest            Failing arrays at session positions 0 and 33 at budget 16,
                           each retested right after its own session (R19)
 top_r19_overflow          Lane overflow at positions 0 and 64 (both lane 0), rerun in

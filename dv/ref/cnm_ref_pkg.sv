@@ -810,22 +810,41 @@ package cnm_ref_pkg;
     return 1;
   endfunction
 
-  // A spare row allocation is hard when it covers a cell that failed in both
-  // runs. A row that needed a spare at once in either run (two or more
-  // failing main bits) is compared per row instead: it is hard when it failed
-  // in both runs.
-  function automatic bit must_repair_row(input int id, input bit [MAX_PHYS_BITS-1:0] cells);
+  // Cells that a run counts as failing for the repeat-run rule: the cells
+  // that failed, every cell of a row that failed in two or more columns, and
+  // every cell of a new excluded column. A row that failed in the excluded
+  // column and one other column may count either way, whole with `loose`.
+  // Cells that the fused repair takes out of use take no part.
+  function automatic bit multi_column(input int id, input bit [MAX_PHYS_BITS-1:0] cells);
     int count;
     count = 0;
-    for (int j = 0; j < main_bits(id); j++) if (cells[j]) count++;
+    for (int j = 0; j < array_bits(id); j++) if (cells[j]) count++;
     return count >= 2;
   endfunction
 
-  function automatic bit row_hard(input int id, input int r);
-    if (hard_map[id][r] != '0) return 1;
-    if (!retested[id]) return 0;
-    if (!must_repair_row(id, first_map[id][r]) && !must_repair_row(id, fail_map[id][r])) return 0;
-    return first_map[id][r] != '0 && fail_map[id][r] != '0;
+  function automatic void counted_cells(input int id, input img_entry_t start, input bit first,
+                                        input int excluded, input bit new_column,
+                                        input bit loose,
+                                        output bit [MAX_PHYS_BITS-1:0] cells[DAT_PHYS_ROWS]);
+    int rows;
+    int count;
+    bit [MAX_PHYS_BITS-1:0] row;
+    rows = logical_rows(id);
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) cells[r] = '0;
+    for (int r = 0; r < array_rows(id); r++) begin
+      row = run_row(id, r, first);
+      count = 0;
+      for (int j = 0; j < array_bits(id); j++) if (row[j]) count++;
+      if (count >= 2 && (loose || count > 2 || !row[excluded])) cells[r] = width_mask(id);
+      else cells[r] = row;
+      if (new_column) cells[r][excluded] = 1'b1;
+    end
+    for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+      if (start.retired[s]) cells[rows+s] = '0;
+      else if (start.spare[s].valid && start.spare[s].fused) cells[start.spare[s].row] = '0;
+    end
+    if (start.col.valid && start.col.fused)
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) cells[r][start.col.idx] = 1'b0;
   endfunction
 
   // Check of one array's result and image entry against the failing cells.
@@ -850,6 +869,12 @@ package cnm_ref_pkg;
     int first_column;
     bit spio_fail;
     logic [NUM_SPARE_ROWS-1:0] spare_bad;
+    bit [MAX_PHYS_BITS-1:0] first_cells[2][DAT_PHYS_ROWS];
+    bit [MAX_PHYS_BITS-1:0] kept_cells[2][DAT_PHYS_ROWS];
+    bit hard_either[2];
+    bit replaced;
+    bit fused_col;
+    int r;
     start = img_start[id];
     rows = logical_rows(id);
     width = main_bits(id);
@@ -891,6 +916,15 @@ package cnm_ref_pkg;
     included = width_mask(id);
     included[c] = 1'b0;
 
+    // what each run counts as failing, both ways for the rows that may go either way
+    fused_col = start.col.valid && start.col.fused;
+    if (!retested[id] || ra_preferred(id, start, 1, first_column) < 0) first_column = width;
+    for (int l = 0; l < 2; l++) begin
+      counted_cells(id, start, 1, first_column, first_column != width && !fused_col, l[0],
+                    first_cells[l]);
+      counted_cells(id, start, 0, c, col_used && !fused_col, l[0], kept_cells[l]);
+    end
+
     // spare rows in use
     for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
     in_use = 0;
@@ -924,7 +958,19 @@ package cnm_ref_pkg;
         if (!(start.spare[s].valid && start.spare[s].fused && !start.retired[s])) begin
           // new allocation
           if (dut.spare[s].fused) return $sformatf("new spare %0d marked fused", s);
-          expect_cand = first_unrepairable || row_hard(id, int'(dut.spare[s].row));
+          // a hard cell of the row outside the kept excluded column, or the
+          // row of a fused spare retired now
+          r = int'(dut.spare[s].row);
+          replaced = 0;
+          for (int f = 0; f < NUM_SPARE_ROWS; f++)
+            if (start.spare[f].valid && start.spare[f].fused && !start.retired[f] &&
+                int'(start.spare[f].row) == r && dut.retired[f])
+              replaced = 1;
+          for (int l = 0; l < 2; l++)
+            hard_either[l] = ((first_cells[l][r] & kept_cells[l][r] & included) != '0);
+          expect_cand = first_unrepairable || replaced || hard_either[0];
+          if (!first_unrepairable && !replaced && hard_either[0] != hard_either[1])
+            expect_cand = dut.spare[s].cand;
           if (dut.spare[s].cand != expect_cand)
             return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand, expect_cand);
           if (expect_cand) any_cand = 1;
@@ -938,8 +984,21 @@ package cnm_ref_pkg;
 
     // new column entry
     if (col_used && !(start.col.valid && start.col.fused)) begin
-      expect_cand = first_unrepairable;
-      for (int r = 0; r < array_rows(id); r++) if (hard_map[id][r][c]) expect_cand = 1;
+      // a hard cell in the column. A first-run row that failed in two or
+      // more columns is left out when the kept repair spares it or leaves
+      // its spare row unused.
+      for (int l = 0; l < 2; l++) begin
+        hard_either[l] = 0;
+        for (int q = 0; q < array_rows(id); q++) begin
+          if (multi_column(id, first_map[id][q]) &&
+              ((q < rows && held[q]) ||
+               (q >= rows && !(dut.spare[q-rows].valid && !dut.retired[q-rows]))))
+            continue;
+          if (first_cells[l][q][c] && kept_cells[l][q][c]) hard_either[l] = 1;
+        end
+      end
+      expect_cand = first_unrepairable || hard_either[0];
+      if (!first_unrepairable && hard_either[0] != hard_either[1]) expect_cand = dut.col.cand;
       if (dut.col.fused) return "new column marked fused";
       if (dut.col.cand != expect_cand)
         return $sformatf("column cand=%0d expected %0d", dut.col.cand, expect_cand);

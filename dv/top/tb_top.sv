@@ -1423,11 +1423,11 @@ module tb_top;
     program_and_restart(ids, 1, "row then column");
   endtask
 
-  // Both runs exclude column 11. In array 47 the two runs share the failing
-  // cell of row 30, so the column is hard. In array 62 they share no cell,
-  // so the column stays in the repair as a transient and no record is made.
-  // Row 50 of array 63 needs a spare at once in both runs, with other bits
-  // each time, and is compared per row, so its spare is hard.
+  // Both runs exclude column 11 as a new column, so each run counts every
+  // cell of it as failing and the column is hard, in array 47 with a cell
+  // that fails in both runs and in array 62 without one. Row 50 of array 63
+  // fails in two columns in each run, other ones each time, so both runs
+  // count the whole row and its spare is hard.
   task automatic test_transient_same_column();
     int ids[$];
     logic [31:0] data;
@@ -1450,8 +1450,6 @@ module tb_top;
     check_status_after_power_on(1'b1, "same column");
     check_array_list(ids, "same column");
     foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
-    reg_read(REG_STATUS, data);
-    if (!data[ST_TRANSIENT]) fail($sformatf("STATUS %08h without TRANSIENT", data));
 
     read_array_list(ids, results, images);
     if (!results[47].hard || results[47].transient || results[47].rows_used != 0 ||
@@ -1459,16 +1457,16 @@ module tb_top;
         !images[47].col.cand)
       fail($sformatf("column with a hard cell in both runs: result %08h image %016h",
                      results[47], images[47]));
-    if (results[62].hard || !results[62].transient || results[62].rows_used != 0 ||
+    if (!results[62].hard || results[62].transient || results[62].rows_used != 0 ||
         !results[62].spio_used || !images[62].col.valid || images[62].col.idx != 11 ||
-        images[62].col.cand)
+        !images[62].col.cand)
       fail($sformatf("column without a common cell: result %08h image %016h", results[62],
                      images[62]));
     if (!results[63].hard || results[63].transient || results[63].rows_used != 1 ||
         results[63].spio_used)
       fail($sformatf("row with other bits failing in each run: result %08h image %016h",
                      results[63], images[63]));
-    program_and_restart(ids, 2, "same column");
+    program_and_restart(ids, 3, "same column");
   endtask
 
   // Retests at budget 16 of the arrays at session positions 0 and 33
