@@ -397,6 +397,7 @@ module tb_field_repair;
     int id;
     bit programmed;  // a FUSE_PROG was written
     bit prog_first;  // FUSE_DONE came before the collar load
+    bit waited;  // seen in state 9 while FUSE_BUSY was 1
     longint unsigned anchor;
     longint unsigned p;
     longint unsigned load;
@@ -449,6 +450,7 @@ module tb_field_repair;
     logic [31:0] pre_recs[NUM_FUSE_RECORDS];
     logic [31:0] post_recs[NUM_FUSE_RECORDS];
     logic [31:0] status;
+    logic [31:0] data;
     int pre_count;
     int post_count;
     longint unsigned start;
@@ -492,6 +494,14 @@ module tb_field_repair;
       u_h.reg_read(REG_STATUS, status);
       if (status[ST_CMD_ERR]) fail($sformatf("%s: FUSE_PROG refused, STATUS %08h", label, status));
     end
+
+    // while programming runs, a repair that has started waits in state 9
+    t.waited = 1'b0;
+    while (when == PROG_AFTER_ANCHOR && status[ST_FUSE_BUSY] && !t.waited) begin
+      onl_read(ONL_STATUS, data);
+      u_h.reg_read(REG_STATUS, status);
+      if (data[3:0] == 4'd9 && status[ST_FUSE_BUSY]) t.waited = 1'b1;
+    end
     wait_idle_engine(400_000, label);
     if (t.programmed) begin
       start = u_h.cycle;
@@ -529,6 +539,7 @@ module tb_field_repair;
       if (lock_cycles.size() != 0 && lock_cycles[0] < t.done)
         fail($sformatf("%s: lock requested in cycle %0d while programming ran to %0d", label,
                        lock_cycles[0], t.done));
+      if (lock_cycles.size() == 0) fail($sformatf("%s: no lock request for the repair", label));
       check_slots(pre_recs, pre_count, label);
       mark_programmed();
       img[id] = predicted;
@@ -569,6 +580,7 @@ module tb_field_repair;
     // programming of that candidate started before the repair takes the image
     repair_trial(next_id++, PROG_AFTER_ANCHOR, 0, "programming first", t);
     if (!t.prog_first) fail("FUSE_PROG right after the anchor did not come first");
+    if (!t.waited) fail("the repair was not seen waiting in state 9 while programming ran");
     lo = int'(t.p - t.anchor);
     latency = lo;
 
