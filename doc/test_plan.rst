@@ -262,6 +262,13 @@ online_snoop_latency     Snoops of the way under test and of another way, during
                          snoop and fails above 8. ``make snoop-latency`` runs it.
 ======================== ==============================================================
 
+The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and
+``field_reload_mid_slice`` run in ``dv/field/tb_field_repair.sv`` on the same
+harness. They read one internal signal, the repair register of each data
+collar, to compare it with the image entry, and they watch the writes of one
+row at the macro models to time a command against the engine. Cycle *p* of a
+FUSE_PROG is taken from the APB transfer.
+
 The engine's position inside a slice is not visible at the pins, so write
 hits and snoops are placed by time from the polled engine state, not on a
 given operation. The sweep of ``online_march_b`` is meant to land between
