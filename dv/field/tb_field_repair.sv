@@ -565,6 +565,7 @@ module tb_field_repair;
     int a_max;
     int b_min;
     int latency;
+    bit hi_tried;
     logic [31:0] recs[NUM_FUSE_RECORDS];
     logic [31:0] status;
     int count;
@@ -572,30 +573,35 @@ module tb_field_repair;
     u_h.power_on("power-on");
     next_id = 1;
 
-    // a repair without programming leaves a candidate, and times the slice
-    repair_trial(next_id++, PROG_NONE, 0, "repair alone", t);
-    if (t.load <= t.anchor) fail("the anchor does not come before the repair");
-    hi = int'(t.load - t.anchor);
+    // FUSE_PROG once the repair has loaded the collar. The lock request of
+    // the repair comes after it has taken the image, so it bounds g.
+    repair_trial(next_id++, PROG_AFTER_LOAD, 0, "repair first", t);
+    if (t.prog_first) fail("FUSE_PROG after the collar load was not held back");
+    if (lock_cycles.size() == 0 || lock_cycles[0] <= t.anchor)
+      fail("no lock request of the repair after the anchor");
+    else hi = int'(lock_cycles[0] - t.anchor);
 
-    // programming of that candidate started before the repair takes the image
+    // programming started right after the anchor, with the candidates of an
+    // earlier repair or none, comes before the repair takes the image
     repair_trial(next_id++, PROG_AFTER_ANCHOR, 0, "programming first", t);
     if (!t.prog_first) fail("FUSE_PROG right after the anchor did not come first");
     if (!t.waited) fail("the repair was not seen waiting in state 9 while programming ran");
     lo = int'(t.p - t.anchor);
     latency = lo;
 
-    // FUSE_PROG once the repair has loaded the collar
-    repair_trial(next_id++, PROG_AFTER_LOAD, 0, "repair first", t);
-    if (t.prog_first) fail("FUSE_PROG after the collar load was not held back");
-
     // The boundary p = g, found by halving the span of offsets from the
     // anchor. Every trial must agree with one boundary.
-    while (hi - lo > 1 && next_id < 14) begin
+    hi_tried = 1'b0;
+    while ((hi - lo > 1 || !hi_tried) && next_id < 12) begin
       int mid;
-      mid = (lo + hi) / 2;
+      mid = (hi - lo > 1) ? (lo + hi) / 2 : hi;
       repair_trial(next_id++, PROG_AFTER_ANCHOR, mid - latency, $sformatf("offset %0d", mid), t);
-      if (t.prog_first) lo = int'(t.p - t.anchor);
-      else hi = int'(t.p - t.anchor);
+      if (t.prog_first) begin
+        lo = int'(t.p - t.anchor);
+      end else begin
+        hi = int'(t.p - t.anchor);
+        hi_tried = 1'b1;
+      end
     end
     a_max = -1000;
     b_min = 1000;
