@@ -596,6 +596,8 @@ module tb_field_repair;
       int mid;
       mid = (hi - lo > 1) ? (lo + hi) / 2 : hi;
       repair_trial(next_id++, PROG_AFTER_ANCHOR, mid - latency, $sformatf("offset %0d", mid), t);
+      // the APB path may take a cycle more or less than at first
+      latency += int'(t.p - t.anchor) - mid;
       if (t.prog_first) begin
         lo = int'(t.p - t.anchor);
       end else begin
