@@ -162,7 +162,10 @@ have not been run.
   simulator only: their testbench did not build in Verilator within the
   test time-out, so line and branch coverage of them will need that fixed.
   `online_clean_all` (a slice on every data array) alone takes about 21
-  minutes of CI.
+  minutes of CI. The repair tests of `dv/field/tb_field_repair.sv` use the
+  same harness and run in the simulator only too, and `field_fuse_vs_repair`
+  takes about 15 minutes, most of it in the repeated slices that find the
+  cycle in which a soft repair takes the image.
 - In a top-level online test, whether a write hit or snoop lands between a
   given pair of engine operations is placed by time, not observed, and no
   write was ever in flight when a lock request rose in the lock tests.
