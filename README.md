@@ -163,7 +163,8 @@ have not been run.
   test time-out, so line and branch coverage of them will need that fixed.
   `online_clean_all` (a slice on every data array) alone takes about 21
   minutes of CI. The repair tests of `dv/field/tb_field_repair.sv` use the
-  same harness and run in the simulator only too, and `field_fuse_vs_repair`
+  same harness and run in the simulator only too (a Verilator build of them
+  has not been run to its end), and `field_fuse_vs_repair`
   takes about 15 minutes, most of it in the repeated slices that find the
   cycle in which a soft repair takes the image.
 - In a top-level online test, whether a write hit or snoop lands between a
