@@ -159,6 +159,15 @@ top_shared_lane           Two arrays of one lane (bank 0 ways 3 and 7), each wit
 top_transient             Faults in the first run only, in the retest only, and beside
                           a hard fault: the transient and hard flags, fuse records for
                           the hard rows only, and a power-on from those fuses (R2)
+top_transient_column      A hard cell under a column excluded in the first run only,
+                          repaired by a spare row in the retest: the row is the fuse
+                          candidate and the array is transient
+top_transient_row_column  The reverse: a spare row in the first run, the column in the
+                          retest, which covers the hard cell and is the only candidate
+top_transient_same_column Both runs exclude one new column, with and without a cell
+                          failing in both, and a row failing in two other columns in
+                          each run: all three hard, none transient; then programming and
+                          a power-on without BIST
 top_r19_retest            Failing arrays at session positions 0 and 33 at budget 16,
                           each retested right after its own session (R19)
 top_r19_overflow          Lane overflow at positions 0 and 64 (both lane 0), rerun in
@@ -241,11 +250,31 @@ online_reset_clk         ``i_rst_n`` in mid-slice with traffic, a request waitin
                          the first cycle after the reset, then a clean slice
 online_reset_tap         ``i_trst_n`` in mid-slice, with no effect on the slice
 online_cx_*              The directed cases of the protocol models listed below
+field_repair_no_spare    Every free spare row faulty, once for a row on no spare and
+                         once for a row on a fused spare that fails: ``UNREPAIRABLE``,
+                         the collar's loads one by one and its final entries against
+                         the image entry, and every word of the way read back
+field_fuse_vs_repair     FUSE_PROG before a soft repair takes the image, after its
+                         collar load, and at offsets from a point seen at the macro
+                         models halved until p = g and p = g - 1 are both hit: which
+                         side goes first, the records appended, the image, and a
+                         power-on from the records
+field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the test
+                         pass of a March C- slice: ports up until the slice has ended,
+                         no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
+                         read back word by word
 online_snoop_latency     Snoops of the way under test and of another way, during
                          slices, restores and locked slices at ``ONL_STARVE`` 1 and 4.
                          Prints the largest number of cycles the online test adds to a
                          snoop and fails above 8. ``make snoop-latency`` runs it.
 ======================== ==============================================================
+
+The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and
+``field_reload_mid_slice`` run in ``dv/field/tb_field_repair.sv`` on the same
+harness. They read one internal signal, the repair register of each data
+collar, to compare it with the image entry, and they watch the writes of one
+row at the macro models to time a command against the engine. Cycle *p* of a
+FUSE_PROG is taken from the APB transfer.
 
 The engine's position inside a slice is not visible at the ports, so a
 monitor (``dv/bfm/cnm_online_monitor.sv``) watches the macros of the array
