@@ -163,6 +163,15 @@ top_shared_lane           Two arrays of one lane (bank 0 ways 3 and 7), each wit
 top_transient             Faults in the first run only, in the retest only, and beside
                           a hard fault: the transient and hard flags, fuse records for
                           the hard rows only, and a power-on from those fuses (R2)
+top_transient_column      A hard cell under a column excluded in the first run only,
+                          repaired by a spare row in the retest: the row is the fuse
+                          candidate and the array is transient
+top_transient_row_column  The reverse: a spare row in the first run, the column in the
+                          retest, which covers the hard cell and is the only candidate
+top_transient_same_column Both runs exclude one new column, with and without a cell
+                          failing in both, and a row failing in two other columns in
+                          each run: all three hard, none transient; then programming and
+                          a power-on without BIST
 top_r19_retest            Failing arrays at session positions 0 and 33 at budget 16,
                           each retested right after its own session (R19)
 top_r19_overflow          Lane overflow at positions 0 and 64 (both lane 0), rerun in
@@ -213,9 +222,12 @@ Test                     What it shows
 online_clean             March C- over two ways under traffic, then MATS+, March X and
                          March B: no log entry, no interrupt, images unchanged, every
                          word true afterwards, no lock without a write hit
-online_clean_all         MATS+ over all 128 data arrays with reads of one way per bank:
-                         128 slices, no log entry. It runs far longer than the
-                         others.
+online_clean_banks       MATS+ over one array per bank (way 5 * bank mod 16, which
+                         takes every value of way mod 4 and of way div 4) with reads
+                         of every way: no log entry
+online_clean_all         The same over all 128 data arrays. It runs far longer than
+                         the others, so it is left out of CI and run for a release
+                         by ``make online-all``.
 online_stuck_at          A stuck-at cell found, located, repaired and clean on the
                          next slice
 online_transition        Cells that cannot fall and cannot rise (R13)
@@ -230,27 +242,57 @@ online_respare           A fused spare fails in the field: soft repair to anothe
 online_no_spare          Every spare in use: logged unrepairable, image unchanged
 online_repair_traffic    Soft repair in way 5 while the other ways carry traffic, and
                          way 7's fused row and column untouched (R18)
-online_write_half        A write hit about halfway through the first element, and
+online_write_half        A write hit taken with exactly words 0 to 255 inverted, and
                          writes on both sides of the restore pointer
 online_march_b           March B with write hits swept over the first words and snoops
                          of those words in every free cycle (R1)
-online_snoop_rmw         Snoops of six words throughout a March C- slice
+online_snoop_rmw         Snoops of six words, each between the engine's read of the
+                         word and its write, in every element of a March C- slice
 online_lock_writes       Continuous writes to the way: each slice ends through the
                          lock (R10)
 online_reset_clk         ``i_rst_n`` in mid-slice with traffic, a request waiting from
                          the first cycle after the reset, then a clean slice
 online_reset_tap         ``i_trst_n`` in mid-slice, with no effect on the slice
 online_cx_*              The directed cases of the protocol models listed below
+field_repair_no_spare    Every free spare row faulty, once for a row on no spare and
+                         once for a row on a fused spare that fails: ``UNREPAIRABLE``,
+                         the collar's loads one by one and its final entries against
+                         the image entry, and every word of the way read back
+field_fuse_vs_repair     FUSE_PROG before a soft repair takes the image, after its
+                         collar load, and at offsets from a point seen at the macro
+                         models halved until p = g and p = g - 1 are both hit: which
+                         side goes first, the records appended, the image, and a
+                         power-on from the records
+field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the test
+                         pass of a March C- slice: ports up until the slice has ended,
+                         no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
+                         read back word by word
 online_snoop_latency     Snoops of the way under test and of another way, during
                          slices, restores and locked slices at ``ONL_STARVE`` 1 and 4.
                          Prints the largest number of cycles the online test adds to a
                          snoop and fails above 8. ``make snoop-latency`` runs it.
 ======================== ==============================================================
 
-The engine's position inside a slice is not visible at the pins, so write
-hits and snoops are placed by time from the polled engine state, not on a
-given operation. The sweep of ``online_march_b`` is meant to land between
-every pair of operations on the first words, but no test proves that it does.
+The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and
+``field_reload_mid_slice`` run in ``dv/field/tb_field_repair.sv`` on the same
+harness. They read one internal signal, the repair register of each data
+collar, to compare it with the image entry, and they watch the writes of one
+row at the macro models to time a command against the engine. Cycle *p* of a
+FUSE_PROG is taken from the APB transfer.
+
+The engine's position inside a slice is not visible at the ports, so a
+monitor (``dv/bfm/cnm_online_monitor.sv``) watches the macros of the array
+under test. An operation at a rising edge at which the bank's data port took
+no request is the engine's. Three corner cases are steered by it and fail
+when it does not see them happen. ``online_snoop_rmw`` posts a snoop whenever
+the engine reads one of its words and counts the snoops that land before the
+engine's next operation, a write of that word. ``online_write_half`` posts
+its write hit when the 256th word is inverted and checks that exactly words 0
+to 255 are inverted when the port takes it. ``online_cx_inflight_write``
+checks that a write to the way is on the port in the cycle ``o_lock_req``
+rises, stops its writes once it sees the request, and expects one abort. The
+sweep of ``online_march_b`` still places its hits by time, and no test proves
+that it lands between every pair of operations on the first words.
 
 Cases of the design review
 --------------------------
@@ -312,3 +354,141 @@ every read.
   word under test in every free cycle between its operations, covering the
   two writes of one element to one word. Every read returns the last
   functional write.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one harness and
+one ``.sby`` file each, and prints one line per proof with its mode, depth and
+run time. The target fails when a proof fails, ends undecided or cannot run,
+except a proof listed with its reason in ``dv/formal/known.tsv``, which still
+runs and is reported as a known issue.
+Each property is also written as a concurrent assertion at the end of its RTL
+module, so every simulator test checks it too.
+
+The proofs read the RTL with ``SYNTHESIS`` defined, which leaves out the
+concurrent assertions, because the formal front end takes immediate
+assertions only. Proofs of logic behind gated clocks use a formal clock that
+makes one edge per solver step, so their depth counts two steps per clock
+cycle. The memory macros are replaced by formal views that hold their first
+8 rows and assert that no access goes above them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 28 12
+
+   * - Proof
+     - Property
+     - Size
+     - Mode
+   * - ``rec_contiguous``
+     - Recorder sequence numbers are contiguous, and every lost event is
+       counted in a loss record.
+     - Recorder at 2 banks, 4 FIFO slots and 16 records
+     - k-induction, depth 8
+   * - ``remap``
+     - A functional access goes to spare row *i* only when entry *i* of the
+       addressed array's repair register is valid, not retired and holds the
+       row, and the image has not retired that spare. A main row is used only
+       when no usable entry holds it. Every register holds a row at most
+       once, and the I/O shift never reads the failing I/O or the unused spare
+       I/O.
+     - Field-build bank port with 2 data ways of 8 words, and its 4 tag and 2
+       snoop-filter arrays at full depth, macro outputs free
+     - k-induction, depth 8 steps (4 cycles)
+   * - ``read_write``
+     - A functional read returns the last functional write, whatever the
+       online engine does.
+     - Online port and field-build bank port with 2 data ways of 8 words,
+       collars, RAM wrappers and formal macro views
+     - k-induction, depth 8 steps (4 cycles), undecided (see below)
+   * - ``way_lock``
+     - A lock request rises only after two quiet cycles with the grant seen
+       low, the lock is taken only on a grant to a request and held only
+       under it, the request line names the engine's bank and way, and an
+       ungranted request ends within ``ONL_TIMEOUT`` cycles.
+     - The engine's lock unit, with any grant on every bank
+     - k-induction, depth 8
+
+The remap proof lets the repair chain shift any bits while the ports are
+off, and takes the registers as a checked load of the repair image when the
+ports come up: each row at most once, a retired spare not valid, and the
+image's retired marks equal to the registers'. Entry loads then follow the
+soft repair rules (a free spare, the row's other entry cleared, never two
+loads in a row to one collar), or take any one spare out, and each spare
+that a load clears is retired in the image. Fuse loading is covered only through that assumption on the
+loaded image.
+
+The read-write proof lets the cache side issue any request to either data
+way, lets the chain load any repair while the ports are off, and follows one
+freely chosen word, so it holds for every word. The online engine is free
+within the rules of the data port: it sends a command only with no operation
+pending, every command keeps the port's tables equal to the polarity each
+word is stored in, the restore pointer moves up one word at a time, every
+engine write goes to the word the tables flip and stores the true word with
+its polarity flipped, and a pinned word is served with its true value and
+kept one cycle past its release. A new slice never starts while a word is
+pinned. The proof holds the repair fixed while the ports are up (no entry
+load) and leaves out the tag and snoop-filter ports and offline operations,
+which only run while the ports are off.
+
+The way-lock proof lets the grant of every bank change in any cycle, and lets
+the engine wait and release at any time, holding only the bank, the way and
+the timeout steady under a request and waiting for as long as it requests.
+
+Two properties have no proof yet. The read-write proof passes its base case (4
+cycles from reset), but its induction step does not finish within the target's
+five minutes, and runs stopped after more than 10 minutes had no answer, so
+``make formal`` fails on it. The property is checked in simulation by the
+online port's ``a_func_read_last_write``. That a slice finishes within its
+retry bound is checked in simulation only, by the engine's slice bound
+assertion (``a_slice_bound`` in ``cnm_online``).
+
+Coverage
+--------
+
+``make coverage`` merges the Verilator coverage of every passing test run of
+``make test`` (each Verilator model is built with line and user coverage, so
+the test runs themselves give the data) and sums the line and branch figures
+of each module in ``rtl/`` against 90% of lines and 90% of branches. Lines
+are those of the lcov file that ``verilator_coverage --write-info`` writes.
+Branches are the arms of every ``if``, ``case`` and ``?:``, each counted once
+at its place in the source, so the instances and parameter sets of a module
+in both builds count together. Lines that
+cannot be reached are listed with their reason in
+``dv/coverage/exclusions.tsv``, and a module below target gets tests, not
+exclusions. A module or cover point that is below target and listed in
+``dv/coverage/known_gaps.tsv`` is reported as a known issue.
+
+The cover points of the plan are cover properties in the modules
+``dv/coverage/cnm_cover_*.sv``, each bound into the unit where its points
+show. Both simulators compile a cover module into every test that holds its
+unit, and the hit counts are read from the Verilator coverage data. A point counts as hit when at least one passing
+Verilator run reaches it.
+
+========================= ==================================================
+Cover point               Event
+========================= ==================================================
+``snoop_rmw``             A functional read of the word under test on the
+                          online port while the engine's write to that word
+                          is waiting, so the read falls inside its
+                          read-invert-write
+``write_half``            A write hit in the first element of the test pass
+                          after the engine has passed the middle of the way
+``spare_row_fault``       A fail report at a spare row reaching the analysis
+``unrepairable``          The analysis declares an array unrepairable, one
+                          failure past the spares
+``reset_in_program``      ``i_rst_n`` asserted while the fuse controller is
+                          programming or verifying a record
+``wrap_on_freeze``        The record that wraps the record RAM is written in
+                          the cycle the recorder freezes
+``abort_<alg>_e<n>``      A write hit aborting the test pass of a slice in
+                          element n, for every element of the transparent
+                          MATS+, March X, March C- and March B
+``lock_timeout``          A way-lock request ending by its timeout
+``loss_at_trigger``       The trigger firing on the cycle a loss record is
+                          written
+``budget_1``,             A session started under a budget of 1, 16 and 32
+``budget_16``,
+``budget_32``
+========================= ==================================================
