@@ -220,8 +220,9 @@ have not been run.
 - Planted bug m45 (a loop bound one past the last bank in the recorder
   queue) survives. Its equivalence proof did not finish in 400 seconds, with
   a hundred of about 700 partitions left.
-- The line of planted bug m20 no longer holds its old text, so the row no
-  longer applies and is reported as gone.
+- The lines of planted bugs m20, m27 and m34 no longer hold their old text
+  after later RTL changes, so these rows no longer apply and are reported as
+  gone.
 - CI takes longer than its ten-minute aim: a local `.ci/run` took 33 minutes
   on an 8-core machine, mostly the Verilator builds, the top-level tests of
   both builds and the mutant run.
