@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -85,6 +86,9 @@ def verdict(outcomes):
     return "no verdict", reasons
 
 
+PROOF_TIMEOUT = 900
+
+
 def proof_exists(root, ident):
     return os.path.isfile(os.path.join(root, "dv", "mutants", "equiv", f"{ident}.eqy"))
 
@@ -93,9 +97,16 @@ def prove(root, build, ident):
     """A survivor with an equivalence proof counts only if the proof passes now."""
     log = os.path.join(build, f"{ident}-equiv.log")
     with open(log, "w") as handle:
-        status = subprocess.call([sys.executable, os.path.join("dv", "mutants", "equiv", "run_equiv.py"),
-                                  "--only", ident, "--build", os.path.join(build, "equiv")],
-                                 cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+        process = subprocess.Popen([sys.executable, os.path.join("dv", "mutants", "equiv", "run_equiv.py"),
+                                    "--only", ident, "--build", os.path.join(build, "equiv")],
+                                   cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "survived", f"the test passed and the equivalence proof timed out after {PROOF_TIMEOUT} s"
     if status == 0:
         return "equivalent", "proved equal to the design, see " + os.path.relpath(log, root)
     return "survived", "the test passed and the equivalence proof failed"
@@ -113,6 +124,8 @@ def main():
     parser.add_argument("--only", action="append", default=[], help="mutant ids to run")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv",
                         help="survivors shown equivalent, one id and reason a line")
+    parser.add_argument("--known", default="dv/mutants/known.tsv",
+                        help="survivors listed as known issues, one id and reason a line")
     parser.add_argument("--dry-run", action="store_true",
                         help="apply the mutants to their copies without running tests")
     args = parser.parse_args()
@@ -130,6 +143,14 @@ def main():
                 if line.strip() and not line.startswith("#"):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waivers[ident] = reason
+
+    known = {}
+    if os.path.isfile(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    known[ident] = reason
 
     # Each test must pass on the unchanged RTL, or its mutants prove nothing
     tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
@@ -163,6 +184,8 @@ def main():
                 result, reason = prove(root, build, row["id"])
             if result == "survived" and row["id"] in waivers:
                 result, reason = "waived", waivers[row["id"]]
+            if result == "survived" and row["id"] in known:
+                result, reason = "known survivor", known[row["id"]]
             counts[result] = counts.get(result, 0) + 1
             line = f"{row['id']}\t{result}\t{row['file']}:{row['line']}\t{row['test']}\t{reason}"
             lines.append(line)
