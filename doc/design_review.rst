@@ -217,10 +217,13 @@ Findings
        failing main row, with no log entry and no ONL_REPAIR interrupt. The
        two give different IMAGE_LO, ONL_LOG, interrupt and read data.
      - medium
-     - Open. Proposed: drop the "ends at once" row, so that a RUN or RELOAD
-       accepted while the repair holds the image waits for the repair to end
-       and for its image write, as the offline-command table says.
-     - Not yet.
+     - The "ends at once" row is gone. A RUN or RELOAD accepted while the
+       repair holds the image waits for the repair to end, write its image
+       entry and log, as the table of offline commands during a slice says.
+       The RTL already did this, because the engine ignores the stop in
+       state 9 and while it waits for the lock for a repair.
+     - ``online_unit_offline_repair`` (stop in state 9, ``REPAIRED``
+       logged, row on its new spare after the command).
    * - R22
      - A RUN with ALGO 2 and RANGE 0 to 19 is accepted while bank 2 way 7 is
        in its test pass. BUSY rises, the restore takes thousands of cycles, and

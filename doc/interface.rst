@@ -1335,10 +1335,10 @@ is 1                             never starts between an accepted FUSE_PROG
 Lock timeout while the repair    ``LOCK_TIMEOUT`` is logged, the entry is
 holds the image                  written back as it was read, and a waiting
                                  programming then starts
-RUN or RELOAD accepted while the The slice ends at once and the image is
-repair holds the image           released. The image entry keeps its value
-                                 from before the repair unless the repair's
-                                 last write had been granted.
+RUN or RELOAD accepted while the The repair runs to its end, writes its
+repair holds the image           image entry and logs as usual, and the slice
+                                 then ends (see `Offline commands during a
+                                 slice`_). The command runs after that.
 ``i_rst_n`` during either        Everything restarts with the power-on flow. A
                                  command waiting for the repair has blown no
                                  fuse, and running programming leaves at most
