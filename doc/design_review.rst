@@ -261,10 +261,14 @@ Findings
        the entry, *w* + 3. A cycle-exact check of ``o_irq`` fails against one
        of them.
      - low
-     - Open. Proposed: the repair event pulses in the cycle the ``REPAIRED``
-       entry is written, as the error event does for ``UNREPAIRABLE``, so both
-       bits are set in *w* + 3. Change the log section to match.
-     - Not yet.
+     - The soft repair section no longer gives a timing of its own and
+       points to the log section, which states the RTL's timing: the repair
+       event pulses in *w* + 1, so the ``REPAIRED`` entry and IRQ_STATUS bit
+       8 both appear in *w* + 2, while an error entry sets bit 9 in the cycle
+       after it is written. The log and the interrupt agree, so the RTL is
+       kept.
+     - Not yet. The online unit tests count the repair events but check no
+       cycle, and no top-level test times ``o_irq`` against the entry.
    * - R25
      - Row 7 of array 51 is not on a spare, and spares 1 and 3 fail their test,
        so the collar is put back to main row 7 before ``UNREPAIRABLE``. A

@@ -1274,8 +1274,8 @@ exactly when the image has ``spare[i].valid`` 1 and ``retired[i]`` 0, and then
 holds ``spare[i].row``. A collar entry cleared by a load reads retired 0
 until the next chain load, which the remap does not use. Every functional
 request taken in the cycle the ``REPAIRED`` or ``UNREPAIRABLE`` entry is
-written, or later, uses the final entries, and the interrupt status bit is
-set in the cycle after that.
+written, or later, uses the final entries. The interrupt status bits follow
+the timing of `Log and interrupts`_.
 
 For example, row 7 of array 51 is not on a spare, spares 1 and 3 are free,
 and both fail step 6. The collar sees three loads: spare 1 set to row 7, spare
@@ -1448,8 +1448,12 @@ REPAIRED       6    a soft repair was loaded              located address
 ============== ==== ===================================== =====================
 
 Every entry other than ``REPAIRED`` pulses the error event (IRQ_STATUS bit 9,
-ONL_ERROR), and a repair pulses the repair event (bit 8, ONL_REPAIR) one cycle
-after its image write is granted.
+ONL_ERROR) in the cycle it is written, so the bit is set in the next cycle. A
+repair pulses the repair event (bit 8, ONL_REPAIR) one cycle earlier than its
+entry. If its image write is granted in cycle *w*, the event pulses in *w* + 1,
+and both the ``REPAIRED`` entry and bit 8 appear in *w* + 2. A repair that
+gives up after its last image write in *w* writes ``UNREPAIRABLE`` in *w* + 2,
+which sets bit 9 in *w* + 3.
 
 Registers
 ~~~~~~~~~
