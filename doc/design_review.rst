@@ -278,9 +278,12 @@ Findings
        change at the reload, while the collar already maps it to main row 7
        and the reload changes nothing.
      - low
-     - Open. Proposed: delete that exception. After the put-back load the
-       collars match the image, and the pinned word is the only exception.
-     - Not yet.
+     - The exception is deleted. After the put-back load the collars match
+       the image, as the RTL does, and the pinned word is the only word a
+       RELOAD can change.
+     - ``online_unit_all_spares_fail`` and ``online_bank_all_spares_fail``
+       check the put-back load and the image. No test yet runs a RELOAD
+       after an ``UNREPAIRABLE`` slice.
    * - R26
      - ONL_INTERVAL expires in cycle *t* and the engine takes array 37 (or
        skips it with ``NOT_INIT``), and a RUN is accepted in the same cycle.

@@ -1410,10 +1410,11 @@ The slice end writes back a pinned word and releases the lock with the usual
 handshake, so ``gnt`` is low by the cycle in which bit 11 falls. Every
 word of the way under test then holds its last functional write in true
 polarity, so a RELOAD that loads the same repair as the collars hold leaves
-every word of every array as it was. Two words are exceptions, because their
-cells failed. A pinned word goes back to its own row, as at the end of a slice
-that logs ``TRANSIENT``, and a row that an ``UNREPAIRABLE`` slice left on a
-retired spare returns to its failing main row with the reload.
+every word of every array as it was. The one exception is a pinned word,
+whose cells failed. It goes back to its own row, as at the end of a slice that
+logs ``TRANSIENT``. A slice that logs ``UNREPAIRABLE`` has already put the
+collar back to match the image (see `Soft repair`_), so the reload moves no
+row of that array.
 
 A slice ended this way writes no log entry of its own, and a located address
 whose retests have not finished is dropped without an entry. The slice counts
