@@ -326,8 +326,11 @@ Findings
        failing main row. The same happens to an offline retire of a fused
        spare whose replacement has a higher index.
      - medium
-     - Open. Proposed: within an array, program the row maps and the column
-       map before the retire records. A row map alone already moves its row
-       and clears the older entry, so a cut after it is safe, and a retire
-       then only blocks a spare that no longer holds a row.
-     - Not yet.
+     - Within an array the fuse controller now programs the row maps and
+       the column map before the retire records, and holds back the retires
+       of an array whose map failed in both slots. A row map alone already
+       moves its row and clears the older entry, so a cut after it is safe,
+       and a retire then only blocks a spare that no longer holds a row.
+     - ``tb_cnm_fuse_ctrl`` (reset after the row map of this case is
+       sealed, power-on load checked against the testbench's model, then the
+       retire programmed and loaded again) and ``fuse_soft_repair``.

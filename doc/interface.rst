@@ -550,11 +550,17 @@ slots are counted (FUSE register), skipped and never reused. New records are
 appended after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
-array id order and, within an array, spare rows 0 to 3 and then the column.
-A spare row that is retired gets a retire record and any other candidate
-spare a row map. In the field build programming starts only while no online
-soft repair holds the image, and a command accepted while one does waits for
-it (see `Soft repair and fuse programming`_).
+array id order. A spare row that is retired gets a retire record and any
+other candidate spare a row map. Within an array the row maps of spare rows 0
+to 3 come first, then the column map, then the retire records of spare rows 0
+to 3 and of the spare I/O. The maps go first because a row map alone moves
+its row off an older spare, so a reset, FUSE_FULL or a failed read-back
+between the records never leaves a row that a retire took off its spare
+without its new map. For the same reason, once a map record of an array has
+failed in both slots, the retire records of that array are not written and
+stay candidates for the next FUSE_PROG. In the field build programming starts
+only while no online soft repair holds the image, and a command accepted while
+one does waits for it (see `Soft repair and fuse programming`_).
 For each record the one-bits of bits 30 to 0 are programmed one at a time and
 read back, then the seal bit is programmed and read back, then the image entry
 is marked fused and no longer a candidate. If a read-back differs the record is

@@ -114,6 +114,7 @@ module cnm_fuse_ctrl
   img_entry_t entry_r;
   logic [NUM_ELEMS-1:0] skip_r;
   logic [NUM_ELEMS-1:0] cand;
+  logic [NUM_ELEMS-1:0] map_cand;
   logic [ELEM_W-1:0] elem_r;
   logic [ELEM_W-1:0] elem_pick;
   fuse_rec_t cand_rec;
@@ -189,22 +190,32 @@ module cnm_fuse_ctrl
     return result;
   endfunction
 
-  // Candidates of the scanned entry in record order: a row map or retire for
-  // each spare, then the spare I/O retire or the column map
+  // Candidates of the scanned entry: a row map or retire for each spare, then
+  // the spare I/O retire or the column map. The row maps and the column map
+  // go first. A row map alone moves its row off an older spare, so a reset,
+  // a full eFuse or a failed read-back between the two records never leaves
+  // a retire without the map that replaced it. For the same reason retires
+  // wait for the next command once a map of the array has failed twice.
   always_comb begin
     logic [SPARE_W-1:0] spare;
+    logic map_failed;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       cand[i] = entry_r.spare[i].cand &&
                 (entry_r.retired[i] || (entry_r.spare[i].valid && !entry_r.spare[i].fused));
+      map_cand[i] = !entry_r.retired[i];
     end
     cand[ELEM_SPIO] = entry_r.spio_retired && entry_r.col.cand;
     cand[ELEM_COL] = entry_r.col.valid && entry_r.col.cand && !entry_r.col.fused &&
                      !entry_r.spio_retired;
-    cand = cand & ~skip_r;
+    map_cand[ELEM_SPIO] = 1'b0;
+    map_cand[ELEM_COL] = 1'b1;
+    map_failed = (skip_r & map_cand) != '0;
+    cand = cand & ~skip_r & (map_failed ? map_cand : '1);
+    map_cand = map_cand & cand;
 
     elem_pick = '0;
     for (int i = NUM_ELEMS - 1; i >= 0; i--) begin
-      if (cand[i]) begin
+      if (map_cand != '0 ? map_cand[i] : cand[i]) begin
         elem_pick = ELEM_W'(i);
       end
     end

@@ -992,7 +992,8 @@ package cnm_ref_pkg;
   endfunction
 
   // Fuse records expected from programming, taken in order from image entries
-  // that the analysis check has accepted
+  // that the analysis check has accepted. Within an array the row maps and
+  // the column map come before the retire records.
   function automatic int program_records(input img_entry_t entries[NUM_ARRAYS],
                                          output logic [31:0] recs[NUM_FUSE_RECORDS]);
     int n;
@@ -1000,13 +1001,17 @@ package cnm_ref_pkg;
     for (int r = 0; r < NUM_FUSE_RECORDS; r++) recs[r] = '0;
     for (int id = 0; id < NUM_ARRAYS; id++) begin
       for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
-        if (!entries[id].spare[s].cand) continue;
-        if (entries[id].retired[s]) recs[n] = fuse_record(FREC_RETIRE, id, s, 0);
-        else recs[n] = fuse_record(FREC_ROW, id, s, int'(entries[id].spare[s].row));
+        if (!entries[id].spare[s].cand || entries[id].retired[s]) continue;
+        recs[n] = fuse_record(FREC_ROW, id, s, int'(entries[id].spare[s].row));
         n++;
       end
       if (entries[id].col.cand) begin
         recs[n] = fuse_record(FREC_COL, id, 0, int'(entries[id].col.idx));
+        n++;
+      end
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+        if (!entries[id].spare[s].cand || !entries[id].retired[s]) continue;
+        recs[n] = fuse_record(FREC_RETIRE, id, s, 0);
         n++;
       end
     end

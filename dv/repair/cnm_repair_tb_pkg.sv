@@ -103,36 +103,44 @@ package cnm_repair_tb_pkg;
     end
   endtask
 
-  // Records that programming must append for an image, in order. Elements
-  // 0 to 3 are the spares (row map or retire), 4 the spare I/O retire and 5
-  // the column map.
+  // Records that programming must append for an image, in order. Within an
+  // array the row maps and the column map come before the retire records.
+  // Elements 0 to 3 are the spares (row map or retire), 4 the spare I/O
+  // retire and 5 the column map.
   localparam int unsigned ELEM_SPIO = NUM_SPARE_ROWS;
   localparam int unsigned ELEM_COL = NUM_SPARE_ROWS + 1;
 
   task automatic model_candidates(input image_t image, ref logic [31:0] records[$],
                                   ref int unsigned ids[$], ref int unsigned elems[$]);
     for (int id = 0; id < NUM_ARRAYS; id++) begin
+      // Row maps and the column map
       for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
-        if (!image[id].spare[sp].cand) continue;
-        if (image[id].retired[sp]) begin
-          records.push_back(make_record(FREC_RETIRE, id, sp, 0, 1));
-        end else if (image[id].spare[sp].valid && !image[id].spare[sp].fused) begin
+        if (image[id].spare[sp].cand && !image[id].retired[sp] && image[id].spare[sp].valid &&
+            !image[id].spare[sp].fused) begin
           records.push_back(make_record(FREC_ROW, id, sp, int'(image[id].spare[sp].row), 1));
-        end else begin
-          continue;
+          ids.push_back(id);
+          elems.push_back(sp);
         end
+      end
+      if (image[id].col.valid && image[id].col.cand && !image[id].col.fused &&
+          !image[id].spio_retired) begin
+        records.push_back(make_record(FREC_COL, id, 0, int'(image[id].col.idx), 1));
         ids.push_back(id);
-        elems.push_back(sp);
+        elems.push_back(ELEM_COL);
+      end
+
+      // Retire records
+      for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
+        if (image[id].spare[sp].cand && image[id].retired[sp]) begin
+          records.push_back(make_record(FREC_RETIRE, id, sp, 0, 1));
+          ids.push_back(id);
+          elems.push_back(sp);
+        end
       end
       if (image[id].spio_retired && image[id].col.cand) begin
         records.push_back(make_record(FREC_RETIRE, id, 0, 256, 1));
         ids.push_back(id);
         elems.push_back(ELEM_SPIO);
-      end else if (image[id].col.valid && image[id].col.cand && !image[id].col.fused &&
-                   !image[id].spio_retired) begin
-        records.push_back(make_record(FREC_COL, id, 0, int'(image[id].col.idx), 1));
-        ids.push_back(id);
-        elems.push_back(ELEM_COL);
       end
     end
   endtask

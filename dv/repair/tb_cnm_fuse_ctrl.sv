@@ -466,6 +466,63 @@ module tb_cnm_fuse_ctrl;
     end
   endtask
 
+  // Row 7 of array 51 moves from fused spare 1 to spare 2, and spare 0 holds
+  // row 3. A reset after the first of the two new records is sealed must
+  // leave row 7 on a good spare at the next power-on, never on its main row.
+  task automatic reset_between_records();
+    img_entry_t entry;
+    image_t seen;
+    int unsigned start;
+    int unsigned hits;
+    string what;
+    what = "reset between row map and retire";
+    u_efuse.erase_all();
+    u_efuse.preset(0, make_record(FREC_ROW, 51, 0, 3, 1));
+    u_efuse.preset(1, make_record(FREC_ROW, 51, 1, 7, 1));
+    power_on();
+    check_load(what);
+    img_access(1'b0, 51, '0, entry);
+    entry = retire_candidate(entry, 1);
+    entry.spare[1].valid = 1'b1;
+    entry = row_candidate(entry, 2, 7);
+    write_entry(51, entry);
+
+    @(negedge clk);
+    prog = 1'b1;
+    @(negedge clk);
+    prog = 1'b0;
+    start = cycle;
+    while (!u_efuse.peek(2)[31] && cycle - start < PROG_TIMEOUT) @(negedge clk);
+    if (!u_efuse.peek(2)[31]) fail($sformatf("%s: first record never sealed", what));
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    if (u_efuse.peek(3) != '0) fail($sformatf("%s: second record started before the reset", what));
+
+    power_on();
+    check_load({what, ", reload"});
+    read_image(seen);
+    hits = 0;
+    for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
+      if (seen[51].spare[sp].valid && !seen[51].retired[sp] && seen[51].spare[sp].row == 7) hits++;
+    end
+    if (hits != 1 || seen[51].spare[1].valid) begin
+      fail($sformatf("%s: row 7 has %0d valid entries, spare 1 valid %0b", what, hits,
+                     seen[51].spare[1].valid));
+    end
+
+    // The retire is still owed and the next programming writes it
+    write_entry(51, retire_candidate(seen[51], 1));
+    program_and_check({what, ", program again"}, 0);
+    power_on();
+    check_load({what, ", second reload"});
+    read_image(seen);
+    if (!seen[51].retired[1] || !seen[51].spare[2].valid || seen[51].spare[2].row != 7 ||
+        !seen[51].spare[0].valid || seen[51].spare[0].row != 3) begin
+      fail($sformatf("%s: image %h after the second reload", what, seen[51]));
+    end
+  endtask
+
   // Read-back failures: one retry on the next slot, then the record is skipped
   task automatic verify_failures();
     img_entry_t entry;
@@ -912,6 +969,7 @@ module tb_cnm_fuse_ctrl;
       program_round_trip();
       moved_row(0, 1);
       moved_row(2, 1);
+      reset_between_records();
       verify_failures();
       fuse_full();
       reset_during_load();
