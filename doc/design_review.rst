@@ -248,11 +248,15 @@ Findings
        operation lasts as long as ``busy`` stays high, which nothing bounds. The lock is no longer short, and the slice
        no longer ends within its retry bound.
      - medium
-     - Open. Proposed: before it waits for FUSE_BUSY in state 9, the engine
-       releases a held lock with the usual handshake, and step 2 takes it
-       again after the image read is granted. Nothing is inverted then, and a
-       pinned word keeps its write rule.
-     - Not yet.
+     - While the soft repair's image read waits for FUSE_BUSY, a lock held
+       from the retries is released with the usual handshake, and step 2
+       takes it again after the read, under the lock timeout. Nothing is
+       inverted then, and a pinned word keeps its write rule. An assertion
+       in the repair sequencer checks that the lock is never held through
+       that wait.
+     - ``online_unit_repair_fuse_wait`` (lock taken at once, FUSE_BUSY high
+       when the repair starts, lock low during the wait, two lock requests
+       and ``REPAIRED`` after programming ends).
    * - R24
      - A soft repair's image write is granted in cycle *w*, so the
        ``REPAIRED`` entry is written in *w* + 2. The log section pulses the

@@ -1233,7 +1233,8 @@ A hard address *a* of array *id* is repaired as follows.
 1. The engine reads the image entry of *id*. The read takes the repair image
    for the repair, and waits while fuse programming is busy (see `Soft repair
    and fuse programming`_).
-2. It takes the way lock if it does not hold it yet.
+2. It takes the way lock if it does not hold it yet. This request is subject
+   to the lock timeout like any other.
 3. The row's current spare is the valid, not retired entry for row *a*, if
    any. A free spare is neither valid nor retired and has not failed step 6
    in this repair. The lowest free spare is taken.
@@ -1316,8 +1317,11 @@ Case                             Outcome
 ================================ ===============================================
 *p* < *g* (programming first)    Programming runs as usual. The read waits
                                  while FUSE_BUSY is 1, the engine stays in
-                                 state 9 and requests no way lock meanwhile
-                                 (a lock held from the retries is kept).
+                                 state 9 and requests no way lock meanwhile.
+                                 A lock held from the retries is released
+                                 with the usual handshake in the cycle after
+                                 the engine first sees FUSE_BUSY 1 there, and
+                                 step 2 takes it again after the read.
                                  The records hold only the candidates from
                                  before the repair, FUSE_DONE comes before the
                                  repair's log entry, and the repair's
@@ -1355,7 +1359,9 @@ repair holds the image           image entry and logs as usual, and the slice
 
 Neither side can wait for the other for long. A soft repair ends within its
 lock timeout plus the tests of four spares, and programming ends after at
-most 128 records.
+most 128 records. The engine never holds the way lock while it waits for
+programming, because the eFuse's ``busy`` has no bound, so the lock stays
+as short as its retry bound says.
 
 Aborts, restore and the way lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -123,6 +123,7 @@ module cnm_online
   logic repair_done;
   logic repair_ok;
   logic repair_lock_wanted;
+  logic repair_lock_drop;
   onl_op_t repair_op;
   logic repair_pin;
   logic [DAT_BITS-1:0] repair_pin_data;
@@ -215,7 +216,7 @@ module cnm_online
       .i_bank    (bank_r),
       .i_way     (way_r),
       .i_wait    (state_r == ONL_LOCK && !lock_abandon),
-      .i_release (state_r == ONL_RELEASE),
+      .i_release (state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop)),
       .i_timeout (cfg.timeout),
       .o_req     (lock_req),
       .o_locked  (locked),
@@ -488,6 +489,7 @@ module cnm_online
       .i_done       (done),
       .i_rdata      (rd_q),
       .o_lock_wanted(repair_lock_wanted),
+      .o_lock_drop  (repair_lock_drop),
       .o_done       (repair_done),
       .o_ok         (repair_ok),
       .o_op         (repair_op),

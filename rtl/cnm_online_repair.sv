@@ -32,6 +32,7 @@ module cnm_online_repair
 
     // Outcome
     output logic o_lock_wanted,
+    output logic o_lock_drop,
     output logic o_done,
     output logic o_ok,
 
@@ -348,6 +349,11 @@ module cnm_online_repair
   end
 
   assign o_lock_wanted = (state_r == RP_LOCK);
+
+  // Fuse programming can hold the image read for as long as the eFuse stays
+  // busy, so a lock kept from the retries is given back while we wait and
+  // taken again once the read is granted
+  assign o_lock_drop = (state_r == RP_IMG_RD) && i_fuse_busy && i_locked;
   assign o_done = done_r;
   assign o_ok = ok_r;
   assign o_entry_load = load_r;
@@ -385,6 +391,11 @@ module cnm_online_repair
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
     state_r == RP_IMG_WAIT |-> ##[0:IMG_RD_LATENCY] i_img_rsp.rvalid)
   else $error("online repair: image read did not return");
+
+  a_no_lock_while_fuse_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RP_IMG_RD && i_fuse_busy |=> !i_locked || state_r != RP_IMG_RD)
+  else $error("online repair: way lock held while fuse programming holds the image");
 
   a_irq_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_repair |=> !o_irq_repair)

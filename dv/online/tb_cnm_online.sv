@@ -371,7 +371,9 @@ module tb_cnm_online
     if (!rst_n) begin
       img_rd_pipe <= '0;
     end else begin
-      if (img_req.valid && !img_rsp.gnt && $urandom_range(2) == 0) begin
+      // A read waits while fuse programming is busy
+      if (img_req.valid && !img_rsp.gnt && !(fuse_busy && !img_req.write) &&
+          $urandom_range(2) == 0) begin
         img_rsp.gnt <= 1'b1;
       end
       // The registered grant shows in the cycle the request is taken
@@ -1257,6 +1259,45 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // A hard fault found under the lock while fuse programming is busy. The
+  // lock is given back while the image read waits, and the repair takes it
+  // again once programming ends.
+  task automatic repair_fuse_wait_case();
+    int id = 32 + 7;
+    int ids[$] = '{id};
+    longint unsigned start;
+    logic [DAT_BITS-1:0] word;
+    word = shadow[key_of(2, 7, 7)];
+    add_fault(F_STUCK, 2, 7, 7, 3, word[3]);
+    traffic_on[2] = 1'b1;
+    target_way[2] = 7;
+    fuse_busy = 1'b1;
+    start_engine(ids, 2, 0, 2, 16, 1000);
+    start = cyc;
+    while (u_dut.state_r != ONL_REPAIR && cyc - start < 2_000_000) @(posedge clk);
+    if (u_dut.state_r != ONL_REPAIR) fail("no soft repair started");
+    repeat (400) @(posedge clk);
+    if (u_dut.state_r != ONL_REPAIR) fail("repair went on while fuse programming was busy");
+    if (lock_req[2].req || lock_gnt[2]) fail("way lock held while the repair waits for programming");
+    if (lock_requests != 1) fail($sformatf("%0d lock requests before programming ended", lock_requests));
+    @(negedge clk);
+    fuse_busy = 1'b0;
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_REPAIRED, id, 7);
+    check_log();
+    if (lock_requests != 2) fail($sformatf("%0d lock requests, expected 2", lock_requests));
+    if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
+    if (loads.size() != 1 || loads[0].spare != 0 || loads[0].clear || int'(loads[0].row) != 7) begin
+      fail($sformatf("entry loads %p", loads));
+    end
+    if (!image[id].spare[0].valid || int'(image[id].spare[0].row) != 7 || !image[id].spare[0].cand) begin
+      fail($sformatf("image spare 0 is %p", image[id].spare[0]));
+    end
+    if (mem_phys(2, 7, 7) != DAT_ROWS) fail("row 7 not remapped to spare 0");
+    check_memory(ids);
+  endtask
+
   // Reset, or an offline operation, in the middle of a test pass
   task automatic interrupt_case(bit offline);
     int id = offline ? 16 + 1 : 9;
@@ -1590,6 +1631,7 @@ module tb_cnm_online
       "all_spares_fail": all_spares_fail_case(1'b0);
       "all_spares_fail_respare": all_spares_fail_case(1'b1);
       "repair_lock_timeout": repair_lock_timeout_case();
+      "repair_fuse_wait": repair_fuse_wait_case();
       "reset": interrupt_case(1'b0);
       "offline": interrupt_case(1'b1);
       "lock_timeout": lock_timeout_case();
