@@ -234,10 +234,15 @@ Findings
        Nothing says which RANGE, BGSEL or BUDGET it takes, and the new RANGE
        was never checked (first > last).
      - medium
-     - Open. Proposed: a RUN takes ALGO, BGSEL, RANGE, BUDGET and the element
-       table in the cycle it is accepted, and a write to any of them while
-       BUSY is stored for the next RUN. The table of meeting requests says so.
-     - Not yet.
+     - A RUN takes ALGO, BGSEL, RANGE and BUDGET in the cycle it is
+       accepted and checks RANGE there, and a write to any of them while BUSY
+       is stored for the next RUN. The element table is locked from the RUN
+       write. The CTRL text and the table of meeting requests say so. The
+       RTL already did this (the scheduler latches the settings on
+       acceptance and the register block holds the element count).
+     - ``top_elem_table`` (ALGO and its element count written while BUSY,
+       the run and its retests checked against the model). No test yet
+       writes BGSEL, RANGE or BUDGET during a run that waits for a slice.
    * - R23
      - A slice of bank 2 way 7 holds the way lock after its retries, and its
        retest finds a hard fault. A FUSE_PROG with 20 candidates reached the

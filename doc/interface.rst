@@ -787,12 +787,16 @@ test and ended its slice, and only then does the operation start (see
 `Offline commands during a slice`_). Without a slice the operation starts in
 the same cycle as in the factory build.
 
-A RUN and its retests use the element table as it was when the RUN started.
-While BUSY is set, and in the cycles between a RUN or RELOAD write and BUSY
-rising, a write to ELEM\ *e* is refused with ``err`` and changes nothing. The
-table can be read at any time. ALGO can be written while BUSY is set and reads
-back the new value, but a running RUN keeps the algorithm, row-fast choice and
-element count it started with. This holds in both builds.
+A RUN takes ALGO (algorithm, row-fast choice and element count), BGSEL,
+RANGE and BUDGET in the cycle in which it is accepted, and RANGE is checked
+in that cycle too. The RUN keeps these values to its end, its retests and
+reruns included, also when it first waits for an online slice to end. ALGO,
+BGSEL, RANGE and BUDGET can be written while BUSY is set. The write is
+stored, reads back the new value and is used from the next RUN. The element
+table cannot change under a RUN at all. While BUSY is set, and in the cycles
+between a RUN or RELOAD write and BUSY rising, a write to ELEM\ *e* is
+refused with ``err`` and changes nothing. The table can be read at any time.
+This holds in both builds.
 
 Coherence-event recorder
 ------------------------
@@ -1090,7 +1094,9 @@ APB transfer while ``clk`` is in reset                PREADY low until the reset
                                                       PSLVERR, nothing issued
 ELEM\ *e* write while BUSY                            refused with ``err`` or PSLVERR, the table
                                                       is unchanged
-ALGO write while BUSY                                 stored, used from the next RUN
+ALGO, BGSEL, RANGE or BUDGET write while BUSY         stored, used from the next RUN. The
+                                                      running RUN keeps the values it took
+                                                      when it was accepted.
 IRQ_STATUS write of 1 to a bit whose event comes in   the event wins and the bit stays set
 the same cycle
 ===================================================== =========================================
