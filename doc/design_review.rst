@@ -302,10 +302,13 @@ Findings
        ONL_SLICES and the log entry differ, and no rule says which wins or that
        the order is free.
      - low
-     - Open. Proposed: the engine starts or skips no array in the cycle a
-       command is accepted or later, and bit 11 in the acceptance cycle alone
-       decides whether the command waits for a slice.
-     - Not yet.
+     - The scheduler tells the engine in the cycle a RUN or RELOAD is
+       accepted, and the engine takes or skips no array in that cycle or
+       later, so bit 11 in the acceptance cycle alone decides whether the
+       command waits for a slice. An assertion in the engine checks it.
+     - ``online_unit_offline_accept`` (command accepted in the cycle the
+       interval ends, no slice, no log entry, ONL_SLICES unchanged). The
+       ``NOT_INIT`` skip in that cycle is covered by the assertion only.
    * - R27
      - Row 100 of array 9 is on fused spare 0. In the first run spare row 0
        fails at bit 40 only, so it is retired and row 100 gets spare 1. In the

@@ -1398,8 +1398,11 @@ meantime: FUNC_READY stays high, the bank under test keeps the rules of
 `Rules at the data port`_, and the engine takes its cycles as in any slice.
 FUNC_READY and the ports' ``ready`` fall in the cycle after bit 11 falls, and
 the command then runs as specified for it. When no slice runs, the command
-starts in the cycle it is accepted, as before. The engine starts no new slice
-while a command waits for it.
+starts in the cycle it is accepted, as before. Bit 11 in the cycle in which
+the command is accepted alone decides which of the two happens, because from
+that cycle on the engine takes or skips no array until the command has ended.
+An interval that ends in the acceptance cycle therefore starts no slice and
+writes no ``NOT_INIT`` entry.
 
 How the engine ends the slice depends on its state in the cycle in which
 BUSY rises:

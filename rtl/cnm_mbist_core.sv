@@ -85,6 +85,7 @@ module cnm_mbist_core
   // Scheduler
   logic func_en;
   logic onl_stop;
+  logic onl_hold;
   logic onl_idle;
   logic sched_reload;
   act_cmd_t act;
@@ -308,6 +309,7 @@ module cnm_mbist_core
     .i_fuse_busy      (fuse_prog_busy),
     .o_func_en        (func_en),
     .o_onl_stop       (onl_stop),
+    .o_onl_hold       (onl_hold),
     .i_onl_idle       (onl_idle),
     .o_reload         (sched_reload),
     .o_act            (act),
@@ -512,6 +514,7 @@ module cnm_mbist_core
       .i_poweron_done (poweron_done),
       .i_fuse_busy    (fuse_prog_busy),
       .i_stop         (onl_stop),
+      .i_hold         (onl_hold),
       .i_reload       (sched_reload),
       .o_idle         (onl_idle),
       .i_reg_req      (onl_reg_req),
@@ -557,7 +560,7 @@ module cnm_mbist_core
     logic unused_field_in;
 
     assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp,
-                               onl_stop, sched_reload};
+                               onl_stop, onl_hold, sched_reload};
     assign bp_dat_req      = i_dat_req;
     assign o_dat_ready     = bp_dat_ready;
     assign o_dat_rdata     = bp_dat_rdata;

@@ -21,6 +21,7 @@ module cnm_online
 
     // Offline command waiting for the end of the slice
     input  logic i_stop,
+    input  logic i_hold,
     input  logic i_reload,
     output logic o_idle,
 
@@ -297,7 +298,7 @@ module cnm_online
             state_r <= ONL_IDLE;
           end else if (!cfg.mask[cand_r]) begin
             cand_r <= cand_r + 1'b1;
-          end else if (interval_cnt_r >= cfg.interval && !i_stop) begin
+          end else if (interval_cnt_r >= cfg.interval && !i_stop && !i_hold) begin
             cand_r <= cand_r + 1'b1;
             interval_cnt_r <= '0;
             bank_r <= cand_r[DAT_ARRAY_W-1-:BANK_W];
@@ -548,6 +549,11 @@ module cnm_online
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
     i_stop && !in_slice |=> !in_slice)
   else $error("online: slice started while an offline command waits");
+
+  a_no_slice_on_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_func_en && i_hold && !in_slice |=> !in_slice && !log_valid_r)
+  else $error("online: array taken or skipped in the cycle a command was accepted");
 
   a_irq_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_error |=> !o_irq_error)

@@ -24,6 +24,7 @@ module cnm_sched
     input  logic                        i_fuse_busy,
     output logic                        o_func_en,
     output logic                        o_onl_stop,
+    output logic                        o_onl_hold,
     input  logic                        i_onl_idle,
     output logic                        o_reload,
     output act_cmd_t                    o_act,
@@ -679,6 +680,10 @@ module cnm_sched
 
   assign o_func_en = func_en_q;
   assign o_onl_stop = (state_q == ST_ONL_STOP);
+
+  // The engine must not take an array in the cycle a command is accepted,
+  // because the command has already seen it idle
+  assign o_onl_hold = run_ok || reload_ok;
   assign o_reload = (flow_q == FLOW_RELOAD);
   assign o_act = act_q;
   assign o_type = type_q;

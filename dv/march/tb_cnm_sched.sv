@@ -82,6 +82,7 @@ module tb_cnm_sched;
     .i_fuse_busy      (fuse_busy),
     .o_func_en        (func_en),
     .o_onl_stop       (onl_stop),
+    .o_onl_hold       (),
     .i_onl_idle       (onl_idle),
     .o_reload         (sched_reload),
     .o_act            (act),

@@ -64,6 +64,7 @@ module tb_cnm_online
   logic irq_repair;
   logic irq_error;
   logic onl_stop;
+  logic onl_hold;
   logic onl_reload;
   logic onl_idle;
 
@@ -83,6 +84,7 @@ module tb_cnm_online
       .i_poweron_done(poweron_done),
       .i_fuse_busy   (fuse_busy),
       .i_stop        (onl_stop),
+      .i_hold        (onl_hold),
       .i_reload      (onl_reload),
       .o_idle        (onl_idle),
       .i_reg_req     (reg_req),
@@ -1533,6 +1535,48 @@ module tb_cnm_online
     if (reload) check_memory(ids);
   endtask
 
+  // A command accepted in the very cycle the interval ends. The engine is
+  // idle in that cycle, so the command takes the ports in the next one, and
+  // the engine must not take the array.
+  task automatic offline_accept_case();
+    int id = 16 + 9;
+    int ids[$] = '{id};
+    logic [31:0] slices_before;
+    logic [31:0] word;
+    bit taken;
+    traffic_on[id / NUM_WAYS] = 1'b1;
+    target_way[id / NUM_WAYS] = id % NUM_WAYS;
+    start_engine(ids, 2, 3, 2, 2000, 100000);
+    wait_slices(1);
+    reg_read(ONL_SLICES, slices_before);
+    do @(negedge clk);
+    while (!(u_dut.state_r == ONL_WAIT && u_dut.cfg.mask[u_dut.cand_r] &&
+             u_dut.interval_cnt_r >= u_dut.cfg.interval));
+    if (!onl_idle) fail("engine in a slice at the end of the interval");
+    onl_hold = 1'b1;
+    onl_reload = 1'b1;
+    @(posedge clk);
+    func_en <= 1'b0;
+    @(negedge clk);
+    onl_hold = 1'b0;
+    taken = !onl_idle || u_dut.log_valid_r;
+    if (taken) fail("array taken in the cycle the command was accepted");
+    repeat (20) @(negedge clk);
+    if (!onl_idle || lock_req[id / NUM_WAYS].req) fail("engine active while the command runs");
+    traffic_on[id / NUM_WAYS] = 1'b0;
+    repeat (4) @(posedge clk);
+    func_en <= 1'b1;
+    onl_reload <= 1'b0;
+    repeat (4) @(posedge clk);
+    stop_engine();
+    check_log();
+    reg_read(ONL_SLICES, word);
+    if (word[15:0] != slices_before[15:0]) begin
+      fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0]));
+    end
+    check_memory(ids);
+  endtask
+
   // Register block: reset values, a bad offset, stored limits, the log
   // FIFO with its loss count, counters and the initialized vector
   task automatic regs_case();
@@ -1597,6 +1641,7 @@ module tb_cnm_online
     reg_req = '0;
     fuse_busy = 1'b0;
     onl_stop = 1'b0;
+    onl_hold = 1'b0;
     onl_reload = 1'b0;
     grant_on = '1;
     foreach (dat_req[b]) dat_req[b] = '0;
@@ -1641,6 +1686,7 @@ module tb_cnm_online
       "offline_retest": offline_case(OFF_RETEST);
       "offline_repair": offline_case(OFF_REPAIR);
       "offline_lock": offline_case(OFF_LOCK);
+      "offline_accept": offline_accept_case();
       "regs": regs_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
