@@ -217,10 +217,13 @@ Findings
        failing main row, with no log entry and no ONL_REPAIR interrupt. The
        two give different IMAGE_LO, ONL_LOG, interrupt and read data.
      - medium
-     - Open. Proposed: drop the "ends at once" row, so that a RUN or RELOAD
-       accepted while the repair holds the image waits for the repair to end
-       and for its image write, as the offline-command table says.
-     - Not yet.
+     - The "ends at once" row is gone. A RUN or RELOAD accepted while the
+       repair holds the image waits for the repair to end, write its image
+       entry and log, as the table of offline commands during a slice says.
+       The RTL already did this, because the engine ignores the stop in
+       state 9 and while it waits for the lock for a repair.
+     - ``online_unit_offline_repair`` (stop in state 9, ``REPAIRED``
+       logged, row on its new spare after the command).
    * - R22
      - A RUN with ALGO 2 and RANGE 0 to 19 is accepted while bank 2 way 7 is
        in its test pass. BUSY rises, the restore takes thousands of cycles, and
@@ -231,10 +234,15 @@ Findings
        Nothing says which RANGE, BGSEL or BUDGET it takes, and the new RANGE
        was never checked (first > last).
      - medium
-     - Open. Proposed: a RUN takes ALGO, BGSEL, RANGE, BUDGET and the element
-       table in the cycle it is accepted, and a write to any of them while
-       BUSY is stored for the next RUN. The table of meeting requests says so.
-     - Not yet.
+     - A RUN takes ALGO, BGSEL, RANGE and BUDGET in the cycle it is
+       accepted and checks RANGE there, and a write to any of them while BUSY
+       is stored for the next RUN. The element table is locked from the RUN
+       write. The CTRL text and the table of meeting requests say so. The
+       RTL already did this (the scheduler latches the settings on
+       acceptance and the register block holds the element count).
+     - ``top_elem_table`` (ALGO and its element count written while BUSY,
+       the run and its retests checked against the model). No test yet
+       writes BGSEL, RANGE or BUDGET during a run that waits for a slice.
    * - R23
      - A slice of bank 2 way 7 holds the way lock after its retries, and its
        retest finds a hard fault. A FUSE_PROG with 20 candidates reached the
@@ -245,11 +253,15 @@ Findings
        operation lasts as long as ``busy`` stays high, which nothing bounds. The lock is no longer short, and the slice
        no longer ends within its retry bound.
      - medium
-     - Open. Proposed: before it waits for FUSE_BUSY in state 9, the engine
-       releases a held lock with the usual handshake, and step 2 takes it
-       again after the image read is granted. Nothing is inverted then, and a
-       pinned word keeps its write rule.
-     - Not yet.
+     - While the soft repair's image read waits for FUSE_BUSY, a lock held
+       from the retries is released with the usual handshake, and step 2
+       takes it again after the read, under the lock timeout. Nothing is
+       inverted then, and a pinned word keeps its write rule. An assertion
+       in the repair sequencer checks that the lock is never held through
+       that wait.
+     - ``online_unit_repair_fuse_wait`` (lock taken at once, FUSE_BUSY high
+       when the repair starts, lock low during the wait, two lock requests
+       and ``REPAIRED`` after programming ends).
    * - R24
      - A soft repair's image write is granted in cycle *w*, so the
        ``REPAIRED`` entry is written in *w* + 2. The log section pulses the
@@ -258,10 +270,14 @@ Findings
        the entry, *w* + 3. A cycle-exact check of ``o_irq`` fails against one
        of them.
      - low
-     - Open. Proposed: the repair event pulses in the cycle the ``REPAIRED``
-       entry is written, as the error event does for ``UNREPAIRABLE``, so both
-       bits are set in *w* + 3. Change the log section to match.
-     - Not yet.
+     - The soft repair section no longer gives a timing of its own and
+       points to the log section, which states the RTL's timing: the repair
+       event pulses in *w* + 1, so the ``REPAIRED`` entry and IRQ_STATUS bit
+       8 both appear in *w* + 2, while an error entry sets bit 9 in the cycle
+       after it is written. The log and the interrupt agree, so the RTL is
+       kept.
+     - Not yet. The online unit tests count the repair events but check no
+       cycle, and no top-level test times ``o_irq`` against the entry.
    * - R25
      - Row 7 of array 51 is not on a spare, and spares 1 and 3 fail their test,
        so the collar is put back to main row 7 before ``UNREPAIRABLE``. A
@@ -271,9 +287,12 @@ Findings
        change at the reload, while the collar already maps it to main row 7
        and the reload changes nothing.
      - low
-     - Open. Proposed: delete that exception. After the put-back load the
-       collars match the image, and the pinned word is the only exception.
-     - Not yet.
+     - The exception is deleted. After the put-back load the collars match
+       the image, as the RTL does, and the pinned word is the only word a
+       RELOAD can change.
+     - ``online_unit_all_spares_fail`` and ``online_bank_all_spares_fail``
+       check the put-back load and the image. No test yet runs a RELOAD
+       after an ``UNREPAIRABLE`` slice.
    * - R26
      - ONL_INTERVAL expires in cycle *t* and the engine takes array 37 (or
        skips it with ``NOT_INIT``), and a RUN is accepted in the same cycle.
@@ -283,10 +302,13 @@ Findings
        ONL_SLICES and the log entry differ, and no rule says which wins or that
        the order is free.
      - low
-     - Open. Proposed: the engine starts or skips no array in the cycle a
-       command is accepted or later, and bit 11 in the acceptance cycle alone
-       decides whether the command waits for a slice.
-     - Not yet.
+     - The scheduler tells the engine in the cycle a RUN or RELOAD is
+       accepted, and the engine takes or skips no array in that cycle or
+       later, so bit 11 in the acceptance cycle alone decides whether the
+       command waits for a slice. An assertion in the engine checks it.
+     - ``online_unit_offline_accept`` (command accepted in the cycle the
+       interval ends, no slice, no log entry, ONL_SLICES unchanged). The
+       ``NOT_INIT`` skip in that cycle is covered by the assertion only.
    * - R27
      - Row 100 of array 9 is on fused spare 0. In the first run spare row 0
        fails at bit 40 only, so it is retired and row 100 gets spare 1. In the
@@ -316,8 +338,11 @@ Findings
        failing main row. The same happens to an offline retire of a fused
        spare whose replacement has a higher index.
      - medium
-     - Open. Proposed: within an array, program the row maps and the column
-       map before the retire records. A row map alone already moves its row
-       and clears the older entry, so a cut after it is safe, and a retire
-       then only blocks a spare that no longer holds a row.
-     - Not yet.
+     - Within an array the fuse controller now programs the row maps and
+       the column map before the retire records, and holds back the retires
+       of an array whose map failed in both slots. A row map alone already
+       moves its row and clears the older entry, so a cut after it is safe,
+       and a retire then only blocks a spare that no longer holds a row.
+     - ``tb_cnm_fuse_ctrl`` (reset after the row map of this case is
+       sealed, power-on load checked against the testbench's model, then the
+       retire programmed and loaded again) and ``fuse_soft_repair``.

@@ -550,11 +550,17 @@ slots are counted (FUSE register), skipped and never reused. New records are
 appended after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
-array id order and, within an array, spare rows 0 to 3 and then the column.
-A spare row that is retired gets a retire record and any other candidate
-spare a row map. In the field build programming starts only while no online
-soft repair holds the image, and a command accepted while one does waits for
-it (see `Soft repair and fuse programming`_).
+array id order. A spare row that is retired gets a retire record and any
+other candidate spare a row map. Within an array the row maps of spare rows 0
+to 3 come first, then the column map, then the retire records of spare rows 0
+to 3 and of the spare I/O. The maps go first because a row map alone moves
+its row off an older spare, so a reset, FUSE_FULL or a failed read-back
+between the records never leaves a row that a retire took off its spare
+without its new map. For the same reason, once a map record of an array has
+failed in both slots, the retire records of that array are not written and
+stay candidates for the next FUSE_PROG. In the field build programming starts
+only while no online soft repair holds the image, and a command accepted while
+one does waits for it (see `Soft repair and fuse programming`_).
 For each record the one-bits of bits 30 to 0 are programmed one at a time and
 read back, then the seal bit is programmed and read back, then the image entry
 is marked fused and no longer a candidate. If a read-back differs the record is
@@ -781,12 +787,16 @@ test and ended its slice, and only then does the operation start (see
 `Offline commands during a slice`_). Without a slice the operation starts in
 the same cycle as in the factory build.
 
-A RUN and its retests use the element table as it was when the RUN started.
-While BUSY is set, and in the cycles between a RUN or RELOAD write and BUSY
-rising, a write to ELEM\ *e* is refused with ``err`` and changes nothing. The
-table can be read at any time. ALGO can be written while BUSY is set and reads
-back the new value, but a running RUN keeps the algorithm, row-fast choice and
-element count it started with. This holds in both builds.
+A RUN takes ALGO (algorithm, row-fast choice and element count), BGSEL,
+RANGE and BUDGET in the cycle in which it is accepted, and RANGE is checked
+in that cycle too. The RUN keeps these values to its end, its retests and
+reruns included, also when it first waits for an online slice to end. ALGO,
+BGSEL, RANGE and BUDGET can be written while BUSY is set. The write is
+stored, reads back the new value and is used from the next RUN. The element
+table cannot change under a RUN at all. While BUSY is set, and in the cycles
+between a RUN or RELOAD write and BUSY rising, a write to ELEM\ *e* is
+refused with ``err`` and changes nothing. The table can be read at any time.
+This holds in both builds.
 
 Coherence-event recorder
 ------------------------
@@ -1084,7 +1094,9 @@ APB transfer while ``clk`` is in reset                PREADY low until the reset
                                                       PSLVERR, nothing issued
 ELEM\ *e* write while BUSY                            refused with ``err`` or PSLVERR, the table
                                                       is unchanged
-ALGO write while BUSY                                 stored, used from the next RUN
+ALGO, BGSEL, RANGE or BUDGET write while BUSY         stored, used from the next RUN. The
+                                                      running RUN keeps the values it took
+                                                      when it was accepted.
 IRQ_STATUS write of 1 to a bit whose event comes in   the event wins and the bit stays set
 the same cycle
 ===================================================== =========================================
@@ -1227,7 +1239,8 @@ A hard address *a* of array *id* is repaired as follows.
 1. The engine reads the image entry of *id*. The read takes the repair image
    for the repair, and waits while fuse programming is busy (see `Soft repair
    and fuse programming`_).
-2. It takes the way lock if it does not hold it yet.
+2. It takes the way lock if it does not hold it yet. This request is subject
+   to the lock timeout like any other.
 3. The row's current spare is the valid, not retired entry for row *a*, if
    any. A free spare is neither valid nor retired and has not failed step 6
    in this repair. The lowest free spare is taken.
@@ -1274,8 +1287,8 @@ exactly when the image has ``spare[i].valid`` 1 and ``retired[i]`` 0, and then
 holds ``spare[i].row``. A collar entry cleared by a load reads retired 0
 until the next chain load, which the remap does not use. Every functional
 request taken in the cycle the ``REPAIRED`` or ``UNREPAIRABLE`` entry is
-written, or later, uses the final entries, and the interrupt status bit is
-set in the cycle after that.
+written, or later, uses the final entries. The interrupt status bits follow
+the timing of `Log and interrupts`_.
 
 For example, row 7 of array 51 is not on a spare, spares 1 and 3 are free,
 and both fail step 6. The collar sees three loads: spare 1 set to row 7, spare
@@ -1310,8 +1323,11 @@ Case                             Outcome
 ================================ ===============================================
 *p* < *g* (programming first)    Programming runs as usual. The read waits
                                  while FUSE_BUSY is 1, the engine stays in
-                                 state 9 and requests no way lock meanwhile
-                                 (a lock held from the retries is kept).
+                                 state 9 and requests no way lock meanwhile.
+                                 A lock held from the retries is released
+                                 with the usual handshake in the cycle after
+                                 the engine first sees FUSE_BUSY 1 there, and
+                                 step 2 takes it again after the read.
                                  The records hold only the candidates from
                                  before the repair, FUSE_DONE comes before the
                                  repair's log entry, and the repair's
@@ -1335,10 +1351,10 @@ is 1                             never starts between an accepted FUSE_PROG
 Lock timeout while the repair    ``LOCK_TIMEOUT`` is logged, the entry is
 holds the image                  written back as it was read, and a waiting
                                  programming then starts
-RUN or RELOAD accepted while the The slice ends at once and the image is
-repair holds the image           released. The image entry keeps its value
-                                 from before the repair unless the repair's
-                                 last write had been granted.
+RUN or RELOAD accepted while the The repair runs to its end, writes its
+repair holds the image           image entry and logs as usual, and the slice
+                                 then ends (see `Offline commands during a
+                                 slice`_). The command runs after that.
 ``i_rst_n`` during either        Everything restarts with the power-on flow. A
                                  command waiting for the repair has blown no
                                  fuse, and running programming leaves at most
@@ -1349,7 +1365,9 @@ repair holds the image           released. The image entry keeps its value
 
 Neither side can wait for the other for long. A soft repair ends within its
 lock timeout plus the tests of four spares, and programming ends after at
-most 128 records.
+most 128 records. The engine never holds the way lock while it waits for
+programming, because the eFuse's ``busy`` has no bound, so the lock stays
+as short as its retry bound says.
 
 Aborts, restore and the way lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1380,8 +1398,11 @@ meantime: FUNC_READY stays high, the bank under test keeps the rules of
 `Rules at the data port`_, and the engine takes its cycles as in any slice.
 FUNC_READY and the ports' ``ready`` fall in the cycle after bit 11 falls, and
 the command then runs as specified for it. When no slice runs, the command
-starts in the cycle it is accepted, as before. The engine starts no new slice
-while a command waits for it.
+starts in the cycle it is accepted, as before. Bit 11 in the cycle in which
+the command is accepted alone decides which of the two happens, because from
+that cycle on the engine takes or skips no array until the command has ended.
+An interval that ends in the acceptance cycle therefore starts no slice and
+writes no ``NOT_INIT`` entry.
 
 How the engine ends the slice depends on its state in the cycle in which
 BUSY rises:
@@ -1410,10 +1431,11 @@ The slice end writes back a pinned word and releases the lock with the usual
 handshake, so ``gnt`` is low by the cycle in which bit 11 falls. Every
 word of the way under test then holds its last functional write in true
 polarity, so a RELOAD that loads the same repair as the collars hold leaves
-every word of every array as it was. Two words are exceptions, because their
-cells failed. A pinned word goes back to its own row, as at the end of a slice
-that logs ``TRANSIENT``, and a row that an ``UNREPAIRABLE`` slice left on a
-retired spare returns to its failing main row with the reload.
+every word of every array as it was. The one exception is a pinned word,
+whose cells failed. It goes back to its own row, as at the end of a slice that
+logs ``TRANSIENT``. A slice that logs ``UNREPAIRABLE`` has already put the
+collar back to match the image (see `Soft repair`_), so the reload moves no
+row of that array.
 
 A slice ended this way writes no log entry of its own, and a located address
 whose retests have not finished is dropped without an entry. The slice counts
@@ -1448,8 +1470,12 @@ REPAIRED       6    a soft repair was loaded              located address
 ============== ==== ===================================== =====================
 
 Every entry other than ``REPAIRED`` pulses the error event (IRQ_STATUS bit 9,
-ONL_ERROR), and a repair pulses the repair event (bit 8, ONL_REPAIR) one cycle
-after its image write is granted.
+ONL_ERROR) in the cycle it is written, so the bit is set in the next cycle. A
+repair pulses the repair event (bit 8, ONL_REPAIR) one cycle earlier than its
+entry. If its image write is granted in cycle *w*, the event pulses in *w* + 1,
+and both the ``REPAIRED`` entry and bit 8 appear in *w* + 2. A repair that
+gives up after its last image write in *w* writes ``UNREPAIRABLE`` in *w* + 2,
+which sets bit 9 in *w* + 3.
 
 Registers
 ~~~~~~~~~

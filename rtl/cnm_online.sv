@@ -21,6 +21,7 @@ module cnm_online
 
     // Offline command waiting for the end of the slice
     input  logic i_stop,
+    input  logic i_hold,
     input  logic i_reload,
     output logic o_idle,
 
@@ -123,6 +124,7 @@ module cnm_online
   logic repair_done;
   logic repair_ok;
   logic repair_lock_wanted;
+  logic repair_lock_drop;
   onl_op_t repair_op;
   logic repair_pin;
   logic [DAT_BITS-1:0] repair_pin_data;
@@ -215,7 +217,7 @@ module cnm_online
       .i_bank    (bank_r),
       .i_way     (way_r),
       .i_wait    (state_r == ONL_LOCK && !lock_abandon),
-      .i_release (state_r == ONL_RELEASE),
+      .i_release (state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop)),
       .i_timeout (cfg.timeout),
       .o_req     (lock_req),
       .o_locked  (locked),
@@ -296,7 +298,7 @@ module cnm_online
             state_r <= ONL_IDLE;
           end else if (!cfg.mask[cand_r]) begin
             cand_r <= cand_r + 1'b1;
-          end else if (interval_cnt_r >= cfg.interval && !i_stop) begin
+          end else if (interval_cnt_r >= cfg.interval && !i_stop && !i_hold) begin
             cand_r <= cand_r + 1'b1;
             interval_cnt_r <= '0;
             bank_r <= cand_r[DAT_ARRAY_W-1-:BANK_W];
@@ -488,6 +490,7 @@ module cnm_online
       .i_done       (done),
       .i_rdata      (rd_q),
       .o_lock_wanted(repair_lock_wanted),
+      .o_lock_drop  (repair_lock_drop),
       .o_done       (repair_done),
       .o_ok         (repair_ok),
       .o_op         (repair_op),
@@ -546,6 +549,11 @@ module cnm_online
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
     i_stop && !in_slice |=> !in_slice)
   else $error("online: slice started while an offline command waits");
+
+  a_no_slice_on_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_func_en && i_hold && !in_slice |=> !in_slice && !log_valid_r)
+  else $error("online: array taken or skipped in the cycle a command was accepted");
 
   a_irq_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_error |=> !o_irq_error)

@@ -64,6 +64,7 @@ module tb_cnm_online
   logic irq_repair;
   logic irq_error;
   logic onl_stop;
+  logic onl_hold;
   logic onl_reload;
   logic onl_idle;
 
@@ -83,6 +84,7 @@ module tb_cnm_online
       .i_poweron_done(poweron_done),
       .i_fuse_busy   (fuse_busy),
       .i_stop        (onl_stop),
+      .i_hold        (onl_hold),
       .i_reload      (onl_reload),
       .o_idle        (onl_idle),
       .i_reg_req     (reg_req),
@@ -371,7 +373,9 @@ module tb_cnm_online
     if (!rst_n) begin
       img_rd_pipe <= '0;
     end else begin
-      if (img_req.valid && !img_rsp.gnt && $urandom_range(2) == 0) begin
+      // A read waits while fuse programming is busy
+      if (img_req.valid && !img_rsp.gnt && !(fuse_busy && !img_req.write) &&
+          $urandom_range(2) == 0) begin
         img_rsp.gnt <= 1'b1;
       end
       // The registered grant shows in the cycle the request is taken
@@ -1257,6 +1261,45 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // A hard fault found under the lock while fuse programming is busy. The
+  // lock is given back while the image read waits, and the repair takes it
+  // again once programming ends.
+  task automatic repair_fuse_wait_case();
+    int id = 32 + 7;
+    int ids[$] = '{id};
+    longint unsigned start;
+    logic [DAT_BITS-1:0] word;
+    word = shadow[key_of(2, 7, 7)];
+    add_fault(F_STUCK, 2, 7, 7, 3, word[3]);
+    traffic_on[2] = 1'b1;
+    target_way[2] = 7;
+    fuse_busy = 1'b1;
+    start_engine(ids, 2, 0, 2, 16, 1000);
+    start = cyc;
+    while (u_dut.state_r != ONL_REPAIR && cyc - start < 2_000_000) @(posedge clk);
+    if (u_dut.state_r != ONL_REPAIR) fail("no soft repair started");
+    repeat (400) @(posedge clk);
+    if (u_dut.state_r != ONL_REPAIR) fail("repair went on while fuse programming was busy");
+    if (lock_req[2].req || lock_gnt[2]) fail("way lock held while the repair waits for programming");
+    if (lock_requests != 1) fail($sformatf("%0d lock requests before programming ended", lock_requests));
+    @(negedge clk);
+    fuse_busy = 1'b0;
+    wait_slices(1);
+    stop_engine();
+    expect_log(LOG_REPAIRED, id, 7);
+    check_log();
+    if (lock_requests != 2) fail($sformatf("%0d lock requests, expected 2", lock_requests));
+    if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
+    if (loads.size() != 1 || loads[0].spare != 0 || loads[0].clear || int'(loads[0].row) != 7) begin
+      fail($sformatf("entry loads %p", loads));
+    end
+    if (!image[id].spare[0].valid || int'(image[id].spare[0].row) != 7 || !image[id].spare[0].cand) begin
+      fail($sformatf("image spare 0 is %p", image[id].spare[0]));
+    end
+    if (mem_phys(2, 7, 7) != DAT_ROWS) fail("row 7 not remapped to spare 0");
+    check_memory(ids);
+  endtask
+
   // Reset, or an offline operation, in the middle of a test pass
   task automatic interrupt_case(bit offline);
     int id = offline ? 16 + 1 : 9;
@@ -1492,6 +1535,48 @@ module tb_cnm_online
     if (reload) check_memory(ids);
   endtask
 
+  // A command accepted in the very cycle the interval ends. The engine is
+  // idle in that cycle, so the command takes the ports in the next one, and
+  // the engine must not take the array.
+  task automatic offline_accept_case();
+    int id = 16 + 9;
+    int ids[$] = '{id};
+    logic [31:0] slices_before;
+    logic [31:0] word;
+    bit taken;
+    traffic_on[id / NUM_WAYS] = 1'b1;
+    target_way[id / NUM_WAYS] = id % NUM_WAYS;
+    start_engine(ids, 2, 3, 2, 2000, 100000);
+    wait_slices(1);
+    reg_read(ONL_SLICES, slices_before);
+    do @(negedge clk);
+    while (!(u_dut.state_r == ONL_WAIT && u_dut.cfg.mask[u_dut.cand_r] &&
+             u_dut.interval_cnt_r >= u_dut.cfg.interval));
+    if (!onl_idle) fail("engine in a slice at the end of the interval");
+    onl_hold = 1'b1;
+    onl_reload = 1'b1;
+    @(posedge clk);
+    func_en <= 1'b0;
+    @(negedge clk);
+    onl_hold = 1'b0;
+    taken = !onl_idle || u_dut.log_valid_r;
+    if (taken) fail("array taken in the cycle the command was accepted");
+    repeat (20) @(negedge clk);
+    if (!onl_idle || lock_req[id / NUM_WAYS].req) fail("engine active while the command runs");
+    traffic_on[id / NUM_WAYS] = 1'b0;
+    repeat (4) @(posedge clk);
+    func_en <= 1'b1;
+    onl_reload <= 1'b0;
+    repeat (4) @(posedge clk);
+    stop_engine();
+    check_log();
+    reg_read(ONL_SLICES, word);
+    if (word[15:0] != slices_before[15:0]) begin
+      fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0]));
+    end
+    check_memory(ids);
+  endtask
+
   // Register block: reset values, a bad offset, stored limits, the log
   // FIFO with its loss count, counters and the initialized vector
   task automatic regs_case();
@@ -1556,6 +1641,7 @@ module tb_cnm_online
     reg_req = '0;
     fuse_busy = 1'b0;
     onl_stop = 1'b0;
+    onl_hold = 1'b0;
     onl_reload = 1'b0;
     grant_on = '1;
     foreach (dat_req[b]) dat_req[b] = '0;
@@ -1590,6 +1676,7 @@ module tb_cnm_online
       "all_spares_fail": all_spares_fail_case(1'b0);
       "all_spares_fail_respare": all_spares_fail_case(1'b1);
       "repair_lock_timeout": repair_lock_timeout_case();
+      "repair_fuse_wait": repair_fuse_wait_case();
       "reset": interrupt_case(1'b0);
       "offline": interrupt_case(1'b1);
       "lock_timeout": lock_timeout_case();
@@ -1599,6 +1686,7 @@ module tb_cnm_online
       "offline_retest": offline_case(OFF_RETEST);
       "offline_repair": offline_case(OFF_REPAIR);
       "offline_lock": offline_case(OFF_LOCK);
+      "offline_accept": offline_accept_case();
       "regs": regs_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
