@@ -7,5 +7,6 @@ dv/bfm/cnm_apb_bfm.sv
 dv/bfm/cnm_event_bfm.sv
 dv/bfm/cnm_cache_bfm.sv
 dv/bfm/cnm_lock_bfm.sv
-dv/field/tb_field_online_harness.sv
+dv/bfm/cnm_online_monitor.sv
+dv/field/cnm_field_harness.sv
 dv/field/tb_field_repair.sv
