@@ -109,6 +109,22 @@ module tb_field_repair;
     if (u_h.irq === 1'b1 && irq_cycle == 0) irq_cycle = u_h.cycle;
   end
 
+  // Written here, not in the class, because the simulator's random start
+  // state refuses a testbench queue that a class method empties.
+  function automatic void watch_start(input int id, input int row);
+    watch_id = id;
+    watch_row = row;
+    last_view = remap_view(collar[id]);
+    load_views.delete();
+    load_cycles.delete();
+    row_changes = 0;
+    change_cycles.delete();
+    last_word = (cnm_fault_pkg::cells[id].size() != 0) ? cnm_fault_pkg::cells[id][row] : 'x;
+    prog_cycle = 0;
+    irq_cycle = 0;
+    lock_cycles.delete();
+  endfunction
+
   // Soft repair against fuse programming
   //
   // Each trial repairs a stuck-at in row 40 of a fresh array with MATS+. The
@@ -141,6 +157,10 @@ module tb_field_repair;
   trial_t trials[$];
   int fuse_slots = 0;
 
+  function automatic void add_trial(input trial_t t);
+    trials.push_back(t);
+  endfunction
+
   // Test steps and tests, as static methods of a class so that Verilator
   // builds each body once instead of inlining it at every call
   class repair_tests;
@@ -170,17 +190,7 @@ module tb_field_repair;
 
     static task watch(input int id, input int row);
       @(negedge u_h.clk);
-      watch_id = id;
-      watch_row = row;
-      last_view = remap_view(collar[id]);
-      load_views.delete();
-      load_cycles.delete();
-      row_changes = 0;
-      change_cycles.delete();
-      last_word = (cnm_fault_pkg::cells[id].size() != 0) ? cnm_fault_pkg::cells[id][row] : 'x;
-      prog_cycle = 0;
-      irq_cycle = 0;
-      lock_cycles.delete();
+      watch_start(id, row);
     endtask
 
     // Register access
@@ -558,7 +568,7 @@ module tb_field_repair;
       expect_image(id, label);
       post_read(id, TRIAL_ROW);
       u_h.u_cache.wait_idle();
-      trials.push_back(t);
+      add_trial(t);
     endtask
 
     static task test_fuse_vs_repair();
