@@ -173,10 +173,9 @@ have not been run.
   rises, because the cache controller model commits only the request it
   presents, so no test has a write land after that cycle and before the
   grant. The write hits of `online_march_b` are still placed by time.
-- `field_fuse_vs_repair` runs in the simulator only (its Verilator run has
-  not been taken to its end yet) and takes about 10 minutes there, most of
-  it in the repeated slices that find the cycle in which a soft repair
-  takes the image.
+- `field_fuse_vs_repair` takes about 10 minutes in the simulator and 7 in
+  Verilator, most of it in the repeated slices that find the cycle in which
+  a soft repair takes the image.
 - A functional read returns the last functional write only for words the
   engine holds. A coupling or address-decoder fault that damages another
   word is found and repaired, but that word's data is lost; the online
