@@ -1,0 +1,29 @@
+# Worst slack per corner, clock gates and unrouted signal nets of the final
+# layout, for the summary
+set path $::env(REPORTS_DIR)/6_figures.rpt
+set handle [open $path w]
+
+foreach corner $::env(CORNERS) {
+  puts $handle "setup_ws $corner [worst_slack -max -corner $corner]"
+  puts $handle "hold_ws $corner [worst_slack -min -corner $corner]"
+}
+
+puts $handle "clock_gates [llength [get_cells -hierarchical -quiet -filter {ref_name =~ ICG*}]]"
+
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $handle "signal_nets $signal_nets"
+puts $handle "unrouted_nets $unrouted"
+close $handle
