@@ -1,0 +1,12 @@
+// Extra output checks on the factory build's netlist
+bind cnm_mbist_factory cnm_gls_known #(
+    .FIELD(1'b0)
+) u_gls_known (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_tck    (i_tck),
+    .i_trst_n (i_trst_n),
+    .o_tdo_oe (o_tdo_oe),
+    .o_efuse  (o_efuse),
+    .o_apb_rsp('0)
+);

@@ -1,0 +1,10 @@
+rtl/cnm_pkg.sv
+rtl/cnm_ra_pkg.sv
+rtl/cnm_online_pkg.sv
+-f dv/models/models.f
+dv/bfm/cnm_tap_bfm.sv
+dv/ref/cnm_ref_pkg.sv
+dv/bfm/cnm_cache_bfm.sv
+dv/gls/cnm_gls_known.sv
+dv/gls/bind_factory.sv
+dv/top/tb_top.sv
