@@ -145,3 +145,105 @@ snoop-latency:
 	grep -h '^snoop-latency:' $(BUILD_DIR)/snoop-latency/online_snoop_latency/sim.log \
 	  || echo "snoop-latency: no figure, the test did not get that far"; \
 	exit $$status
+
+# Release sign-off, outside CI: layout of each block, equivalence of its
+# routed netlist, and a gate-level test of each build's synthesized netlist.
+# The builds are past what one layout run takes, so the bank port (with its
+# collars and macros) and the central units are laid out as blocks of their
+# own, from one config and one set of constraints in pnr/.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_SDC := pnr/block.sdc
+
+# Blocks: top module, parameters and file list of each
+PNR_BLOCKS ?= bank_factory bank_field ra fail_lanes sched march repair_dist fuse_ctrl \
+  tap tck_cdc regs_factory regs_field result_file online online_port recorder apb reg_arb
+bank_factory_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=0 rtl/factory.f
+bank_field_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=1 rtl/field.f
+ra_BLOCK := cnm_ra - rtl/factory.f
+fail_lanes_BLOCK := cnm_fail_lanes - rtl/factory.f
+sched_BLOCK := cnm_sched - rtl/factory.f
+march_BLOCK := cnm_march - rtl/factory.f
+repair_dist_BLOCK := cnm_repair_dist - rtl/factory.f
+fuse_ctrl_BLOCK := cnm_fuse_ctrl - rtl/factory.f
+tap_BLOCK := cnm_tap - rtl/factory.f
+tck_cdc_BLOCK := cnm_tck_cdc - rtl/factory.f
+regs_factory_BLOCK := cnm_regs BUILD=0 rtl/factory.f
+regs_field_BLOCK := cnm_regs BUILD=1 rtl/field.f
+result_file_BLOCK := cnm_result_file - rtl/factory.f
+online_BLOCK := cnm_online - rtl/field.f
+online_port_BLOCK := cnm_online_port BANK=0 rtl/field.f
+recorder_BLOCK := cnm_recorder - rtl/field.f
+apb_BLOCK := cnm_apb - rtl/field.f
+reg_arb_BLOCK := cnm_reg_arb - rtl/field.f
+
+block_top = $(word 1,$($(1)_BLOCK))
+block_params = $(word 2,$($(1)_BLOCK))
+block_files = $(word 3,$($(1)_BLOCK))
+# Sources of a file list, with the synthesis views of syn/ in place of
+# same-named files
+block_sources = $(foreach file,$(shell grep -v '^ *//' $(call block_files,$(1))), \
+  $(if $(wildcard syn/$(notdir $(file))),syn/$(notdir $(file)),$(file)))
+block_clocks = $(if $(filter cnm_tap,$(call block_top,$(1))),i_tck, \
+  $(if $(filter cnm_tck_cdc,$(call block_top,$(1))),i_clk i_tck,i_clk))
+
+.PHONY: pnr pnr-figures equivalence gls $(addprefix pnr-,$(PNR_BLOCKS)) \
+  $(addprefix equivalence-,$(PNR_BLOCKS)) gls-factory gls-field
+
+pnr:
+	@failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || failed=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-figures || failed=1; \
+	exit $$failed
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@echo "layout $*: synthesis"
+	$(call BLOCK_SYNTH_CMD,$(call block_top,$*),$(call block_params,$*),$(call block_files,$*),$(PNR_SDC),$(PNR_DIR)/$*/synth) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1
+	@echo "layout $*: flow"
+	/usr/bin/time -f '%e' -o $(PNR_DIR)/$*/flow.seconds \
+	  bash -c '$(call LAYOUT_CMD,$(PNR_CONFIG),$*,$(call block_top,$*),$(abspath $(PNR_DIR)/$*/synth),$(abspath $(PNR_DIR)/$*/flow),$(PNR_SDC))' \
+	  > $(PNR_DIR)/$*/flow.log 2>&1
+
+pnr-figures:
+	python3 scripts/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block))
+
+equivalence:
+	@failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory equivalence-$$block || failed=1; \
+	done; \
+	exit $$failed
+
+$(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
+	@if ( $(call EQ_CMD,$(call block_top,$*),$(call block_params,$*),$(abspath $(call block_sources,$*)),$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(call block_clocks,$*)) ); then \
+	  echo "PASS equivalence $*"; \
+	else \
+	  echo "FAIL equivalence $*, see $(PNR_DIR)/$*/equivalence/check.log"; exit 1; \
+	fi
+
+# Gate-level tests on the full-size netlists of make synth
+gls: gls-factory gls-field
+
+gls-factory:
+	$(MAKE) --no-print-directory synth BUILD=factory
+	@mkdir -p $(PNR_DIR)/gls
+	@if $(call GLS_CMD,dv/gls/factory.f,$(BUILD_DIR)/synth/netlist.v,tb_top,+TEST=top_main_short +SHORT +SEED=1,$(PNR_DIR)/gls/factory.log) \
+	  && grep -q '^PASS top_main_short' $(PNR_DIR)/gls/factory.log; then \
+	  echo "PASS gate-level factory top_main_short"; \
+	else \
+	  echo "FAIL gate-level factory top_main_short, see $(PNR_DIR)/gls/factory.log"; exit 1; \
+	fi
+
+gls-field:
+	$(MAKE) --no-print-directory synth BUILD=field
+	@mkdir -p $(PNR_DIR)/gls
+	@if $(call GLS_CMD,dv/gls/field.f,$(BUILD_DIR)/synth-field/netlist.v,tb_field,+TEST=field_regs,$(PNR_DIR)/gls/field.log) \
+	  && grep -q '^PASS field_regs' $(PNR_DIR)/gls/field.log; then \
+	  echo "PASS gate-level field field_regs"; \
+	else \
+	  echo "FAIL gate-level field field_regs, see $(PNR_DIR)/gls/field.log"; exit 1; \
+	fi
