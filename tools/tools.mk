@@ -86,4 +86,4 @@ EQ_CMD = rm -rf $(4) && mkdir -p $(4)/in \
 # $(1) file list, $(2) netlist, $(3) testbench top, $(4) plusargs, $(5) log
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_CMD = $(SIM) sim -nospecify -f $(1) $(2) $(GLS_CELLS) --top $(3) --seed 1 $(4) > $(5) 2>&1
+GLS_CMD = $(SIM) sim --threads $(PNR_THREADS) -nospecify -f $(1) $(2) $(GLS_CELLS) --top $(3) --seed 1 $(4) > $(5) 2>&1
