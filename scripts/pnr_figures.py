@@ -70,7 +70,7 @@ def main(folders):
     for folder in map(Path, folders):
         try:
             figures, drc, gates_in, cells, macros, seconds = block_figures(folder)
-        except (Missing, ValueError, json.JSONDecodeError) as error:
+        except (Missing, ValueError, IndexError, json.JSONDecodeError) as error:
             print(f"{folder.name:<14} FAIL: {error}")
             failed = True
             continue
