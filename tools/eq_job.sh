@@ -32,4 +32,5 @@ if [ "$(wc -w <<< "$clocks")" -gt 1 ]; then
 fi
 echo "hints: ['in/stages']"
 echo "budget_wall_s: $budget"
+echo "threads: 2"
 echo "report_json: report.json"
