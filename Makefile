@@ -229,7 +229,7 @@ $(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
 gls: gls-factory gls-field
 
 gls-factory:
-	$(MAKE) --no-print-directory synth BUILD=factory
+	$(MAKE) --no-print-directory synth BUILD=factory SYNTH_THREADS=$(PNR_THREADS)
 	@mkdir -p $(PNR_DIR)/gls
 	@if $(call GLS_CMD,dv/gls/factory.f,$(BUILD_DIR)/synth/netlist.v,tb_top,+TEST=top_main_short +SHORT +SEED=1,$(PNR_DIR)/gls/factory.log) \
 	  && grep -q '^PASS top_main_short' $(PNR_DIR)/gls/factory.log; then \
@@ -239,7 +239,7 @@ gls-factory:
 	fi
 
 gls-field:
-	$(MAKE) --no-print-directory synth BUILD=field
+	$(MAKE) --no-print-directory synth BUILD=field SYNTH_THREADS=$(PNR_THREADS)
 	@mkdir -p $(PNR_DIR)/gls
 	@if $(call GLS_CMD,dv/gls/field.f,$(BUILD_DIR)/synth-field/netlist.v,tb_field,+TEST=field_regs,$(PNR_DIR)/gls/field.log) \
 	  && grep -q '^PASS field_regs' $(PNR_DIR)/gls/field.log; then \
