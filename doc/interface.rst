@@ -218,8 +218,8 @@ as it was.
 ================================================== ==============================
 Case                                               Outcome
 ================================================== ==============================
-``clear`` with ``clear_spare`` equal to ``spare``  the entry is set, the clear is
-                                                   ignored
+``clear`` with ``clear_spare`` equal to ``spare``  the entry is cleared and nothing
+                                                   is set
 Load while another valid entry of the collar holds not allowed, the load must
 ``row`` and is not cleared                         clear that entry
 Load in a chain shift cycle                        not allowed
@@ -351,39 +351,73 @@ failure is a transient. The first run of an array starts from the fused
 repair. If its result adds no spare row and no column to the fused repair, the
 array is done. Otherwise the array is run a second time, in a retest session of
 such arrays only, from the same starting state, and the result of the second
-run is kept. A cell that fails in both runs is hard. Every allocation of the
-kept result that covers at least one hard cell and is not already fused becomes
-a fuse candidate. An allocation that covers no hard cell is transient. It stays
-in the repair, so that the cache never uses a failing cell, but it is never a
-fuse candidate, and the array is flagged transient. The array is also flagged
-transient when an allocation of the first run that the fused repair did not
-hold (a spare row for a logical row, or the excluded column) is missing from
-the kept result. This comparison is made only when both runs found a repair.
+run is kept. A cell that counts as failing in both runs (see below) is hard. A
+new spare row of the kept result becomes a fuse candidate when its logical row
+holds a hard cell outside the kept excluded column, and a new excluded column
+when it holds a hard cell. A new allocation that is not a candidate is
+transient. It stays in the repair, so that the cache never uses a failing cell,
+but it is never a fuse candidate, and the array is flagged transient. The array
+is also flagged transient when an allocation of the first run that the fused
+repair did not hold (a spare row for a logical row, or the excluded column) is
+missing from the kept result. This comparison is made only when both runs found
+a repair.
 For example, a cell that fails in the first run only gets a spare row there,
 the second run is clean, and the array ends with no new allocation and the
 transient flag set. No two arrays of a session share a lane, so no two share
 analysis state.
 
+The analysis does not keep every failing cell of a run, so for this rule a run
+counts as failing in these cells:
+
+- every cell that returned a wrong value in the run,
+- every cell of a row, main or spare, that failed in two or more columns,
+  because the analysis keeps such a row only as a whole,
+- every cell of the main column that the run's repair excludes as a new column
+  entry, in every row, because the analysis stops recording that column.
+
+A row that failed in the excluded column (new or fused) and in exactly one
+other column may count either way, because which of the two the analysis keeps
+depends on the order of its fails. Cells that the fused repair takes out of use
+(main rows on fused spare rows, retired spare rows and the fused column) take
+no part. When the new column of the kept result is judged, a first-run row that
+failed in two or more columns is not looked at if it is a main row that the
+kept repair spares, whose spare row is then a candidate itself, or a spare row
+that the kept repair leaves unused. The rule never leaves a cell that failed in
+both runs out of the fuses, but it can fuse a transient where a run's record is
+coarse. In the examples below, cell (30, 11) fails in both runs.
+
+=============== ============================ ============================ ============== =========
+Case            First run                    Second run, kept             Fuse candidate Transient
+=============== ============================ ============================ ============== =========
+column to row   rows 31 to 35 also fail in   only (30, 11) fails, so row  spare row of   set
+                column 11, which is excluded 30 takes a spare row         row 30
+row to column   only (30, 11) fails, so row  rows 31 to 35 also fail in   column 11      set
+                30 takes a spare row         column 11, which is excluded
+same column     rows 31 to 35 also fail in   rows 40 to 44 also fail in   column 11      clear
+                column 11, which is excluded column 11, which is excluded
+=============== ============================ ============================ ============== =========
+
+Column 11 would also be a candidate in the last case without cell (30, 11),
+because each run counts it as failing in every row.
+
 If a fused spare row is found to fail in an included column, it is retired: the
 image marks it retired and a fuse candidate for a retire record, and its row is
-given another spare.
+given another spare, which is a fuse candidate too.
 
-Fail lanes keep the analysis to one event per cycle. A lane drops the
-reports that cannot change its array's repair: every report once the array
-is unrepairable, single-cell reports in the excluded column, and an exact
-repeat of the report it queued last. When both entries of its queue are
-full, the March engine is held. A single-cell report that still finds no
-room is forgiven if its column proves to be a must-repair column before the
-run ends, because that column's exclusion covers it. Any other report that
-finds no room overflows the lane.
+Fail lanes keep the analysis to one event per cycle. A lane drops the reports
+that cannot change its array's repair: every report once the array is
+unrepairable, single-cell reports in the excluded column, and an exact repeat
+of the report it queued last when no read of another address came between the
+two. When both entries of its queue are full, the March engine is held. A
+single-cell report that still finds no room is forgiven if its column proves
+to be a must-repair column before the run ends, because that column's
+exclusion covers it. Any other report that finds no room overflows the lane.
 
 If the first run of an array is unrepairable, the array is retested too, and
 then every allocation of the kept result that is not fused counts as hard.
 A hard defect left out of the fuses costs more than a spare fused for a
-transient. For a row that needed a spare at once (a multi-bit fail, or fails
-in two columns) the comparison between runs is made per row. Among valid
-repairs with the fewest spares, the analysis prefers no column repair, then
-the lowest column.
+transient. Among valid repairs with the fewest spares, the analysis prefers no
+column repair, then the lowest column.
 
 A lane that cannot keep up with its fails overflows. The array's result for
 that run is discarded, and the array is rerun after the pass in a session of
@@ -517,6 +551,10 @@ appended after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
 array id order and, within an array, spare rows 0 to 3 and then the column.
+A spare row that is retired gets a retire record and any other candidate
+spare a row map. In the field build programming starts only while no online
+soft repair holds the image, and a command accepted while one does waits for
+it (see `Soft repair and fuse programming`_).
 For each record the one-bits of bits 30 to 0 are programmed one at a time and
 read back, then the seal bit is programmed and read back, then the image entry
 is marked fused and no longer a candidate. If a read-back differs the record is
@@ -528,7 +566,8 @@ counts as bad.
 
 eFuse interface. ``o_efuse.req`` is a one-cycle request issued only while
 ``i_efuse.busy`` is low, with ``prog`` = 0 to read the word at ``addr`` and 1 to
-blow bit ``bit_sel`` of it. ``busy`` is high from the next cycle until the
+blow bit ``bit_sel`` of it. A read request carries ``bit_sel`` 0, and every
+field of a request is known. ``busy`` is high from the next cycle until the
 operation ends, for at least one cycle. After a read, ``rdata`` holds the word
 from the first cycle in which ``busy`` is low again until the next request.
 
@@ -734,6 +773,13 @@ been reloaded and checked at its end. RUN_DONE is set at the end. The command
 is refused with CMD_ERR while BUSY or FUSE_BUSY is set, or when first > last or
 last > 175. CTRL.RELOAD loads and checks the chain only. CTRL.FUSE_PROG is
 refused while BUSY or FUSE_BUSY is set.
+
+In the field build a RUN or RELOAD that is accepted while the online engine is
+in a slice does not stop the ports at once. BUSY rises as usual, but
+FUNC_READY and the ports stay up until the engine has restored the way under
+test and ended its slice, and only then does the operation start (see
+`Offline commands during a slice`_). Without a slice the operation starts in
+the same cycle as in the factory build.
 
 A RUN and its retests use the element table as it was when the RUN started.
 While BUSY is set, and in the cycles between a RUN or RELOAD write and BUSY
@@ -1021,6 +1067,13 @@ TAP Update-DR while the previous access is in flight  ignored
 TAP reset while its access is in flight in ``clk``    dropped if not yet issued, otherwise it
                                                       completes and its result is discarded
 RUN, RELOAD or FUSE_PROG while busy                   refused, CMD_ERR
+RUN or RELOAD while an online slice runs              accepted as usual, BUSY rises, the ports
+                                                      stay ready until the engine has ended the
+                                                      slice (see `Offline commands during a
+                                                      slice`_)
+FUSE_PROG while an online soft repair holds the       accepted, programming starts after the
+repair image                                          repair (see Online test, `Soft repair and
+                                                      fuse programming`_)
 Register write to STATUS sticky bit while it is set   the write of 1 clears it; an event in the
 again in the same cycle                               same cycle wins and keeps it set
 TAP and APB accesses pending at once                  carried out one after the other, each
@@ -1085,11 +1138,12 @@ With no bit set in the mask the engine stays idle.
 
 An array counts as initialized when every word holds data that was written to
 it. All 128 arrays become initialized when the power-on flow ends, because
-the flow writes every word. Any later offline operation (CTRL.RUN or
-CTRL.RELOAD) leaves the contents undefined, so it clears every bit.
-Software sets bits again through ``ONL_INIT`` once it has rewritten a way.
-Writing ``ONL_INIT`` while an offline operation starts is not useful, since
-the operation wins.
+the flow writes every word. A later CTRL.RUN overwrites every word, so it
+clears every bit, in the cycle after FUNC_READY falls. Software sets bits
+again through ``ONL_INIT`` once it has rewritten a way. Writing ``ONL_INIT``
+in that cycle is not useful, since the RUN wins. A CTRL.RELOAD keeps the
+contents (see `Offline commands during a slice`_), so it leaves every bit as
+it is.
 
 Transparent algorithms
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1170,24 +1224,25 @@ Soft repair
 
 A hard address *a* of array *id* is repaired as follows.
 
-1. The engine waits until fuse programming is idle, because the fuse
-   controller also updates the repair image, and takes the way lock if it
-   does not hold it yet.
-2. It reads the image entry of *id*. The row's current spare is the valid,
-   not retired entry for row *a*, if any. A free spare is neither valid nor
-   retired. The lowest free spare is taken.
-3. Unless the true word is pinned already, it reads word *a* and pins it.
+1. The engine reads the image entry of *id*. The read takes the repair image
+   for the repair, and waits while fuse programming is busy (see `Soft repair
+   and fuse programming`_).
+2. It takes the way lock if it does not hold it yet.
+3. The row's current spare is the valid, not retired entry for row *a*, if
+   any. A free spare is neither valid nor retired and has not failed step 6
+   in this repair. The lowest free spare is taken.
+4. Unless the true word is pinned already, it reads word *a* and pins it.
    Functional reads of *a* are served from the pinned word from then on.
-4. It loads the collar in one cycle (``o_entry_load``): the new spare is set
-   to row *a*, and the row's current spare, if any, is cleared.
-5. Three cycles later it writes ~x to *a*, reads it back, writes *x* and
+5. It loads the collar in one cycle (``o_entry_load``): the new spare is set
+   to row *a*, and the row's current spare, if any, is cleared. After a
+   failed spare the current spare is the spare that failed.
+6. Three cycles later it writes ~x to *a*, reads it back, writes *x* and
    reads it back, all through the new remap. The second write leaves the
    true word in the spare row.
-6. If both read-backs match, it writes the image entry back (below),
+7. If both read-backs match, it writes the image entry back (below),
    releases the pinned word, pulses the repair interrupt and logs
-   ``REPAIRED``. If one differs, the spare is marked failed and the engine
-   goes back to step 2 with the next free spare, whose load clears the failed
-   one.
+   ``REPAIRED``. If one differs, the spare has failed and the engine goes
+   back to step 3.
 
 Image entry after a repair:
 
@@ -1198,14 +1253,103 @@ new spare                      valid, row *a*, not fused, fuse candidate
 row's old spare                retired and fuse candidate, so the next fuse
                                programming writes a retire record. Its valid,
                                row and fused bits are kept.
-each spare that failed step 5  retired and fuse candidate
+each spare that failed step 6  retired and fuse candidate
 ============================== ===============================================
 
-With no free spare at step 2, ``UNREPAIRABLE`` is logged. If spares failed
-their test first, their retirement is written to the image, and a row that was
-on a spare gets that spare loaded back. A row that was not on a spare keeps
-the last spare tried in its collar until the next chain load, which no longer
-uses it because the image marks it retired.
+With no free spare at step 3 the repair gives up and ends in this order:
+
+1. If a spare was loaded at step 5, one more entry load puts the collar back.
+   A row that was on a spare gets that spare set to row *a* again, and the
+   last spare tried is cleared in the same load. For a row that was not on a
+   spare the load only clears the last spare tried (``clear_spare`` equal to
+   ``spare``, see `Entry load (field build)`_).
+2. The image entry is written with each spare that failed step 6 retired and
+   marked as a fuse candidate. Everything else, the row's old spare
+   included, is written back unchanged. With no spare tried the entry is
+   written back as it was read.
+3. ``UNREPAIRABLE`` is logged, which pulses the error event.
+
+Either way the collar ends as the image says: spare entry *i* is valid
+exactly when the image has ``spare[i].valid`` 1 and ``retired[i]`` 0, and then
+holds ``spare[i].row``. A collar entry cleared by a load reads retired 0
+until the next chain load, which the remap does not use. Every functional
+request taken in the cycle the ``REPAIRED`` or ``UNREPAIRABLE`` entry is
+written, or later, uses the final entries, and the interrupt status bit is
+set in the cycle after that.
+
+For example, row 7 of array 51 is not on a spare, spares 1 and 3 are free,
+and both fail step 6. The collar sees three loads: spare 1 set to row 7, spare
+3 set to row 7 with spare 1 cleared, and spare 3 cleared alone. The image
+entry then has ``retired[1]``, ``retired[3]``, ``spare[1].cand`` and
+``spare[3].cand`` set, row 7 reads main row 7, and the log holds
+``UNREPAIRABLE`` for array 51, address 7. Had row 7 been on spare 0, the last
+load would set spare 0 to row 7 and clear spare 3, and spare 0 would stay
+valid and not retired in the image.
+
+Soft repair and fuse programming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A soft repair and fuse programming both rewrite image entries, so the image
+has one of them as its writer at a time. The soft repair holds the image from
+the cycle in which its read at step 1 is granted to the cycle in which its
+last image write is granted. That write comes two cycles before the
+``REPAIRED`` or ``UNREPAIRABLE`` entry is written, or, after a lock timeout,
+a few cycles after the ``LOCK_TIMEOUT`` entry, and it then writes the entry
+back unchanged. Fuse programming holds the image from its start to FUSE_DONE.
+
+The engine enters state 9 (``ONL_STATUS``) in cycle *s* and requests the image
+read from cycle *s* + 1 on. The read is granted in the first cycle from then on
+in which STATUS.FUSE_BUSY is 0, one cycle later if an IMAGE_LO or IMAGE_HI
+read takes the image port in that cycle. Call this cycle *g*. A FUSE_PROG
+command reaches the fuse controller in cycle *p*, the cycle before FUSE_BUSY
+first reads 1. For an APB write with the TAP idle, *p* is the last wait state
+of the transfer, so FUSE_BUSY reads 1 from the cycle in which PREADY is high.
+
+================================ ===============================================
+Case                             Outcome
+================================ ===============================================
+*p* < *g* (programming first)    Programming runs as usual. The read waits
+                                 while FUSE_BUSY is 1, the engine stays in
+                                 state 9 and requests no way lock meanwhile
+                                 (a lock held from the retries is kept).
+                                 The records hold only the candidates from
+                                 before the repair, FUSE_DONE comes before the
+                                 repair's log entry, and the repair's
+                                 candidates stay in the image for the next
+                                 FUSE_PROG.
+*p* >= *g*, while the repair     The command is accepted (no CMD_ERR) and
+holds the image, *p* = *g*       FUSE_BUSY reads 1 from *p* + 1 as usual.
+included                         Programming starts once the repair has
+                                 released the image, so its log entry and
+                                 interrupt come first and FUSE_DONE later.
+                                 The records appended hold the repair's
+                                 candidates (the row map of the new spare and
+                                 a retire record for each retired spare) in
+                                 the usual order, and the image then marks
+                                 them fused and no longer candidates.
+FUSE_PROG while FUSE_BUSY is 1   Refused with CMD_ERR as always, also while an
+                                 accepted command waits for a soft repair
+RUN or RELOAD while FUSE_BUSY    Refused with CMD_ERR, so an offline operation
+is 1                             never starts between an accepted FUSE_PROG
+                                 and its programming
+Lock timeout while the repair    ``LOCK_TIMEOUT`` is logged, the entry is
+holds the image                  written back as it was read, and a waiting
+                                 programming then starts
+RUN or RELOAD accepted while the The slice ends at once and the image is
+repair holds the image           released. The image entry keeps its value
+                                 from before the repair unless the repair's
+                                 last write had been granted.
+``i_rst_n`` during either        Everything restarts with the power-on flow. A
+                                 command waiting for the repair has blown no
+                                 fuse, and running programming leaves at most
+                                 one unsealed record. The image is rebuilt
+                                 from the fuses, so a soft repair that was not
+                                 programmed is lost and will be found again.
+================================ ===============================================
+
+Neither side can wait for the other for long. A soft repair ends within its
+lock timeout plus the tests of four spares, and programming ends after at
+most 128 records.
 
 Aborts, restore and the way lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1220,10 +1364,69 @@ the slice. The handshake and the timeout are in `Way lock`_. A lock timeout
 logs ``LOCK_TIMEOUT`` and ends the slice.
 
 A pinned word is written back in true polarity at the end of every slice that
-did not repair it. An offline operation or a reset ends a slice at once: the
-engine drops its operation and the lock request, the ports forget the slice
-and nothing is restored, because the offline operation leaves the contents
-undefined. Clearing ``ONL_CTRL.EN`` lets the running slice finish.
+did not repair it. Clearing ``ONL_CTRL.EN`` lets the running slice finish.
+A reset ends a slice at once: the engine drops its operation and the lock
+request, the ports forget the slice and nothing is restored, so the words of
+the way under test are undefined after it.
+
+Offline commands during a slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A RUN or RELOAD is accepted or refused by the same rules whether a slice runs
+or not, and BUSY rises in the cycle after the command is accepted. When the
+engine is in a slice (``ONL_STATUS`` bit 11), the scheduler holds the command
+back and asks the engine to end the slice. The ports stay functional in the
+meantime: FUNC_READY stays high, the bank under test keeps the rules of
+`Rules at the data port`_, and the engine takes its cycles as in any slice.
+FUNC_READY and the ports' ``ready`` fall in the cycle after bit 11 falls, and
+the command then runs as specified for it. When no slice runs, the command
+starts in the cycle it is accepted, as before. The engine starts no new slice
+while a command waits for it.
+
+How the engine ends the slice depends on its state in the cycle in which
+BUSY rises:
+
+=============================================== ===============================================
+Engine state (``ONL_STATUS`` code)              Steps before the command runs
+=============================================== ===============================================
+Run start (2), prediction pass (4), signature   The engine drops its operation and goes to the
+check (7)                                       slice end (10)
+Test pass (5)                                   It stops the pass as on a write hit, restores
+                                                every inverted word (6), then goes to the slice
+                                                end
+Restore (6)                                     It finishes the restore, then goes to the slice
+                                                end
+Pinned word write-back (8), slice end (10),     It finishes the step and goes on to the slice
+lock release (11)                               end
+Waiting for the lock before an attempt (3)      It withdraws the request at once, without
+                                                waiting for the timeout, and goes to the slice
+                                                end. Nothing is inverted in this state.
+Soft repair (9), or waiting for the lock for a  The repair runs to its end and logs
+repair (3)                                      ``REPAIRED``, ``UNREPAIRABLE`` or
+                                                ``LOCK_TIMEOUT`` as usual, then the slice ends
+=============================================== ===============================================
+
+The slice end writes back a pinned word and releases the lock with the usual
+handshake, so ``gnt`` is low by the cycle in which bit 11 falls. Every
+word of the way under test then holds its last functional write in true
+polarity, so a RELOAD that loads the same repair as the collars hold leaves
+every word of every array as it was. Two words are exceptions, because their
+cells failed. A pinned word goes back to its own row, as at the end of a slice
+that logs ``TRANSIENT``, and a row that an ``UNREPAIRABLE`` slice left on a
+retired spare returns to its failing main row with the reload.
+
+A slice ended this way writes no log entry of its own, and a located address
+whose retests have not finished is dropped without an entry. The slice counts
+in ``ONL_SLICES`` as an ended slice. A write hit while the slice is being
+ended counts as an abort as in any slice: in a test pass it stops the pass,
+and the restore that follows also serves the command. The log, its counters
+and ``ONL_SLICES`` are kept through RUN and RELOAD, and only a reset clears
+them.
+
+From acceptance to bit 11 falling the engine needs at most one restore walk
+(three engine operations per word), two writes of a pinned word and the lock
+release. A soft repair in progress adds its own time, which includes up to
+``ONL_TIMEOUT`` cycles of waiting for the lock.
 
 Log and interrupts
 ~~~~~~~~~~~~~~~~~~
@@ -1350,12 +1553,19 @@ Write of the word during its pinned write-back  The device write wins and the en
                                                 dropped
 Engine operation in a stolen cycle              ``ready`` is low for that one cycle on the bank,
                                                 whichever way the request was for
-Offline operation or ``i_rst_n`` during a slice The slice ends at once without a log entry, the
-                                                lock request drops and every bit of
-                                                ``ONL_INIT`` is cleared (reset clears the
-                                                registers too)
-Fuse programming when a repair starts           The repair waits for it to end before it takes
-                                                the image
+RUN or RELOAD accepted during a slice           The slice is ended as in `Offline commands
+                                                during a slice`_ while the ports stay up, then
+                                                the command runs. A RUN clears every bit of
+                                                ``ONL_INIT``, a RELOAD keeps them.
+Second RUN, RELOAD or FUSE_PROG while a slice   Refused with CMD_ERR, because BUSY is set
+is being ended
+``ONL_CTRL`` write while a slice is being ended Stored and used as during any slice. The slice
+                                                is ended all the same.
+``i_rst_n`` during a slice, also while it is    The slice ends at once without a log entry or
+being ended                                     restore, the lock request drops, the way under
+                                                test is undefined and the registers are reset
+Fuse programming and a soft repair              One holds the image at a time, the earlier one
+                                                first (see `Soft repair and fuse programming`_)
 Write of ``ONL_CTRL``, mask or interval during  Used from the next slice on. Clearing EN lets the
 a slice                                         running slice finish.
 Read of ``ONL_LOG`` when it is empty            Returns 0 and pops nothing

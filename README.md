@@ -152,12 +152,13 @@ have not been run.
   against 2,300), the analysis (1,176 against 1,100), the central units
   (1,847 against 1,700) and the collars with the entry load (6,808 against
   6,700) are over their lines of the budget.
-- `top_transient_column` fails (listed `#known`): when the first run of an
-  array excludes a column and the second run repairs the same hard cell with
-  a spare row instead, that row is not marked hard, because the analysis
-  keeps no first-run cells of the excluded column. The row is repaired but
-  gets no fuse record, so a later power-on without BIST uses the failing
-  cell.
+- The repeat-run rule counts every cell of a run's new excluded column, and
+  every cell of a row that failed in two or more columns, as failing in that
+  run, because the analysis keeps no finer record of them. It never leaves a
+  cell that failed in both runs out of the fuses, but it can fuse a transient
+  column or row. The 675 retested maps of `ra_repeat` gave no such candidate,
+  the directed case of one column failing in different rows in the two runs
+  does.
 - The online top-level tests (`dv/field/tb_field_online.sv`) run in the
   simulator only: their testbench did not build in Verilator within the
   test time-out, so line and branch coverage of them will need that fixed.
@@ -171,13 +172,10 @@ have not been run.
   word is found and repaired, but that word's data is lost; the online
   port's read-after-write assertion must be switched off in tests that
   inject such faults. A second damaged word in one slice is not held.
-- A RUN or RELOAD, or a reset, ends an online slice at once without a
-  restore, so words the slice had inverted stay inverted. The specification
-  declares array contents undefined after those operations.
-- If every free spare fails its test during an online soft repair of a row
-  that had no spare, the last spare tried stays loaded in the collar until
-  the next chain load. A fuse programming command that starts after a soft
-  repair has begun can race it on the repair image entry.
+- A reset ends an online slice at once without a restore, so words the
+  slice had inverted stay inverted. The specification declares array
+  contents undefined after a reset. A RUN or RELOAD ends the slice with a
+  restore first, which no top-level test covers yet.
 - The row, index and retired fields of the factory collars' repair registers
   and of all tag and snoop-filter collars are not reset (resetting them
   would cost about 11% of the collar area), so in a gate-level run from
@@ -195,8 +193,6 @@ have not been run.
   invariant has a SymbiYosys proof (`dv/recorder/formal`, k-induction at
   depth 8) that no make target runs yet, and the other invariants are
   concurrent assertions only.
-- `rtl/cnm_online.sv` is past the style rule's size for one module (921
-  lines) and should be split.
 - The top-level tests do not predict which arrays overflow their lane,
   because that depends on timing. They infer overflow from extra runs seen
   at the macros, and an overflow in a retest is not inferred.
