@@ -25,6 +25,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export CORE_UTILIZATION ?= 40
+
+# The online engine and the online port have many ports for their logic, so
+# their pins, not their cells, set the die. A lower utilization gives them
+# the perimeter that the pins need.
+ifeq ($(BLOCK_NAME),online)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(BLOCK_NAME),online_port)
+export CORE_UTILIZATION = 15
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
