@@ -35,6 +35,12 @@ endif
 ifeq ($(BLOCK_NAME),online_port)
 export CORE_UTILIZATION = 15
 endif
+
+# The result file is one tall macro with little logic beside it, so it needs
+# a core at least as high as the macro.
+ifeq ($(BLOCK_NAME),result_file)
+export CORE_UTILIZATION = 10
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
