@@ -1202,6 +1202,33 @@ module cnm_ra_tb;
     if (!image[id].col.valid || image[id].col.idx != 50) fail("column 50 not repaired");
   endtask
 
+  // Spare row 0 sits at the first physical row past the main rows, so a
+  // lane that counts it with the main rows calls a column must-repair one
+  // fail early. Column 12 fails in four main rows, one per spare row, and
+  // column 50 in five, which takes the spare I/O. Spare row 0 also fails in
+  // column 12, in the first run only, in both runs, or not at all.
+  task automatic directed_spare_row0_count();
+    int id;
+    int l;
+    id = 15;
+    l  = lane_of(id);
+    for (int variant = 0; variant < 3; variant++) begin
+      map_clear(l, ARR_DAT);
+      fused_clear(fused[id]);
+      trans_run[l] = 1;
+      // One stuck value for every failing row, so every row of a column
+      // fails in the same read elements and the lane counts them together
+      for (int r = 0; r < DAT_PHYS_ROWS; r++) stuck_one[l][r] = 1'b0;
+      for (int k = 0; k <= NUM_SPARE_ROWS; k++) add_cell(l, 100 + 10 * k, 50);
+      for (int k = 0; k < NUM_SPARE_ROWS; k++) add_cell(l, 300 + 10 * k, 12);
+      if (variant < 2) add_cell(l, DAT_ROWS + 0, 12, variant == 0 ? 1 : 0);
+      one_array(id, variant != 1, $sformatf("spare row 0 in a column at the limit (%0d)", variant));
+      // Column 50 is the only column that must be repaired, so column 12 is
+      // included and the failing spare row 0 is bad in both runs
+      if (variant == 1 && !results[id].spare_bad[0]) fail("spare 0 failing in column 12 not flagged bad");
+    end
+  endtask
+
   task automatic directed_lockstep();
     int ids[$];
     int back_to_back;
@@ -1342,16 +1369,18 @@ module cnm_ra_tb;
   endtask
 
   // Exchanges between a column and a spare row under the repeat-run rule.
-  // Cell (30,11) fails in both runs, and rows 31 to 35 fail in column 11 in
-  // one run only, so that run excludes column 11 and the other spares row 30.
+  // Cell (30,11) fails in both runs (unless hard_cell is clear), and rows 31
+  // to 35 fail in column 11 in one run only, so that run excludes column 11
+  // and the other spares row 30.
   task automatic exchange_case(int id, int first_extra, int second_extra, bit wide_row,
-                               string tag, bit expect_col, bit expect_transient);
+                               string tag, bit expect_col, bit expect_transient,
+                               bit hard_cell = 1);
     int l;
     l = lane_of(id);
     map_clear(l, ARR_DAT);
     fused_clear(fused[id]);
     trans_run[l] = 1;
-    add_cell(l, 30, 11);
+    if (hard_cell) add_cell(l, 30, 11);
     if (wide_row) add_cell(l, 30, 40, 1);
     for (int r = first_extra; r < first_extra + 5 && first_extra > 0; r++) add_cell(l, r, 11, 1);
     for (int r = second_extra; r < second_extra + 5 && second_extra > 0; r++) add_cell(l, r, 11, 2);
@@ -1378,6 +1407,8 @@ module cnm_ra_tb;
     exchange_case(17, 0, 31, 0, "row then column", 1, 1);
     exchange_case(18, 0, 31, 1, "two-column row then column", 1, 1);
     exchange_case(19, 31, 40, 0, "same column", 1, 0);
+    // Without a common cell the column still counts as failing in every row
+    exchange_case(16, 31, 40, 0, "same column, different rows", 1, 0, 0);
   endtask
 
   task automatic directed_fused_no_retest();
@@ -1548,6 +1579,7 @@ module cnm_ra_tb;
     case (test_kind)
       "ra_random": random_maps(maps);
       "ra_repeat": repeat_maps(maps);
+      "ra_spare_row0": directed_spare_row0_count();
       "ra_directed": begin
         directed_unrepairable();
         directed_spare_after_alloc();

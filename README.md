@@ -94,6 +94,7 @@ make repair-maps         # 10,000 seeded fault maps of the analysis
 make mutants             # planted-bug runs of dv/mutants/mutants.tsv
 make model               # Murphi models of the way lock (rumur), not in CI
 make snoop-latency       # cycles that online test adds to a snoop (one test of make test)
+make online-all          # online pass over all 128 data arrays, for a release
 ```
 
 The commands of the team's synthesis, layout, simulation and equivalence
@@ -159,14 +160,23 @@ have not been run.
   column or row. The 675 retested maps of `ra_repeat` gave no such candidate,
   the directed case of one column failing in different rows in the two runs
   does.
-- The online top-level tests (`dv/field/tb_field_online.sv`) run in the
-  simulator only: their testbench did not build in Verilator within the
-  test time-out, so line and branch coverage of them will need that fixed.
-  `online_clean_all` (a slice on every data array) alone takes about 21
-  minutes of CI.
-- In a top-level online test, whether a write hit or snoop lands between a
-  given pair of engine operations is placed by time, not observed, and no
-  write was ever in flight when a lock request rose in the lock tests.
+- The online top-level testbench builds in Verilator now, but only the
+  online tests listed `both` in `dv/field/tests.txt` have been run there.
+  The others run in the simulator only until their Verilator runs are
+  checked.
+- `online_clean_all` (a slice on every data array, about 21 minutes) is left
+  out of CI and run by `make online-all`. CI runs `online_clean_banks`, one
+  array per bank.
+- The online monitor at the macros sees a snoop inside a read-invert-write,
+  a write hit with exactly half the way inverted and a write on the port
+  when a lock request rises. That write is taken in the cycle the request
+  rises, because the cache controller model commits only the request it
+  presents, so no test has a write land after that cycle and before the
+  grant. The write hits of `online_march_b` are still placed by time.
+- The repair tests of `dv/field/tb_field_repair.sv` run in the simulator
+  only (a Verilator build of them has not been run to its end), and
+  `field_fuse_vs_repair` takes about 15 minutes, most of it in the repeated
+  slices that find the cycle in which a soft repair takes the image.
 - A functional read returns the last functional write only for words the
   engine holds. A coupling or address-decoder fault that damages another
   word is found and repaired, but that word's data is lost; the online
@@ -199,10 +209,20 @@ have not been run.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- Of the 30 planted bugs, two survivors are waived with their reasons
-  (`dv/mutants/waivers.tsv`); one of the two (m36) rests on a written
-  argument, not a tool proof.
+- Two planted-bug survivors, m28 and m43, are waived with their reasons
+  (`dv/mutants/waivers.tsv`). Both rest on written arguments, not tool
+  proofs, because each is a reset value that is never seen and the
+  equivalence checker splits the design at the register that hides it.
+- Planted bug m41 (the restore walk's first-word flag held at 1) survives.
+  Its only effect is a restore-start command in place of each restore step,
+  which sets a flag that is already set, so we expect it to be equivalent,
+  but no tool proof was made and no test can catch it.
+- Planted bug m45 (a loop bound one past the last bank in the recorder
+  queue) survives. Its equivalence proof did not finish in 400 seconds, with
+  a hundred of about 700 partitions left.
+- The lines of planted bugs m20, m27 and m34 no longer hold their old text
+  after later RTL changes, so these rows no longer apply and are reported as
+  gone.
 - CI takes longer than its ten-minute aim: a local `.ci/run` took 33 minutes
   on an 8-core machine, mostly the Verilator builds, the top-level tests of
-  both builds (`online_clean_all` alone about 21 minutes) and the mutant
-  run.
+  both builds and the mutant run.
