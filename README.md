@@ -95,6 +95,9 @@ make mutants             # planted-bug runs of dv/mutants/mutants.tsv
 make model               # Murphi models of the way lock (rumur), not in CI
 make snoop-latency       # cycles that online test adds to a snoop (one test of make test)
 make online-all          # online pass over all 128 data arrays, for a release
+make pnr                 # layout of each block (PNR_BLOCKS), with figures per corner
+make equivalence         # routed netlist of each block against its source
+make gls                 # gate-level test of each build's synthesized netlist
 ```
 
 The commands of the team's synthesis, layout, simulation and equivalence
@@ -137,8 +140,69 @@ against the plan's budget for the field build, in um2:
 | APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
-Layout, the equivalence check of routed netlists and gate-level simulation
-have not been run.
+
+### Layout
+
+The builds hold 146,790 (factory) and 182,203 (field) cells, past what one
+run of the stock OpenROAD flow takes here, so `make pnr` lays them out unit
+by unit, from one config and one set of constraints (`pnr/`). The bank port
+of bank 0 is laid out whole, with its 22 collars and 102 macros, once per
+build. Each block port gets a fifth of the clock period on each side with a
+separate minimum delay, as the top-level ports do, so a path that crosses a
+unit boundary is timed in two halves and not end to end. The targets are
+every net routed, no router DRC violation, and no negative setup or hold
+slack at the slow (WC) and fast (BC) corners, with `clk` at 2,500 ps and
+`tck` at 20,000 ps. `make equivalence` proves each routed netlist equal to
+its source.
+
+Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
+from `make pnr`. Every block has 0 router DRC violations and 0 unrouted
+nets, and every routed netlist passes `make equivalence`.
+
+| Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept |
+|---|---|---|---|---|---|---|---|
+| Bank port, factory (`cnm_bank_port`, bank 0) | 12,566 | 102 | +50.2 | +1,070.1 | +29.2 | +23.1 | 1 of 1 |
+| Bank port, field (entry load) | 13,189 | 102 | +135.0 | +1,042.4 | +61.3 | +29.6 | 65 of 65 |
+| Fail lanes | 16,222 | 0 | +894.2 | +1,428.0 | +35.3 | +23.7 | |
+| Redundancy analysis | 6,735 | 10 | +1,065.5 | +1,668.5 | +44.6 | +14.4 | |
+| Scheduler | 4,111 | 0 | +904.7 | +1,576.0 | +23.9 | +20.2 | |
+| March engine | 3,111 | 0 | +1,538.8 | +1,778.8 | +17.4 | +18.9 | |
+| Repair distribution | 1,140 | 1 | +1,142.1 | +1,328.6 | +27.5 | +4.7 | |
+| Fuse controller | 1,399 | 0 | +1,382.9 | +1,718.6 | +21.6 | +23.1 | |
+| TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | |
+| TCK crossing (both clocks) | 555 | 0 | +1,823.2 | +1,912.0 | +29.7 | +27.1 | |
+| Registers, factory | 2,697 | 0 | +1,358.3 | +1,430.6 | +17.5 | +19.2 | |
+| Registers, field | 2,881 | 0 | +1,343.5 | +1,426.6 | +16.3 | +16.9 | |
+| Result file | 98 | 1 | +1,671.9 | +1,731.6 | +31.0 | +14.7 | |
+| Online engine | 10,025 | 1 | +1,138.7 | +1,605.8 | +30.1 | +11.6 | |
+| Online port, bank 0 | 1,063 | 0 | +658.4 | +1,082.9 | +40.7 | +33.2 | |
+| Recorder | 6,525 | 4 | +1,014.9 | +1,545.2 | +68.1 | +23.7 | |
+| APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
+| Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | |
+
+The online blocks and the result file have their own utilization in the
+config, because their pins or their macro, not their cells, set the die.
+The tightest path is the bank port's functional request, from the request
+ports through the row remap to the address pins of the 96 data macros.
+
+Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
+bank 0 with other array ids), and the 138 cells of glue in `cnm_mbist_core`
+(24 of them repair-chain stage flops). Flow times were taken on a shared,
+heavily loaded machine with three threads.
+
+`make gls` synthesizes each build at full size (`make synth`) and runs one
+top-level test on the netlist in the simulator, with the ASAP7 cell models
+and no timing, from unknown start values. Besides the testbenches' own
+checks, `dv/gls/` binds a check that the remaining control outputs are
+known once each clock domain has left reset. The control outputs checked
+are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
+`o_efuse.prog`, `o_tdo_oe` (after a TAP reset), and in the field build
+`o_irq`, every `o_lock_req` and `pready` and `pslverr` of `o_apb_rsp`.
+
+| Build | Test | Result |
+|---|---|---|
+| Factory | `top_main_short` | pass, power-on with BIST in 99,868 cycles and 121,856 functional reads checked without error |
+| Field | `field_regs` | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
 
 ## Known issues
 
@@ -195,10 +259,13 @@ have not been run.
   clock gates come from flops of the same edge (the gate wrapper is a black
   box there). The gate latches its enable while the clock is low, and the
   chain and entry-load tests pass in both simulators.
-- The stock layout flow bars the integrated clock-gate cells, so a layout run
-  must keep the repair registers' gates (one per bank, and in the field build
-  one per spare entry of each data collar). Layout, the equivalence
-  check of routed netlists and gate-level simulation have not been run.
+- The stock layout flow bars the integrated clock-gate cells. The layout
+  config marks the repair registers' gate instances untouchable, and every
+  one survives (1 in the factory bank port, 65 in the field one), but the
+  flow never sizes them either.
+- Layout runs unit by unit (`make pnr`), so paths between units and the
+  field build's joined path from the online port into the bank port are
+  timed only by the synthesis estimate of `make synth`.
 - The coverage and formal CI targets are not built. The recorder's numbering
   invariant has a SymbiYosys proof (`dv/recorder/formal`, k-induction at
   depth 8) that no make target runs yet, and the other invariants are
