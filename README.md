@@ -86,58 +86,69 @@ keeps equal to the package.
 ## Use
 
 ```
-make lint elab test      # what CI runs (.ci/run), both builds
+make lint elab test      # lint, elaboration check and tests, both builds
+make coverage            # line, branch and cover-point figures of the test runs
+make formal              # SymbiYosys proofs of dv/formal
+make mutants             # planted-bug runs of dv/mutants/mutants.tsv
 make synth               # full-size synthesis of the factory build
 make synth BUILD=field   # the same for the field build
 make poweron             # power-on cycles at budget 16
 make repair-maps         # 10,000 seeded fault maps of the analysis
-make mutants             # planted-bug runs of dv/mutants/mutants.tsv
-make model               # Murphi models of the way lock (rumur), not in CI
-make snoop-latency       # cycles that online test adds to a snoop (one test of make test)
-make online-all          # online pass over all 128 data arrays, for a release
-make pnr                 # layout of each block (PNR_BLOCKS), with figures per corner
-make equivalence         # routed netlist of each block against its source
-make gls                 # gate-level test of each build's synthesized netlist
+make online-all          # online pass over all 128 data arrays, before a release
+make snoop-latency       # cycles that online test adds to a snoop
+make model               # Murphi models of the way lock and online port (rumur)
+make pnr equivalence gls # layout, equivalence and gate-level runs (outside CI)
 ```
 
 The commands of the team's synthesis, layout, simulation and equivalence
 tools, and which tool runs each step, are in [tools/](tools/README.rst).
 
-CI (`.ci/run`) runs `make lint elab test` and `make mutants`, and ends with a
-line `N passed, N failed`, in which lint, elab and the mutant run count as one
-check each. A test is one line of a `dv/*/tests.txt` file
+CI (`.ci/run`) runs `make lint elab test coverage formal mutants` and ends
+with a line `N passed, N failed`, in which every target other than `test`
+counts as one check. A test is one line of a `dv/*/tests.txt` file
 (`<name> <file list> <top> <both|sim|verilator> [plusargs]`). It passes when
 the simulator exits 0 and prints `PASS <name>`. A line that starts with
 `#known` is a listed known issue: it runs and is reported but not counted.
+The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
+gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
+`dv/mutants/known.tsv`. Each Verilator model is built once with coverage on,
+so the test runs also give the coverage data.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 18,951 um2, 4.08% (missed) | `make synth` |
-| Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 23,656 um2, 5.09% (missed) | `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +259 ps factory, +83 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,725 ps factory, +5,731 ps field | `make synth`, `make synth BUILD=field` |
-| Power-on at budget 16, stated population | at most 150,000 cycles | 94,795 cycles | `make poweron` |
-| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,275 cycles | `make poweron` |
+| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 18,332 um2, 3.95% (missed) | `make synth` |
+| Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 23,032 um2, 4.96% | `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +151 ps factory, +87 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,729 ps factory, +5,704 ps field | `make synth`, `make synth BUILD=field` |
+| Power-on at budget 16, stated population | at most 150,000 cycles | 94,810 cycles | `make poweron` |
+| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,290 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 160,952 snoops under full read traffic) | `make snoop-latency` (`online_snoop_latency`, simulator) |
-| Planted bugs (30 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Line coverage of the RTL, both builds | at least 90% | 98.9% (3,549 of 3,588), every module at least 96% | `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 96.7% (1,484 of 1,535); `cnm_sched` 88.8% (listed) | `make coverage` |
+| Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 3 proved equivalent, 2 waived, 2 survive (m41, m45, listed) | `make mutants` |
+| CI time on 8 cores | about 30 minutes | 61 minutes (missed, see Known issues) | `.ci/run` |
+
+The power-on and snoop figures come from the same tests in the last
+`.ci/run`. The repair-map figure was measured again after this release's
+changes to the analysis. The aliasing figures were not measured again.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2:
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,062 | 6,808 |
-| Bank ports, 8, with slots and online state | 8,000 | 7,199 | 7,794 + 915 = 8,709 |
-| Fail lanes | 2,300 | 2,697 | 2,680 |
-| Redundancy analysis | 1,100 | 1,163 | 1,176 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,815 | 1,847 |
-| Online engine | 1,700 | | 1,485 |
-| Recorder | 1,300 | | 882 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
+| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,047 | 6,801 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,218 | 7,791 + 911 = 8,702 (over) |
+| Fail lanes | 2,300 | 2,361 | 2,358 (over) |
+| Redundancy analysis | 1,100 | 885 | 869 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,805 | 1,844 (over) |
+| Online engine | 1,700 | | 1,494 |
+| Recorder | 1,300 | | 898 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -157,12 +168,13 @@ its source.
 
 Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
 from `make pnr`. Every block has 0 router DRC violations and 0 unrouted
-nets, and every routed netlist passes `make equivalence`.
+nets. Every routed netlist passes `make equivalence` except the online
+engine's, where the check ended without an answer (see Known issues).
 
 | Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept |
 |---|---|---|---|---|---|---|---|
 | Bank port, factory (`cnm_bank_port`, bank 0) | 12,566 | 102 | +50.2 | +1,070.1 | +29.2 | +23.1 | 1 of 1 |
-| Bank port, field (entry load) | 13,189 | 102 | +135.0 | +1,042.4 | +61.3 | +29.6 | 65 of 65 |
+| Bank port, field (entry load) | 13,195 | 102 | +239.3 | +930.5 | +61.1 | +7.9 | 65 of 65 |
 | Fail lanes | 16,222 | 0 | +894.2 | +1,428.0 | +35.3 | +23.7 | |
 | Redundancy analysis | 6,735 | 10 | +1,065.5 | +1,668.5 | +44.6 | +14.4 | |
 | Scheduler | 4,111 | 0 | +904.7 | +1,576.0 | +23.9 | +20.2 | |
@@ -204,33 +216,51 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
 | Factory | `top_main_short` | pass, power-on with BIST in 99,868 cycles and 121,856 functional reads checked without error |
 | Field | `field_regs` | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
 
+Formal proofs (`make formal`, SymbiYosys on reduced sizes):
+
+| Proof | Property | Reduced to | Mode |
+|---|---|---|---|
+| `rec_contiguous` | recorder sequence numbers contiguous, every loss recorded | 2 banks, 4 FIFO slots, 16 records | k-induction, depth 8, proved |
+| `remap` | remap never selects a failing resource | field bank port with 2 data ways of 8 words | k-induction, depth 8 steps (4 cycles), proved |
+| `way_lock` | way-lock request and grant handshake, timeout | the engine's lock unit | k-induction, depth 8, proved |
+| `read_write` | functional reads return the last functional write | online port and bank port, 2 data ways of 8 words | undecided (listed) |
+
 ## Known issues
 
-- The factory build's logic is 4.08% of the protected macro area against
-  2.5% (`make synth`), a miss that the design review expected (R5, R20).
-  The collars and bank ports alone hold more than the budget. Two area
-  attempts on them are in (one repair clock per bank for shift and reset, a
-  shared read select, a cheaper entry load), and the figure above is the
-  best.
-- The field build's logic is 5.09% against 5% (`make synth BUILD=field`).
-  Bank ports with the online state (8,709 against 8,000), fail lanes (2,680
-  against 2,300), the analysis (1,176 against 1,100), the central units
-  (1,847 against 1,700) and the collars with the entry load (6,808 against
-  6,700) are over their lines of the budget.
+- The factory build's logic is 3.95% of the protected macro area against
+  2.5% (`make synth`), a structural miss that the design review expected
+  (R5, R20). Selecting the read word among each bank's data arrays and
+  their spare macros costs about 0.9% on its own, and the collars and bank
+  ports together hold more than the budget.
+- In the field build, which meets its 5% in all, four units are over their
+  lines of the plan's budget (`make synth BUILD=field`): the collars with
+  the entry load (6,801 against 6,700), the bank ports with the online state
+  (8,702 against 8,000), the fail lanes (2,358 against 2,300) and the
+  central units (1,844 against 1,700). This release made one more area
+  attempt, on the fail lanes and the analysis.
+- The synthesis run notes that the field build's worst path (a data port
+  request to a collar macro's chip enable, +87 ps with ideal wires) may miss
+  the clock by about 33 ps once wires, clock tree and port buffers are in.
+  A one-thread synthesis of the same design reported -17 ps on that path.
 - The repeat-run rule counts every cell of a run's new excluded column, and
   every cell of a row that failed in two or more columns, as failing in that
   run, because the analysis keeps no finer record of them. It never leaves a
-  cell that failed in both runs out of the fuses, but it can fuse a transient
-  column or row. The 675 retested maps of `ra_repeat` gave no such candidate,
-  the directed case of one column failing in different rows in the two runs
-  does.
-- The online top-level testbench builds in Verilator now, but only the
-  online tests listed `both` in `dv/field/tests.txt` have been run there.
-  The others run in the simulator only until their Verilator runs are
-  checked.
-- `online_clean_all` (a slice on every data array, about 21 minutes) is left
-  out of CI and run by `make online-all`. CI runs `online_clean_banks`, one
-  array per bank.
+  cell that failed in both runs out of the fuses, but it can fuse a
+  transient column or row (one column failing in different rows in the two
+  runs does). A row that fails in the excluded column and exactly one other
+  column is judged by row or by cell depending on the order of its fails,
+  and the specification allows either.
+- The analysis reads lane state straight from its register file's read
+  ports and relies on the register file holding its read data while it is
+  not read, as the simulation model does.
+- Review finding R27 is open: when a fused spare row fails in different
+  bits in the two runs, its replacement spare has no hard cell and is not a
+  fuse candidate, so if only the retire record is programmed, a later
+  power-on without BIST uses the failing main row.
+- `online_clean_all` (a slice on every data array) is left out of CI and
+  run by `make online-all`, in the simulator only. CI runs
+  `online_clean_banks`, one array per bank covering every value of way
+  mod 4 and way div 4.
 - The online monitor at the macros sees a snoop inside a read-invert-write,
   a write hit with exactly half the way inverted and a write on the port
   when a lock request rises. That write is taken in the cycle the request
@@ -239,16 +269,32 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
   grant. The write hits of `online_march_b` are still placed by time.
 - `field_fuse_vs_repair` takes about 10 minutes in the simulator and 7 in
   Verilator, most of it in the repeated slices that find the cycle in which
-  a soft repair takes the image.
+  a soft repair takes the image. The repair tests read one internal signal,
+  each data collar's repair register, to compare it with the image.
 - A functional read returns the last functional write only for words the
   engine holds. A coupling or address-decoder fault that damages another
-  word is found and repaired, but that word's data is lost; the online
-  port's read-after-write assertion must be switched off in tests that
-  inject such faults. A second damaged word in one slice is not held.
+  word is found and repaired, but that word's data is lost, and the online
+  port's read-after-write assertion is switched off in tests that inject
+  such faults. A second damaged word in one slice is not held.
 - A reset ends an online slice at once without a restore, so words the
-  slice had inverted stay inverted. The specification declares array
-  contents undefined after a reset. A RUN or RELOAD ends the slice with a
-  restore first, which no top-level test covers yet.
+  slice had inverted stay inverted, and the specification declares the
+  way's contents undefined. A word pinned after a failed read-back is
+  written back into its own failing row when a RUN or RELOAD ends the
+  slice, so it keeps its value only as far as its cells allow.
+- A RUN, RELOAD or FUSE_PROG accepted during a soft repair waits for the
+  repair, which can include up to ONL_TIMEOUT cycles (1,048,576 by
+  default) of waiting for the way lock.
+- The Murphi models of the way lock and the online port do not include the
+  stop for an offline command or the lock release while a repair waits for
+  fuse programming.
+- Some of this release's rules have no directed test yet: a cycle-exact
+  check of `o_irq` against the repair log entry, a RELOAD after an
+  UNREPAIRABLE slice, BGSEL, RANGE or BUDGET written while a RUN waits for a
+  slice, the NOT_INIT skip in the acceptance cycle (an assertion only), and
+  a map record failing twice or FUSE_FULL between an array's map and retire
+  records (only the reset case is tested).
+- A collar entry that an entry load clears reads retired 0, while the image
+  says retired, until the next chain load. The remap does not use that bit.
 - The row, index and retired fields of the factory collars' repair registers
   and of all tag and snoop-filter collars are not reset (resetting them
   would cost about 11% of the collar area), so in a gate-level run from
@@ -258,37 +304,61 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
   clock gates come from flops of the same edge (the gate wrapper is a black
   box there). The gate latches its enable while the clock is low, and the
   chain and entry-load tests pass in both simulators.
-- The stock layout flow bars the integrated clock-gate cells. The layout
-  config marks the repair registers' gate instances untouchable, and every
-  one survives (1 in the factory bank port, 65 in the field one), but the
-  flow never sizes them either.
-- Layout runs unit by unit (`make pnr`), so paths between units and the
-  field build's joined path from the online port into the bank port are
-  timed only by the synthesis estimate of `make synth`.
-- The coverage and formal CI targets are not built. The recorder's numbering
-  invariant has a SymbiYosys proof (`dv/recorder/formal`, k-induction at
-  depth 8) that no make target runs yet, and the other invariants are
-  concurrent assertions only.
+- Formal: the read-after-write proof (online port, bank port, 2 data ways of
+  8 words) is undecided, its induction step not finishing within the
+  time-out, and is listed in `dv/formal/known.tsv`; its base case holds for
+  4 cycles. "A slice finishes within its retry bound" has no proof and is
+  checked in simulation only (assertion `a_slice_bound`). No proof covers
+  the fail-lane queues or the recorder FIFO. The remap proof takes the
+  chain-loaded registers as a checked image load, so the repair
+  distribution, fuse controller and chain check are outside it, and the
+  read-after-write proof assumes some data-port rules of the engine instead
+  of checking them.
+- Coverage (`make coverage`, Verilator runs of `make test` merged): the
+  scheduler's branches are at 88.8% against 90%, and the cover points of a
+  slice abort in both elements of MATS+, every element of March X, elements
+  1 to 4 of March C- and element 4 of March B are not hit. These are listed
+  in `dv/coverage/known_gaps.tsv`. The simulator counts no coverage, so
+  runs in the simulator only add nothing to the figures.
+- Two planted-bug survivors, m28 and m43, are waived with their reasons
+  (`dv/mutants/waivers.tsv`). Both rest on written arguments, not tool
+  proofs, because each is a reset value that is never seen and the
+  equivalence checker splits the design at the register that hides it.
+- Planted bug m41 (the restore walk's first-word flag held at 1) survives
+  and is listed in `dv/mutants/known.tsv`. We expect it to be equivalent,
+  but no tool proof was made and no test can catch it.
+- Planted bug m45 (a loop bound one past the last bank in the recorder
+  queue) survives and is listed in `dv/mutants/known.tsv`. Its equivalence
+  proof did not finish, with about a hundred of 726 partitions left.
+- The top-level testbenches of the factory build (tb_top, tb_topmarch,
+  tb_faults) still repeat the DUT and model instantiation that the field
+  testbenches now share in one harness.
 - The top-level tests do not predict which arrays overflow their lane,
   because that depends on timing. They infer overflow from extra runs seen
   at the macros, and an overflow in a retest is not inferred.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- Two planted-bug survivors, m28 and m43, are waived with their reasons
-  (`dv/mutants/waivers.tsv`). Both rest on written arguments, not tool
-  proofs, because each is a reset value that is never seen and the
-  equivalence checker splits the design at the register that hides it.
-- Planted bug m41 (the restore walk's first-word flag held at 1) survives.
-  Its only effect is a restore-start command in place of each restore step,
-  which sets a flag that is already set, so we expect it to be equivalent,
-  but no tool proof was made and no test can catch it.
-- Planted bug m45 (a loop bound one past the last bank in the recorder
-  queue) survives. Its equivalence proof did not finish in 400 seconds, with
-  a hundred of about 700 partitions left.
-- The lines of planted bugs m20, m27 and m34 no longer hold their old text
-  after later RTL changes, so these rows no longer apply and are reported as
-  gone.
-- CI takes longer than its ten-minute aim: a local `.ci/run` took 33 minutes
-  on an 8-core machine, mostly the Verilator builds, the top-level tests of
-  both builds and the mutant run.
+- CI is over its time. A local `.ci/run` from a clean clone with an empty
+  HOME took 61 minutes on 8 cores, for the first part of it beside layout
+  and planted-bug runs, against an aim of about 30. In that run the two
+  online unit testbenches' Verilator builds hit the build time-out, which
+  was fixed afterwards by compiling them without optimization (138 s and
+  152 s), and those 82 runs and the coverage figures were then repeated.
+  The 2-core time was not measured. The model builds and test runs of that
+  run add up to about 390 minutes of job time, so on 2 cores CI would take
+  far more than 60 minutes.
+- Layout runs unit by unit (`make pnr`), so paths between units, among
+  them the field build's path from the online port into the bank port, are
+  timed only by the synthesis estimate of `make synth`. Bank ports 1 to 7,
+  online ports 1 to 7 and the core's glue cells were not laid out.
+- The equivalence check of the online engine's routed netlist ends without
+  an answer (no relation found between the registers, after 30 minutes), so
+  it counts as failed. Every other routed block is proved, the TCK crossing
+  with clock-crossing checks off.
+- The stock layout flow bars the integrated clock-gate cells. The layout
+  config marks the repair registers' gate instances untouchable, and every
+  one survives, but the flow never sizes them either.
+- The elaboration check warns that the online register block's mask and
+  initialized reads and the sequencer's element-table read can index past
+  the end of their arrays, where simulation gives X and a netlist any value.
