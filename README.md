@@ -133,8 +133,9 @@ so the test runs also give the coverage data.
 | CI time on 8 cores | about 30 minutes | 61 minutes (missed, see Known issues) | `.ci/run` |
 
 The power-on and snoop figures come from the same tests in the last
-`.ci/run`. The repair-map figure was measured again after this release's
-changes to the analysis. The aliasing figures were not measured again.
+`.ci/run`, and so do the aliasing figures (the simulator's run, Verilator's
+gave 6.17% and 0.374%). The repair-map figure was measured again after this
+release's changes to the analysis.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2:
