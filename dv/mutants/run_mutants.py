@@ -89,6 +89,18 @@ def verdict(outcomes):
 PROOF_TIMEOUT = 900
 
 
+def read_reasons(path):
+    """Mutant ids and their reasons, one tab-separated pair a line."""
+    reasons = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    reasons[ident] = reason
+    return reasons
+
+
 def proof_exists(root, ident):
     return os.path.isfile(os.path.join(root, "dv", "mutants", "equiv", f"{ident}.eqy"))
 
@@ -136,21 +148,8 @@ def main():
         print(f"no mutant table at {args.table}")
         return 1
     rows = [row for row in read_table(args.table) if not args.only or row["id"] in args.only]
-    waivers = {}
-    if os.path.isfile(args.waivers):
-        with open(args.waivers) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    ident, reason = line.rstrip("\n").split("\t", 1)
-                    waivers[ident] = reason
-
-    known = {}
-    if os.path.isfile(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    ident, reason = line.rstrip("\n").split("\t", 1)
-                    known[ident] = reason
+    waivers = read_reasons(args.waivers)
+    known = read_reasons(args.known)
 
     # Each test must pass on the unchanged RTL, or its mutants prove nothing
     tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
