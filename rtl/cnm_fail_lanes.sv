@@ -2,10 +2,10 @@
 // lane b*4 + k for every array type, the reports are registered, and the
 // engine's row is delayed to meet them. Each lane filters its reports
 // (excluded column, unrepairable, repeats at one address), finds a
-// must-repair column on its own, and keeps a two-entry queue. A round-robin picker chooses the next lane
-// one cycle ahead, from the entries that outlast the current pop, and that
-// lane pops in the following cycle. The queues drain into the analysis at one
-// event per cycle.
+// must-repair column on its own, and keeps a two-entry queue. A round-robin
+// picker chooses the next lane one cycle ahead, from the entries that
+// outlast the current pop, and that lane pops in the following cycle. The
+// queues drain into the analysis at one event per cycle.
 module cnm_fail_lanes
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
