@@ -378,15 +378,16 @@ module tb_cnm_sched;
     fuse_loaded = 0;
     fuse_requested = 0;
     clear_requested = 0;
-    func_en_risen = 0;
-    func_en_rise_count = 0;
     cmd_err_count = 0;
     run_done_count = 0;
   endtask
 
   // Power-on count: cycles with rst_n high up to the one in which func_en rises
   always @(posedge clk) begin
-    if (rst_n && !func_en_risen) begin
+    if (!rst_n) begin
+      func_en_risen <= 0;
+      func_en_rise_count <= 0;
+    end else if (!func_en_risen) begin
       if (func_en) func_en_risen <= 1;
       else func_en_rise_count <= func_en_rise_count + 1;
     end
@@ -493,23 +494,6 @@ module tb_cnm_sched;
     end
   end
 
-  // Reference of one flow, consuming the observed sessions in order
-  task automatic next_event(output sess_t s);
-    int waited;
-    waited = 0;
-    while (events.size() == 0) begin
-      @(negedge clk);
-      waited++;
-      if (waited > 1_000_000) begin
-        fail("no session or chain load arrived");
-        s = empty_sess();
-        s.chain = 1;
-        return;
-      end
-    end
-    s = events.pop_front();
-  endtask
-
   function automatic bit [N_ARRAYS-1:0] lanes_to_ids(input sess_t s, input bit [NUM_LANES-1:0] lanes);
     bit [N_ARRAYS-1:0] r;
     r = '0;
@@ -531,6 +515,10 @@ module tb_cnm_sched;
     return r;
   endfunction
 
+  function automatic bit in_range(input int id, input int first, input int last);
+    return id >= first && id <= last;
+  endfunction
+
   int stat_retests;
   int stat_reruns;
   int cross_window_pairs = 0;
@@ -541,290 +529,309 @@ module tb_cnm_sched;
   bit [N_ARRAYS-1:0] retests[$];
   bit [N_ARRAYS-1:0] reruns[$];
 
-  task automatic check_cfg(input sess_t s, input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
-                           input bit with_ra, input string ctx);
-    if (s.chain) begin
-      fail({ctx, ": chain load instead of a session"});
-      return;
-    end
-    if (s.alg != a || s.row_fast != rf || s.bg != bg) begin
-      fail($sformatf("%s: config alg %0d rf %0d bg %h, expected %0d %0d %h", ctx, s.alg, s.row_fast,
-                     s.bg, a, rf, bg));
-    end
-    if (s.with_ra != with_ra) fail($sformatf("%s: with_ra %0d", ctx, s.with_ra));
-  endtask
+  // Test steps are static methods of a class, so that Verilator builds each
+  // body once instead of inlining it at every call
+  class sched_steps;
 
-  task automatic check_lanes(input sess_t s, input int bud, input string ctx);
-    bit [NUM_LANES-1:0] used;
-    used = '0;
-    for (int id = 0; id < N_ARRAYS; id++) begin
-      if (!s.ids[id]) continue;
-      if (used[lane_of(id)]) fail($sformatf("%s: two arrays on lane %0d in %s", ctx, lane_of(id), idlist(s.ids)));
-      used[lane_of(id)] = 1;
-    end
-    if (s.count > bud) fail($sformatf("%s: %0d arrays at budget %0d", ctx, s.count, bud));
-    lane_checks++;
-  endtask
-
-  // One expected session and, with the analysis, its retest. Returns the
-  // arrays that overflowed in either run.
-  task automatic expect_session(input bit [N_ARRAYS-1:0] want, input int bud, input bit with_ra,
-                                input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
-                                input string ctx, output bit [N_ARRAYS-1:0] ovf);
-    sess_t s;
-    sess_t r;
-    bit [N_ARRAYS-1:0] rt;
-    ovf = '0;
-    next_event(s);
-    check_cfg(s, a, rf, bg, with_ra, ctx);
-    if (s.chain) return;
-    if (s.ids != want) fail($sformatf("%s: ids %s expected %s", ctx, idlist(s.ids), idlist(want)));
-    if (s.second) fail({ctx, ": first run marked second"});
-    check_lanes(s, bud, ctx);
-    if (!with_ra) return;
-    ovf = lanes_to_ids(s, s.ovf);
-    rt = lanes_to_ids(s, s.retest) & ~ovf;
-    if (rt != '0) begin
-      stat_retests++;
-      retests.push_back(rt);
-      next_event(r);
-      check_cfg(r, a, rf, bg, 1, {ctx, " retest"});
-      if (r.ids != rt) fail($sformatf("%s retest: ids %s expected %s", ctx, idlist(r.ids), idlist(rt)));
-      if (!r.second) fail({ctx, ": retest not marked second"});
-      check_lanes(r, bud, {ctx, " retest"});
-      ovf |= lanes_to_ids(r, r.ovf);
-    end
-  endtask
-
-  function automatic bit in_range(input int id, input int first, input int last);
-    return id >= first && id <= last;
-  endfunction
-
-  // Reference of one flow, consuming the observed sessions in order
-  task automatic ref_flow(input int first, input int last, input int bud, input bit with_ra,
-                          input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
-    int pending[$];
-    bit [N_ARRAYS-1:0] ovf;
-    sess_t s;
-    first_runs.delete();
-    retests.delete();
-    reruns.delete();
-
-    // First runs: consecutive positions of the range, at most the budget and
-    // less than 32 positions from the session's first array
-    for (int t = 0; t < 3; t++) begin
-      int p;
-      p = 0;
-      forever begin
-        int start;
-        int n;
-        bit [N_ARRAYS-1:0] want;
-        while (p < type_count(t) && !in_range(array_at[t][p], first, last)) p++;
-        if (p >= type_count(t)) break;
-        start = p;
-        n = 0;
-        want = '0;
-        while (p < type_count(t) && p - start < NUM_LANES && n < bud) begin
-          if (in_range(array_at[t][p], first, last)) begin
-            want[array_at[t][p]] = 1;
-            n++;
-          end
-          p++;
-        end
-        first_runs.push_back(want);
-        expect_session(want, bud, with_ra, a, rf, bg, $sformatf("session at type %0d position %0d", t, start),
-                       ovf);
-        for (int id = 0; id < N_ARRAYS; id++) if (ovf[id]) pending.push_back(id);
-      end
-    end
-
-    // Overflow reruns in session order. The first pending array pairs with
-    // the next pending one of its type on another lane, if the budget allows.
-    // Members of a pair that overflow again then run alone, first one first.
-    pending.sort() with (type_index(item) * 1000 + position_of(item));
-    while (with_ra && pending.size() != 0) begin
-      int lead;
-      int partner;
-      bit [N_ARRAYS-1:0] want;
-      lead = pending.pop_front();
-      partner = -1;
-      if (bud >= 2) begin
-        foreach (pending[i]) begin
-          if (type_index(pending[i]) == type_index(lead) && lane_of(pending[i]) != lane_of(lead)) begin
-            partner = pending[i];
-            pending.delete(i);
-            break;
-          end
+    // Reference of one flow, consuming the observed sessions in order
+    static task next_event(output sess_t s);
+      int waited;
+      waited = 0;
+      while (events.size() == 0) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 1_000_000) begin
+          fail("no session or chain load arrived");
+          s = empty_sess();
+          s.chain = 1;
+          return;
         end
       end
-      want = '0;
-      want[lead] = 1;
-      if (partner >= 0) begin
-        want[partner] = 1;
-        if (position_of(lead) / NUM_LANES != position_of(partner) / NUM_LANES) cross_window_pairs++;
-      end
-      stat_reruns++;
-      reruns.push_back(want);
-      expect_session(want, bud, 1, a, rf, bg, $sformatf("rerun of %s", idlist(want)), ovf);
-      if (partner >= 0) begin
-        int order[2];
-        order = '{lead, partner};
-        foreach (order[i]) begin
-          bit [N_ARRAYS-1:0] again;
-          bit [N_ARRAYS-1:0] lost;
-          if (!ovf[order[i]]) continue;
-          again = '0;
-          again[order[i]] = 1;
-          stat_reruns++;
-          reruns.push_back(again);
-          expect_session(again, bud, 1, a, rf, bg, $sformatf("lone rerun of %0d", order[i]), lost);
-        end
-      end
-    end
+      s = events.pop_front();
+    endtask
 
-    next_event(s);
-    if (!s.chain) fail($sformatf("expected the chain load, got a session of %s", idlist(s.ids)));
-  endtask
-
-  // Flow end: func_en, busy and status
-  task automatic wait_idle(input string ctx);
-    int waited;
-    waited = 0;
-    while (busy) begin
-      @(negedge clk);
-      waited++;
-      if (waited > 2_000_000) begin
-        fail({ctx, ": flow did not end"});
+    static task check_cfg(input sess_t s, input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
+                             input bit with_ra, input string ctx);
+      if (s.chain) begin
+        fail({ctx, ": chain load instead of a session"});
         return;
       end
-    end
-    @(negedge clk);
-    if (events.size() != 0) fail($sformatf("%s: %0d unexpected sessions after the flow", ctx, events.size()));
-  endtask
-
-  task automatic do_reset(input bit bist, input int bud);
-    @(negedge clk);
-    rst_n = 1'b0;
-    bist_on_reset = bist;
-    budget = 6'(bud);
-    cmd_run = 0;
-    cmd_reload = 0;
-    fuse_busy = 0;
-    repeat (3) @(negedge clk);
-    monitor_reset();
-    poweron_flow = 1;
-    rst_n = 1'b1;
-  endtask
-
-  task automatic poweron(input bit bist, input int bud, input string ctx);
-    int t0;
-    int sessions_before;
-    sessions_before = sessions_seen;
-    stat_retests = 0;
-    stat_reruns = 0;
-    do_reset(bist, bud);
-    if (!busy || func_en || poweron_done) fail({ctx, ": state in the first cycle after reset"});
-    ref_flow(0, 175, bud, bist, bist ? ALG_MARCH_CM : ALG_INIT, 1'b0, NUM_BG'(1));
-    wait_idle(ctx);
-    poweron_flow = 0;
-    if (!poweron_done) fail({ctx, ": poweron_done low"});
-    if (run_done_count != 0) fail({ctx, ": run_done during power-on"});
-    if (func_en != !chain_fail) fail($sformatf("%s: func_en %0d with chain error %0d", ctx, func_en, chain_fail));
-    if (!chain_fail && poweron_cycles != 32'(func_en_rise_count)) begin
-      fail($sformatf("%s: poweron cycles %0d, counted %0d", ctx, poweron_cycles, func_en_rise_count));
-    end
-    t0 = poweron_cycles;
-    repeat (5) @(negedge clk);
-    if (poweron_cycles != 32'(t0)) fail({ctx, ": power-on count moved"});
-    $display("%s: power-on %0d cycles, %0d sessions, %0d retests, %0d reruns", ctx, poweron_cycles,
-             sessions_seen - sessions_before, stat_retests, stat_reruns);
-  endtask
-
-  // Command pulse, with its error expectation
-  task automatic command(input bit run, input bit reload, input bit expect_err, input string ctx,
-                         input bit only_if_busy = 0);
-    int err_before;
-    err_before = cmd_err_count;
-    @(negedge clk);
-    if (only_if_busy && !busy) return;
-    cmd_run = run;
-    cmd_reload = reload;
-    @(negedge clk);
-    cmd_run = 0;
-    cmd_reload = 0;
-    @(negedge clk);
-    if (expect_err && cmd_err_count != err_before + 1) fail({ctx, ": no command error"});
-    if (!expect_err && cmd_err_count != err_before) fail({ctx, ": unexpected command error"});
-  endtask
-
-  // An online slice that ends hold cycles after the command: the ports stay
-  // up and further commands are refused until then, and they stop in the
-  // cycle after the engine reports the slice ended
-  task automatic hold_online(input int hold, input bit reload, input string ctx);
-    repeat (hold) begin
-      if (!func_en || !busy || !onl_stop) fail({ctx, ": ports or stop dropped while the slice ends"});
-      if (sched_reload != reload) fail({ctx, ": reload flag"});
-      @(negedge clk);
-    end
-    command(1, 0, 1, {ctx, " second run"});
-    command(0, 1, 1, {ctx, " second reload"});
-    if (!func_en || !onl_stop) fail({ctx, ": ports stopped before the slice ended"});
-    if (events.size() != 0) fail({ctx, ": session before the slice ended"});
-    onl_idle = 1'b1;
-    @(negedge clk);
-    if (func_en || onl_stop) fail({ctx, ": ports not stopped the cycle after the slice ended"});
-  endtask
-
-  task automatic on_demand(input int first, input int last, input int bud, input march_alg_e a,
-                           input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
-                           input bit with_reload = 0, input int hold = 0);
-    int done_before;
-    @(negedge clk);
-    range_first = 8'(first);
-    range_last = 8'(last);
-    budget = 6'(bud);
-    cfg_alg = a;
-    cfg_row_fast = rf;
-    cfg_bg_mask = bg;
-    done_before = run_done_count;
-    if (hold > 0) onl_idle = 1'b0;
-    command(1, with_reload, 0, ctx);
-    if (hold > 0) hold_online(hold, 1'b0, ctx);
-    if (func_en || !busy) fail({ctx, ": run did not start"});
-    // Registers change during the run, the scheduler must keep its copy
-    range_first = 8'($urandom());
-    range_last = 8'($urandom());
-    budget = 6'($urandom());
-    cfg_alg = march_alg_e'(3'($urandom_range(4)));
-    cfg_bg_mask = NUM_BG'($urandom());
-    cfg_row_fast = 1'($urandom());
-    fork
-      ref_flow(first, last, (bud == 0) ? 1 : (bud > 32) ? 32 : bud, 1'b1, a, rf, bg);
-      begin
-        repeat ($urandom_range(5, 200)) @(negedge clk);
-        command(1, 0, 1, {ctx, " run while busy"}, 1);
-        command(0, 1, 1, {ctx, " reload while busy"}, 1);
+      if (s.alg != a || s.row_fast != rf || s.bg != bg) begin
+        fail($sformatf("%s: config alg %0d rf %0d bg %h, expected %0d %0d %h", ctx, s.alg, s.row_fast,
+                       s.bg, a, rf, bg));
       end
-    join
-    wait_idle(ctx);
-    if (func_en != !chain_fail) fail({ctx, ": func_en after the run"});
-    if (run_done_count != done_before + 1) fail({ctx, ": run_done count"});
-  endtask
+      if (s.with_ra != with_ra) fail($sformatf("%s: with_ra %0d", ctx, s.with_ra));
+    endtask
 
-  task automatic reload(input string ctx, input int hold = 0);
-    sess_t s;
-    int done_before;
-    done_before = run_done_count;
-    if (hold > 0) onl_idle = 1'b0;
-    command(0, 1, 0, ctx);
-    if (hold > 0) hold_online(hold, 1'b1, ctx);
-    if (func_en || !busy) fail({ctx, ": reload did not start"});
-    next_event(s);
-    if (!s.chain) fail({ctx, ": session during a reload"});
-    wait_idle(ctx);
-    if (func_en != !chain_fail) fail({ctx, ": func_en after the reload"});
-    if (run_done_count != done_before + 1) fail({ctx, ": run_done count after a reload"});
-  endtask
+    static task check_lanes(input sess_t s, input int bud, input string ctx);
+      bit [NUM_LANES-1:0] used;
+      used = '0;
+      for (int id = 0; id < N_ARRAYS; id++) begin
+        if (!s.ids[id]) continue;
+        if (used[lane_of(id)]) fail($sformatf("%s: two arrays on lane %0d in %s", ctx, lane_of(id), idlist(s.ids)));
+        used[lane_of(id)] = 1;
+      end
+      if (s.count > bud) fail($sformatf("%s: %0d arrays at budget %0d", ctx, s.count, bud));
+      lane_checks++;
+    endtask
+
+    // One expected session and, with the analysis, its retest. Returns the
+    // arrays that overflowed in either run.
+    static task expect_session(input bit [N_ARRAYS-1:0] want, input int bud, input bit with_ra,
+                                  input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
+                                  input string ctx, output bit [N_ARRAYS-1:0] ovf);
+      sess_t s;
+      sess_t r;
+      bit [N_ARRAYS-1:0] rt;
+      ovf = '0;
+      next_event(s);
+      check_cfg(s, a, rf, bg, with_ra, ctx);
+      if (s.chain) return;
+      if (s.ids != want) fail($sformatf("%s: ids %s expected %s", ctx, idlist(s.ids), idlist(want)));
+      if (s.second) fail({ctx, ": first run marked second"});
+      check_lanes(s, bud, ctx);
+      if (!with_ra) return;
+      ovf = lanes_to_ids(s, s.ovf);
+      rt = lanes_to_ids(s, s.retest) & ~ovf;
+      if (rt != '0) begin
+        stat_retests++;
+        retests.push_back(rt);
+        next_event(r);
+        check_cfg(r, a, rf, bg, 1, {ctx, " retest"});
+        if (r.ids != rt) fail($sformatf("%s retest: ids %s expected %s", ctx, idlist(r.ids), idlist(rt)));
+        if (!r.second) fail({ctx, ": retest not marked second"});
+        check_lanes(r, bud, {ctx, " retest"});
+        ovf |= lanes_to_ids(r, r.ovf);
+      end
+    endtask
+
+    // Reference of one flow, consuming the observed sessions in order
+    static task ref_flow(input int first, input int last, input int bud, input bit with_ra,
+                            input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
+      int pending[$];
+      bit [N_ARRAYS-1:0] ovf;
+      sess_t s;
+      first_runs.delete();
+      retests.delete();
+      reruns.delete();
+
+      // First runs: consecutive positions of the range, at most the budget and
+      // less than 32 positions from the session's first array
+      for (int t = 0; t < 3; t++) begin
+        int p;
+        p = 0;
+        forever begin
+          int start;
+          int n;
+          bit [N_ARRAYS-1:0] want;
+          while (p < type_count(t) && !in_range(array_at[t][p], first, last)) p++;
+          if (p >= type_count(t)) break;
+          start = p;
+          n = 0;
+          want = '0;
+          while (p < type_count(t) && p - start < NUM_LANES && n < bud) begin
+            if (in_range(array_at[t][p], first, last)) begin
+              want[array_at[t][p]] = 1;
+              n++;
+            end
+            p++;
+          end
+          first_runs.push_back(want);
+          expect_session(want, bud, with_ra, a, rf, bg, $sformatf("session at type %0d position %0d", t, start),
+                         ovf);
+          for (int id = 0; id < N_ARRAYS; id++) if (ovf[id]) pending.push_back(id);
+        end
+      end
+
+      // Overflow reruns in session order. The first pending array pairs with
+      // the next pending one of its type on another lane, if the budget allows.
+      // Members of a pair that overflow again then run alone, first one first.
+      pending.sort() with (type_index(item) * 1000 + position_of(item));
+      while (with_ra && pending.size() != 0) begin
+        int lead;
+        int partner;
+        bit [N_ARRAYS-1:0] want;
+        lead = pending.pop_front();
+        partner = -1;
+        if (bud >= 2) begin
+          foreach (pending[i]) begin
+            if (type_index(pending[i]) == type_index(lead) && lane_of(pending[i]) != lane_of(lead)) begin
+              partner = pending[i];
+              pending.delete(i);
+              break;
+            end
+          end
+        end
+        want = '0;
+        want[lead] = 1;
+        if (partner >= 0) begin
+          want[partner] = 1;
+          if (position_of(lead) / NUM_LANES != position_of(partner) / NUM_LANES) cross_window_pairs++;
+        end
+        stat_reruns++;
+        reruns.push_back(want);
+        expect_session(want, bud, 1, a, rf, bg, $sformatf("rerun of %s", idlist(want)), ovf);
+        if (partner >= 0) begin
+          int order[2];
+          order = '{lead, partner};
+          foreach (order[i]) begin
+            bit [N_ARRAYS-1:0] again;
+            bit [N_ARRAYS-1:0] lost;
+            if (!ovf[order[i]]) continue;
+            again = '0;
+            again[order[i]] = 1;
+            stat_reruns++;
+            reruns.push_back(again);
+            expect_session(again, bud, 1, a, rf, bg, $sformatf("lone rerun of %0d", order[i]), lost);
+          end
+        end
+      end
+
+      next_event(s);
+      if (!s.chain) fail($sformatf("expected the chain load, got a session of %s", idlist(s.ids)));
+    endtask
+
+    // Flow end: func_en, busy and status
+    static task wait_idle(input string ctx);
+      int waited;
+      waited = 0;
+      while (busy) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 2_000_000) begin
+          fail({ctx, ": flow did not end"});
+          return;
+        end
+      end
+      @(negedge clk);
+      if (events.size() != 0) fail($sformatf("%s: %0d unexpected sessions after the flow", ctx, events.size()));
+    endtask
+
+    static task do_reset(input bit bist, input int bud);
+      @(negedge clk);
+      rst_n = 1'b0;
+      bist_on_reset = bist;
+      budget = 6'(bud);
+      cmd_run = 0;
+      cmd_reload = 0;
+      fuse_busy = 0;
+      repeat (3) @(negedge clk);
+      monitor_reset();
+      poweron_flow = 1;
+      rst_n = 1'b1;
+    endtask
+
+    static task poweron(input bit bist, input int bud, input string ctx);
+      int t0;
+      int sessions_before;
+      sessions_before = sessions_seen;
+      stat_retests = 0;
+      stat_reruns = 0;
+      do_reset(bist, bud);
+      if (!busy || func_en || poweron_done) fail({ctx, ": state in the first cycle after reset"});
+      ref_flow(0, 175, bud, bist, bist ? ALG_MARCH_CM : ALG_INIT, 1'b0, NUM_BG'(1));
+      wait_idle(ctx);
+      poweron_flow = 0;
+      if (!poweron_done) fail({ctx, ": poweron_done low"});
+      if (run_done_count != 0) fail({ctx, ": run_done during power-on"});
+      if (func_en != !chain_fail) fail($sformatf("%s: func_en %0d with chain error %0d", ctx, func_en, chain_fail));
+      if (!chain_fail && poweron_cycles != 32'(func_en_rise_count)) begin
+        fail($sformatf("%s: poweron cycles %0d, counted %0d", ctx, poweron_cycles, func_en_rise_count));
+      end
+      t0 = poweron_cycles;
+      repeat (5) @(negedge clk);
+      if (poweron_cycles != 32'(t0)) fail({ctx, ": power-on count moved"});
+      $display("%s: power-on %0d cycles, %0d sessions, %0d retests, %0d reruns", ctx, poweron_cycles,
+               sessions_seen - sessions_before, stat_retests, stat_reruns);
+    endtask
+
+    // Command pulse, with its error expectation
+    static task command(input bit run, input bit reload, input bit expect_err, input string ctx,
+                           input bit only_if_busy = 0);
+      int err_before;
+      err_before = cmd_err_count;
+      @(negedge clk);
+      if (only_if_busy && !busy) return;
+      cmd_run = run;
+      cmd_reload = reload;
+      @(negedge clk);
+      cmd_run = 0;
+      cmd_reload = 0;
+      @(negedge clk);
+      if (expect_err && cmd_err_count != err_before + 1) fail({ctx, ": no command error"});
+      if (!expect_err && cmd_err_count != err_before) fail({ctx, ": unexpected command error"});
+    endtask
+
+    // An online slice that ends hold cycles after the command: the ports stay
+    // up and further commands are refused until then, and they stop in the
+    // cycle after the engine reports the slice ended
+    static task hold_online(input int hold, input bit reload, input string ctx);
+      repeat (hold) begin
+        if (!func_en || !busy || !onl_stop) fail({ctx, ": ports or stop dropped while the slice ends"});
+        if (sched_reload != reload) fail({ctx, ": reload flag"});
+        @(negedge clk);
+      end
+      command(1, 0, 1, {ctx, " second run"});
+      command(0, 1, 1, {ctx, " second reload"});
+      if (!func_en || !onl_stop) fail({ctx, ": ports stopped before the slice ended"});
+      if (events.size() != 0) fail({ctx, ": session before the slice ended"});
+      onl_idle = 1'b1;
+      @(negedge clk);
+      if (func_en || onl_stop) fail({ctx, ": ports not stopped the cycle after the slice ended"});
+    endtask
+
+    static task on_demand(input int first, input int last, input int bud, input march_alg_e a,
+                             input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
+                             input bit with_reload = 0, input int hold = 0);
+      int done_before;
+      @(negedge clk);
+      range_first = 8'(first);
+      range_last = 8'(last);
+      budget = 6'(bud);
+      cfg_alg = a;
+      cfg_row_fast = rf;
+      cfg_bg_mask = bg;
+      done_before = run_done_count;
+      if (hold > 0) onl_idle = 1'b0;
+      command(1, with_reload, 0, ctx);
+      if (hold > 0) hold_online(hold, 1'b0, ctx);
+      if (func_en || !busy) fail({ctx, ": run did not start"});
+      // Registers change during the run, the scheduler must keep its copy
+      range_first = 8'($urandom());
+      range_last = 8'($urandom());
+      budget = 6'($urandom());
+      cfg_alg = march_alg_e'(3'($urandom_range(4)));
+      cfg_bg_mask = NUM_BG'($urandom());
+      cfg_row_fast = 1'($urandom());
+      fork
+        ref_flow(first, last, (bud == 0) ? 1 : (bud > 32) ? 32 : bud, 1'b1, a, rf, bg);
+        begin
+          repeat ($urandom_range(5, 200)) @(negedge clk);
+          command(1, 0, 1, {ctx, " run while busy"}, 1);
+          command(0, 1, 1, {ctx, " reload while busy"}, 1);
+        end
+      join
+      wait_idle(ctx);
+      if (func_en != !chain_fail) fail({ctx, ": func_en after the run"});
+      if (run_done_count != done_before + 1) fail({ctx, ": run_done count"});
+    endtask
+
+    static task reload(input string ctx, input int hold = 0);
+      sess_t s;
+      int done_before;
+      done_before = run_done_count;
+      if (hold > 0) onl_idle = 1'b0;
+      command(0, 1, 0, ctx);
+      if (hold > 0) hold_online(hold, 1'b1, ctx);
+      if (func_en || !busy) fail({ctx, ": reload did not start"});
+      next_event(s);
+      if (!s.chain) fail({ctx, ": session during a reload"});
+      wait_idle(ctx);
+      if (func_en != !chain_fail) fail({ctx, ": func_en after the reload"});
+      if (run_done_count != done_before + 1) fail({ctx, ": run_done count after a reload"});
+    endtask
+
+  endclass
 
   initial begin
     int seed;
@@ -852,19 +859,19 @@ module tb_cnm_sched;
       realistic = 1;
       if (!$value$plusargs("p_retest=%d", p_retest)) p_retest = 4;
       if (!$value$plusargs("p_ovf=%d", p_ovf)) p_ovf = 1;
-      poweron(1'b1, 16, "measured power-on");
+      sched_steps::poweron(1'b1, 16, "measured power-on");
       if (poweron_cycles > 150_000) fail($sformatf("power-on took %0d cycles", poweron_cycles));
     end else begin
       // Power-on with and without BIST at budgets that divide 32 and some
       // that do not
       foreach (budgets[i]) begin
-        poweron(1'b1, budgets[i], $sformatf("bist power-on budget %0d", budgets[i]));
-        poweron(1'b0, budgets[i], $sformatf("init power-on budget %0d", budgets[i]));
+        sched_steps::poweron(1'b1, budgets[i], $sformatf("bist power-on budget %0d", budgets[i]));
+        sched_steps::poweron(1'b0, budgets[i], $sformatf("init power-on budget %0d", budgets[i]));
       end
-      poweron(1'b1, $urandom_range(2, 31), "bist power-on random budget");
+      sched_steps::poweron(1'b1, $urandom_range(2, 31), "bist power-on random budget");
 
       // A budget-16 data session holds ways 0 to 3 of banks 0 to 3
-      poweron(1'b0, 16, "init power-on budget 16 again");
+      sched_steps::poweron(1'b0, 16, "init power-on budget 16 again");
       if (first_runs.size() != 11 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19, 32, 33, 34, 35,
                                                                    48, 49, 50, 51})) begin
         fail($sformatf("budget 16: %0d sessions, first %s", first_runs.size(), idlist(first_runs[0])));
@@ -877,7 +884,7 @@ module tb_cnm_sched;
       forced_rt = '0;
       forced_rt[0] = 1;
       forced_rt[5] = 1;
-      poweron(1'b1, 16, "retests at positions 0 and 33");
+      sched_steps::poweron(1'b1, 16, "retests at positions 0 and 33");
       if (retests.size() != 2 || retests[0] != id_set('{0}) || retests[1] != id_set('{5})) begin
         fail($sformatf("retests at positions 0 and 33: %0d retest sessions", retests.size()));
       end
@@ -887,10 +894,10 @@ module tb_cnm_sched;
       p_ovf = 40;
       p_retest = 60;
       fork
-        poweron(1'b1, 16, "overflow-heavy power-on");
+        sched_steps::poweron(1'b1, 16, "overflow-heavy power-on");
         begin
           repeat (300) @(negedge clk);
-          command(1, 0, 1, "run during power-on");
+          sched_steps::command(1, 0, 1, "run during power-on");
         end
       join
       p_ovf = 8;
@@ -911,7 +918,7 @@ module tb_cnm_sched;
         forced_ovf[151] = 1;
         forced_ovf[170] = 1;
         pairs_before = cross_window_pairs;
-        poweron(1'b1, 16, "forced overflow power-on");
+        sched_steps::poweron(1'b1, 16, "forced overflow power-on");
         if (reruns.size() != 4 || reruns[0] != id_set('{0, 9}) || reruns[1] != id_set('{8}) ||
             reruns[2] != id_set('{150, 151}) || reruns[3] != id_set('{170})) begin
           fail($sformatf("forced overflow: %0d rerun sessions, first %s", reruns.size(),
@@ -926,7 +933,7 @@ module tb_cnm_sched;
         forced_ovf[17] = 1;
         forced_ovf[10] = 1;
         forced_min = 2;
-        poweron(1'b1, 16, "pair that overflows again");
+        sched_steps::poweron(1'b1, 16, "pair that overflows again");
         if (reruns.size() != 3 || reruns[0] != id_set('{10, 17}) || reruns[1] != id_set('{17}) ||
             reruns[2] != id_set('{10})) begin
           fail($sformatf("pair that overflows again: %0d rerun sessions", reruns.size()));
@@ -941,7 +948,7 @@ module tb_cnm_sched;
         forced_ovf[151] = 1;
         forced_ovf[170] = 1;
         forced_min = 1;
-        poweron(1'b1, 1, "forced overflow at budget 1");
+        sched_steps::poweron(1'b1, 1, "forced overflow at budget 1");
         if (reruns.size() != 6 || reruns[0] != id_set('{0}) || reruns[1] != id_set('{8}) ||
             reruns[2] != id_set('{9}) || reruns[5] != id_set('{170})) begin
           fail($sformatf("forced overflow at budget 1: %0d rerun sessions", reruns.size()));
@@ -955,72 +962,72 @@ module tb_cnm_sched;
       // Command errors
       range_first = 8'd20;
       range_last = 8'd10;
-      command(1, 0, 1, "first above last");
+      sched_steps::command(1, 0, 1, "first above last");
       range_first = 8'd0;
       range_last = 8'd176;
-      command(1, 0, 1, "last above 175");
+      sched_steps::command(1, 0, 1, "last above 175");
       range_last = 8'd175;
       fuse_busy = 1;
-      command(1, 0, 1, "run while fuse programming");
-      command(0, 1, 1, "reload while fuse programming");
+      sched_steps::command(1, 0, 1, "run while fuse programming");
+      sched_steps::command(0, 1, 1, "reload while fuse programming");
       fuse_busy = 0;
       if (!func_en) fail("func_en dropped by a refused command");
 
       // On-demand runs
-      on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
-      on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
-      on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
+      sched_steps::on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
+      sched_steps::on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
+      sched_steps::on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
 
       // Ids 0 to 19 are four arrays on each of lanes 0 to 3 and one on each
       // of lanes 4 to 7, so they take four sessions
       p_ovf = 0;
       p_retest = 0;
-      on_demand(0, 19, 16, ALG_MARCH_CM, 1'b0, 13'h1, "sparse range");
+      sched_steps::on_demand(0, 19, 16, ALG_MARCH_CM, 1'b0, 13'h1, "sparse range");
       if (first_runs.size() != 4 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19}) ||
           first_runs[1] != id_set('{4, 5, 6, 7}) || first_runs[3] != id_set('{12, 13, 14, 15})) begin
         fail($sformatf("sparse range: %0d sessions", first_runs.size()));
       end
       p_ovf = 8;
       p_retest = 30;
-      on_demand(10, 140, 7, ALG_MARCH_X, 1'b0, 13'h1, "range across types, budget 7");
-      on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
+      sched_steps::on_demand(10, 140, 7, ALG_MARCH_X, 1'b0, 13'h1, "range across types, budget 7");
+      sched_steps::on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
       for (int i = 0; i < 6; i++) begin
         int f;
         int l;
         f = $urandom_range(175);
         l = $urandom_range(f, 175);
-        on_demand(f, l, $urandom_range(0, 40), march_alg_e'(3'($urandom_range(4))), 1'($urandom()),
+        sched_steps::on_demand(f, l, $urandom_range(0, 40), march_alg_e'(3'($urandom_range(4))), 1'($urandom()),
                   NUM_BG'($urandom()), $sformatf("random run %0d", i));
       end
-      reload("reload");
+      sched_steps::reload("reload");
 
       // Commands while an online slice runs
-      on_demand(20, 60, 16, ALG_MARCH_X, 1'b0, 13'h1, "run held by an online slice", 1'b0, 37);
-      reload("reload held by an online slice", 12);
+      sched_steps::on_demand(20, 60, 16, ALG_MARCH_X, 1'b0, 13'h1, "run held by an online slice", 1'b0, 37);
+      sched_steps::reload("reload held by an online slice", 12);
 
       // Chain check failure keeps the ports off until a good reload
       chain_fail = 1;
-      on_demand(128, 140, 4, ALG_MARCH_X, 1'b0, 13'h1, "run with chain error");
+      sched_steps::on_demand(128, 140, 4, ALG_MARCH_X, 1'b0, 13'h1, "run with chain error");
       chain_fail = 0;
-      reload("reload after chain error");
+      sched_steps::reload("reload after chain error");
       chain_fail = 1;
-      poweron(1'b0, 16, "power-on with chain error");
+      sched_steps::poweron(1'b0, 16, "power-on with chain error");
       chain_fail = 0;
-      reload("reload after power-on chain error");
+      sched_steps::reload("reload after power-on chain error");
 
       // Reset in mid-flow, then a clean power-on
       for (int i = 0; i < 4; i++) begin
-        do_reset(1'($urandom()), 16);
+        sched_steps::do_reset(1'($urandom()), 16);
         repeat ($urandom_range(1, 3000)) @(negedge clk);
-        poweron(1'($urandom()), budgets[i], $sformatf("power-on after mid-flow reset %0d", i));
+        sched_steps::poweron(1'($urandom()), budgets[i], $sformatf("power-on after mid-flow reset %0d", i));
       end
       p_ovf = 20;
-      on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
+      sched_steps::on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
       range_first = 8'd0;
       range_last = 8'd175;
-      command(1, 0, 0, "run cut by reset", 0);
+      sched_steps::command(1, 0, 0, "run cut by reset", 0);
       repeat ($urandom_range(100, 2000)) @(negedge clk);
-      poweron(1'b1, 16, "power-on after a mid-run reset");
+      sched_steps::poweron(1'b1, 16, "power-on after a mid-run reset");
     end
 
     if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");
