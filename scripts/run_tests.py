@@ -311,29 +311,49 @@ class Slots:
 
     A test or build holds one slot while it runs, and the make of a Verilator
     build takes more from the same FIFO for its compile jobs, so that builds
-    and runs together never use more than the given number of cores."""
+    and runs together never use more than the given number of cores. Under a
+    make that runs jobs in parallel, the runner joins that make's jobserver
+    instead of making its own, so that it shares the cores with the other
+    targets of the same make. Its first slot is then the one that make gave
+    the recipe, which is never written to the FIFO."""
+
+    IMPLICIT = b""
 
     def __init__(self, count, folder):
-        self.path = os.path.join(folder, "jobserver.fifo")
-        if os.path.exists(self.path):
-            os.remove(self.path)
-        os.mkfifo(self.path)
+        outer = re.findall(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.own = not (outer and os.path.exists(outer[-1]))
+        if self.own:
+            self.path = os.path.join(folder, "jobserver.fifo")
+            if os.path.exists(self.path):
+                os.remove(self.path)
+            os.mkfifo(self.path)
+        else:
+            self.path = outer[-1]
         self.fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
-        os.write(self.fd, b"+" * count)
+        if self.own:
+            os.write(self.fd, b"+" * count)
+        self.implicit_free = not self.own
         self.makeflags = f"-j{count} --jobserver-auth=fifo:{self.path}"
 
     def take(self):
+        if self.implicit_free:
+            self.implicit_free = False
+            return self.IMPLICIT
         try:
             return os.read(self.fd, 1) or None
         except BlockingIOError:
             return None
 
     def give(self, token):
-        os.write(self.fd, token)
+        if token == self.IMPLICIT:
+            self.implicit_free = True
+        else:
+            os.write(self.fd, token)
 
     def close(self):
         os.close(self.fd)
-        os.remove(self.path)
+        if self.own:
+            os.remove(self.path)
 
 
 def build_name(key):
@@ -458,7 +478,7 @@ def main():
                 ready.sort(key=priority, reverse=True)
                 while ready and len(active) < workers:
                     token = runner.slots.take()
-                    if token is None and not active:
+                    if token is None and not active and runner.slots.own:
                         # A build killed at its time-out can take its slots along
                         token = b"+"
                     if token is None:
