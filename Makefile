@@ -97,6 +97,27 @@ test:
 coverage:
 	python3 dv/coverage/coverage.py --build $(BUILD_DIR)/test --out $(BUILD_DIR)/coverage
 
+# CI runs its checks under one make, so that the test runner, the model
+# builds and the other checks share one jobserver of NPROC slots. Each check
+# leaves its log and exit status in the ci folder, and coverage waits for
+# the tests.
+CI_CHECKS := test mutants formal lint elab coverage
+CI_DIR := $(BUILD_DIR)/ci
+CI_ARGS_mutants := TEST_JOBS=2
+CI_ARGS_formal := FORMAL_JOBS=1
+
+.PHONY: ci $(addprefix ci-,$(CI_CHECKS))
+
+ci: $(addprefix ci-,$(CI_CHECKS))
+
+$(addprefix ci-,$(CI_CHECKS)): ci-%:
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status
+
+ci-coverage: ci-test
+
 # Measured targets: power-on cycles at budget 16 with two fault
 # populations, and the 10,000 seeded fault maps of the analysis
 poweron:
