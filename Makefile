@@ -35,11 +35,12 @@ OBJCACHE := $(shell command -v ccache)
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
 # Verilator for the test runner; the runner fills the braces. Every model
-# counts line, branch and cover-property hits, so the test runs give the
-# coverage data. The compile jobs take their slots from the runner.
+# counts line, branch and cover-property hits of the RTL, so the test runs
+# give the coverage data. The compile jobs take their slots from the runner.
+VLT_COVERAGE := dv/coverage/rtl_only.vlt
 export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  --coverage-line --coverage-user \
+  --coverage-line --coverage-user $(VLT_COVERAGE) \
   -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
   -MAKEFLAGS "OPT_FAST={opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
