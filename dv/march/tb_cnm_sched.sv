@@ -551,7 +551,7 @@ module tb_cnm_sched;
     endtask
 
     static task check_cfg(input sess_t s, input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
-                             input bit with_ra, input string ctx);
+                          input bit with_ra, input string ctx);
       if (s.chain) begin
         fail({ctx, ": chain load instead of a session"});
         return;
@@ -578,8 +578,8 @@ module tb_cnm_sched;
     // One expected session and, with the analysis, its retest. Returns the
     // arrays that overflowed in either run.
     static task expect_session(input bit [N_ARRAYS-1:0] want, input int bud, input bit with_ra,
-                                  input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
-                                  input string ctx, output bit [N_ARRAYS-1:0] ovf);
+                               input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
+                               input string ctx, output bit [N_ARRAYS-1:0] ovf);
       sess_t s;
       sess_t r;
       bit [N_ARRAYS-1:0] rt;
@@ -607,7 +607,7 @@ module tb_cnm_sched;
 
     // Reference of one flow, consuming the observed sessions in order
     static task ref_flow(input int first, input int last, input int bud, input bit with_ra,
-                            input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
+                         input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
       int pending[$];
       bit [N_ARRAYS-1:0] ovf;
       sess_t s;
@@ -747,7 +747,7 @@ module tb_cnm_sched;
 
     // Command pulse, with its error expectation
     static task command(input bit run, input bit reload, input bit expect_err, input string ctx,
-                           input bit only_if_busy = 0);
+                        input bit only_if_busy = 0);
       int err_before;
       err_before = cmd_err_count;
       @(negedge clk);
@@ -781,8 +781,8 @@ module tb_cnm_sched;
     endtask
 
     static task on_demand(input int first, input int last, input int bud, input march_alg_e a,
-                             input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
-                             input bit with_reload = 0, input int hold = 0);
+                          input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
+                          input bit with_reload = 0, input int hold = 0);
       int done_before;
       @(negedge clk);
       range_first = 8'(first);
@@ -833,6 +833,30 @@ module tb_cnm_sched;
 
   endclass
 
+  // Flow steps by their short names for the test program below
+  task automatic do_reset(input bit bist, input int bud);
+    sched_steps::do_reset(bist, bud);
+  endtask
+
+  task automatic poweron(input bit bist, input int bud, input string ctx);
+    sched_steps::poweron(bist, bud, ctx);
+  endtask
+
+  task automatic command(input bit run, input bit reload, input bit expect_err, input string ctx,
+                         input bit only_if_busy = 0);
+    sched_steps::command(run, reload, expect_err, ctx, only_if_busy);
+  endtask
+
+  task automatic on_demand(input int first, input int last, input int bud, input march_alg_e a,
+                           input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
+                           input bit with_reload = 0, input int hold = 0);
+    sched_steps::on_demand(first, last, bud, a, rf, bg, ctx, with_reload, hold);
+  endtask
+
+  task automatic reload(input string ctx, input int hold = 0);
+    sched_steps::reload(ctx, hold);
+  endtask
+
   initial begin
     int seed;
     int budgets[9];
@@ -859,19 +883,19 @@ module tb_cnm_sched;
       realistic = 1;
       if (!$value$plusargs("p_retest=%d", p_retest)) p_retest = 4;
       if (!$value$plusargs("p_ovf=%d", p_ovf)) p_ovf = 1;
-      sched_steps::poweron(1'b1, 16, "measured power-on");
+      poweron(1'b1, 16, "measured power-on");
       if (poweron_cycles > 150_000) fail($sformatf("power-on took %0d cycles", poweron_cycles));
     end else begin
       // Power-on with and without BIST at budgets that divide 32 and some
       // that do not
       foreach (budgets[i]) begin
-        sched_steps::poweron(1'b1, budgets[i], $sformatf("bist power-on budget %0d", budgets[i]));
-        sched_steps::poweron(1'b0, budgets[i], $sformatf("init power-on budget %0d", budgets[i]));
+        poweron(1'b1, budgets[i], $sformatf("bist power-on budget %0d", budgets[i]));
+        poweron(1'b0, budgets[i], $sformatf("init power-on budget %0d", budgets[i]));
       end
-      sched_steps::poweron(1'b1, $urandom_range(2, 31), "bist power-on random budget");
+      poweron(1'b1, $urandom_range(2, 31), "bist power-on random budget");
 
       // A budget-16 data session holds ways 0 to 3 of banks 0 to 3
-      sched_steps::poweron(1'b0, 16, "init power-on budget 16 again");
+      poweron(1'b0, 16, "init power-on budget 16 again");
       if (first_runs.size() != 11 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19, 32, 33, 34, 35,
                                                                    48, 49, 50, 51})) begin
         fail($sformatf("budget 16: %0d sessions, first %s", first_runs.size(), idlist(first_runs[0])));
@@ -884,7 +908,7 @@ module tb_cnm_sched;
       forced_rt = '0;
       forced_rt[0] = 1;
       forced_rt[5] = 1;
-      sched_steps::poweron(1'b1, 16, "retests at positions 0 and 33");
+      poweron(1'b1, 16, "retests at positions 0 and 33");
       if (retests.size() != 2 || retests[0] != id_set('{0}) || retests[1] != id_set('{5})) begin
         fail($sformatf("retests at positions 0 and 33: %0d retest sessions", retests.size()));
       end
@@ -894,10 +918,10 @@ module tb_cnm_sched;
       p_ovf = 40;
       p_retest = 60;
       fork
-        sched_steps::poweron(1'b1, 16, "overflow-heavy power-on");
+        poweron(1'b1, 16, "overflow-heavy power-on");
         begin
           repeat (300) @(negedge clk);
-          sched_steps::command(1, 0, 1, "run during power-on");
+          command(1, 0, 1, "run during power-on");
         end
       join
       p_ovf = 8;
@@ -918,7 +942,7 @@ module tb_cnm_sched;
         forced_ovf[151] = 1;
         forced_ovf[170] = 1;
         pairs_before = cross_window_pairs;
-        sched_steps::poweron(1'b1, 16, "forced overflow power-on");
+        poweron(1'b1, 16, "forced overflow power-on");
         if (reruns.size() != 4 || reruns[0] != id_set('{0, 9}) || reruns[1] != id_set('{8}) ||
             reruns[2] != id_set('{150, 151}) || reruns[3] != id_set('{170})) begin
           fail($sformatf("forced overflow: %0d rerun sessions, first %s", reruns.size(),
@@ -933,7 +957,7 @@ module tb_cnm_sched;
         forced_ovf[17] = 1;
         forced_ovf[10] = 1;
         forced_min = 2;
-        sched_steps::poweron(1'b1, 16, "pair that overflows again");
+        poweron(1'b1, 16, "pair that overflows again");
         if (reruns.size() != 3 || reruns[0] != id_set('{10, 17}) || reruns[1] != id_set('{17}) ||
             reruns[2] != id_set('{10})) begin
           fail($sformatf("pair that overflows again: %0d rerun sessions", reruns.size()));
@@ -948,7 +972,7 @@ module tb_cnm_sched;
         forced_ovf[151] = 1;
         forced_ovf[170] = 1;
         forced_min = 1;
-        sched_steps::poweron(1'b1, 1, "forced overflow at budget 1");
+        poweron(1'b1, 1, "forced overflow at budget 1");
         if (reruns.size() != 6 || reruns[0] != id_set('{0}) || reruns[1] != id_set('{8}) ||
             reruns[2] != id_set('{9}) || reruns[5] != id_set('{170})) begin
           fail($sformatf("forced overflow at budget 1: %0d rerun sessions", reruns.size()));
@@ -962,72 +986,72 @@ module tb_cnm_sched;
       // Command errors
       range_first = 8'd20;
       range_last = 8'd10;
-      sched_steps::command(1, 0, 1, "first above last");
+      command(1, 0, 1, "first above last");
       range_first = 8'd0;
       range_last = 8'd176;
-      sched_steps::command(1, 0, 1, "last above 175");
+      command(1, 0, 1, "last above 175");
       range_last = 8'd175;
       fuse_busy = 1;
-      sched_steps::command(1, 0, 1, "run while fuse programming");
-      sched_steps::command(0, 1, 1, "reload while fuse programming");
+      command(1, 0, 1, "run while fuse programming");
+      command(0, 1, 1, "reload while fuse programming");
       fuse_busy = 0;
       if (!func_en) fail("func_en dropped by a refused command");
 
       // On-demand runs
-      sched_steps::on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
-      sched_steps::on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
-      sched_steps::on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
+      on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
+      on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
+      on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
 
       // Ids 0 to 19 are four arrays on each of lanes 0 to 3 and one on each
       // of lanes 4 to 7, so they take four sessions
       p_ovf = 0;
       p_retest = 0;
-      sched_steps::on_demand(0, 19, 16, ALG_MARCH_CM, 1'b0, 13'h1, "sparse range");
+      on_demand(0, 19, 16, ALG_MARCH_CM, 1'b0, 13'h1, "sparse range");
       if (first_runs.size() != 4 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19}) ||
           first_runs[1] != id_set('{4, 5, 6, 7}) || first_runs[3] != id_set('{12, 13, 14, 15})) begin
         fail($sformatf("sparse range: %0d sessions", first_runs.size()));
       end
       p_ovf = 8;
       p_retest = 30;
-      sched_steps::on_demand(10, 140, 7, ALG_MARCH_X, 1'b0, 13'h1, "range across types, budget 7");
-      sched_steps::on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
+      on_demand(10, 140, 7, ALG_MARCH_X, 1'b0, 13'h1, "range across types, budget 7");
+      on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
       for (int i = 0; i < 6; i++) begin
         int f;
         int l;
         f = $urandom_range(175);
         l = $urandom_range(f, 175);
-        sched_steps::on_demand(f, l, $urandom_range(0, 40), march_alg_e'(3'($urandom_range(4))), 1'($urandom()),
+        on_demand(f, l, $urandom_range(0, 40), march_alg_e'(3'($urandom_range(4))), 1'($urandom()),
                   NUM_BG'($urandom()), $sformatf("random run %0d", i));
       end
-      sched_steps::reload("reload");
+      reload("reload");
 
       // Commands while an online slice runs
-      sched_steps::on_demand(20, 60, 16, ALG_MARCH_X, 1'b0, 13'h1, "run held by an online slice", 1'b0, 37);
-      sched_steps::reload("reload held by an online slice", 12);
+      on_demand(20, 60, 16, ALG_MARCH_X, 1'b0, 13'h1, "run held by an online slice", 1'b0, 37);
+      reload("reload held by an online slice", 12);
 
       // Chain check failure keeps the ports off until a good reload
       chain_fail = 1;
-      sched_steps::on_demand(128, 140, 4, ALG_MARCH_X, 1'b0, 13'h1, "run with chain error");
+      on_demand(128, 140, 4, ALG_MARCH_X, 1'b0, 13'h1, "run with chain error");
       chain_fail = 0;
-      sched_steps::reload("reload after chain error");
+      reload("reload after chain error");
       chain_fail = 1;
-      sched_steps::poweron(1'b0, 16, "power-on with chain error");
+      poweron(1'b0, 16, "power-on with chain error");
       chain_fail = 0;
-      sched_steps::reload("reload after power-on chain error");
+      reload("reload after power-on chain error");
 
       // Reset in mid-flow, then a clean power-on
       for (int i = 0; i < 4; i++) begin
-        sched_steps::do_reset(1'($urandom()), 16);
+        do_reset(1'($urandom()), 16);
         repeat ($urandom_range(1, 3000)) @(negedge clk);
-        sched_steps::poweron(1'($urandom()), budgets[i], $sformatf("power-on after mid-flow reset %0d", i));
+        poweron(1'($urandom()), budgets[i], $sformatf("power-on after mid-flow reset %0d", i));
       end
       p_ovf = 20;
-      sched_steps::on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
+      on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
       range_first = 8'd0;
       range_last = 8'd175;
-      sched_steps::command(1, 0, 0, "run cut by reset", 0);
+      command(1, 0, 0, "run cut by reset", 0);
       repeat ($urandom_range(100, 2000)) @(negedge clk);
-      sched_steps::poweron(1'b1, 16, "power-on after a mid-run reset");
+      poweron(1'b1, 16, "power-on after a mid-run reset");
     end
 
     if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");

@@ -148,7 +148,7 @@ module tb_cnm_fuse_ctrl;
 
     // Image access through the register port
     static task img_access(input bit write, input int unsigned id, input img_entry_t wdata,
-                              output img_entry_t rdata);
+                           output img_entry_t rdata);
       @(negedge clk);
       tb_img_req.valid = 1'b1;
       tb_img_req.write = write;
@@ -239,7 +239,7 @@ module tb_cnm_fuse_ctrl;
 
     // Candidate builders
     static function img_entry_t row_candidate(input img_entry_t entry, input int unsigned sp,
-                                                 input int unsigned row);
+                                              input int unsigned row);
       entry.spare[sp].valid = 1'b1;
       entry.spare[sp].row = ROW_W'(row);
       entry.spare[sp].fused = 1'b0;
@@ -765,7 +765,7 @@ module tb_cnm_fuse_ctrl;
     // Records appended since used_before must be exactly those the model
     // gives for the image programming started from
     static task check_records(input string what, input image_t start, input int unsigned used_before,
-                                 output image_t expected);
+                              output image_t expected);
       logic [31:0] records[$];
       int unsigned ids[$];
       int unsigned elems[$];
