@@ -127,40 +127,59 @@ module cnm_sched
     return idx;
   endfunction
 
+  // One result per function, so that coverage counts every arm
   function automatic logic [BUDGET_W-1:0] clamp_budget(input logic [5:0] b);
-    if (b == '0) return BUDGET_W'(1);
-    if (b > 6'(MAX_BUDGET)) return BUDGET_W'(MAX_BUDGET);
-    return b;
+    logic [BUDGET_W-1:0] budget;
+    if (b == '0) begin
+      budget = BUDGET_W'(1);
+    end else if (b > 6'(MAX_BUDGET)) begin
+      budget = BUDGET_W'(MAX_BUDGET);
+    end else begin
+      budget = BUDGET_W'(b);
+    end
+    return budget;
   endfunction
 
   function automatic logic [ARRAY_ID_W-1:0] type_size(input arr_type_e t);
+    logic [ARRAY_ID_W-1:0] size;
     case (t)
-      ARR_DAT: return ARRAY_ID_W'(NUM_DAT_ARRAYS);
-      ARR_TAG: return ARRAY_ID_W'(NUM_TAG_ARRAYS);
-      default: return ARRAY_ID_W'(NUM_SF_ARRAYS);
+      ARR_DAT: size = ARRAY_ID_W'(NUM_DAT_ARRAYS);
+      ARR_TAG: size = ARRAY_ID_W'(NUM_TAG_ARRAYS);
+      default: size = ARRAY_ID_W'(NUM_SF_ARRAYS);
     endcase
+    return size;
   endfunction
 
   function automatic logic [ARRAY_ID_W-1:0] type_first_id(input arr_type_e t);
+    logic [ARRAY_ID_W-1:0] id;
     case (t)
-      ARR_DAT: return '0;
-      ARR_TAG: return ARRAY_ID_W'(TAG_ID_BASE);
-      default: return ARRAY_ID_W'(SF_ID_BASE);
+      ARR_DAT: id = '0;
+      ARR_TAG: id = ARRAY_ID_W'(TAG_ID_BASE);
+      default: id = ARRAY_ID_W'(SF_ID_BASE);
     endcase
+    return id;
   endfunction
 
   function automatic logic [MAP_W-1:0] map_word(input arr_type_e t, input logic [WINDOW_W-1:0] w);
+    logic [MAP_W-1:0] word;
     case (t)
-      ARR_DAT: return MAP_W'(w);
-      ARR_TAG: return MAP_W'(MAP_TAG);
-      default: return MAP_W'(MAP_SF);
+      ARR_DAT: word = MAP_W'(w);
+      ARR_TAG: word = MAP_W'(MAP_TAG);
+      default: word = MAP_W'(MAP_SF);
     endcase
+    return word;
   endfunction
 
   function automatic arr_type_e word_type(input logic [MAP_W-1:0] word);
-    if (word < MAP_W'(NUM_DAT_WINDOWS)) return ARR_DAT;
-    if (word == MAP_W'(MAP_TAG)) return ARR_TAG;
-    return ARR_SF;
+    arr_type_e t;
+    if (word < MAP_W'(NUM_DAT_WINDOWS)) begin
+      t = ARR_DAT;
+    end else if (word == MAP_W'(MAP_TAG)) begin
+      t = ARR_TAG;
+    end else begin
+      t = ARR_SF;
+    end
+    return t;
   endfunction
 
   // State
@@ -503,8 +522,9 @@ module cnm_sched
           act_q.valid <= 1'b1;
           act_q.id <= act_id;
           act_left_q <= act_left_q & ~act_low;
+          // Retests and reruns, so always with the analysis
           if ((act_left_q & ~act_low) == '0) begin
-            state_q <= with_ra_q ? ST_RUN_START : ST_MARCH_START;
+            state_q <= ST_RUN_START;
           end
         end
 
@@ -718,6 +738,10 @@ module cnm_sched
       sva_act_count_q <= sva_act_count_q + 1'b1;
     end
   end
+
+  a_act_ids_with_ra :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_q == ST_ACT_IDS |-> with_ra_q)
+  else $error("sched: activation by id without the analysis");
 
   a_act_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_act.clear && o_act.valid))
