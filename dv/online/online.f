@@ -1,6 +1,8 @@
 rtl/cnm_pkg.sv
 rtl/cnm_online_pkg.sv
 dv/models/cnm_fault_pkg.sv
+dv/ref/cnm_ref_pkg.sv
+dv/ref/cnm_ref_online_pkg.sv
 dv/models/fakeram_512x8.sv
 dv/models/fakeram_32x46.sv
 rtl/cnm_misr.sv

@@ -757,6 +757,96 @@ module tb_cnm_online
     end
   end
 
+  // Write hits by element: attempt k of the slice takes a write hit in
+  // element k of its test pass, once the pointer is in the middle of the
+  // way. The hit goes to a word the element has already passed.
+  bit elem_hits = 1'b0;
+  int elem_count;
+  bit elem_down[MAX_ELEMS];
+  int elem_now = -1;
+  bit elem_hit_sent;
+  int hit_elements[$];
+  int hit_pointers[$];
+  int attempt_reads[$];
+  int unsigned reads_since_write;
+  int unsigned restore_checks;
+  int unsigned locked_ops;
+  bit lock_seen;
+
+  // Every word of the way in true polarity, through the backdoor
+  function automatic bit way_true(int bank, int way);
+    for (int r = 0; r < DEPTH; r++) begin
+      if (mem_get(bank, way, mem_phys(bank, way, r)) !== shadow[key_of(bank, way, r)]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    dat_req_t req;
+    if (rst_n && elem_hits && mon_bank >= 0) begin
+      // Hit taken by the port
+      if (dat_req[mon_bank].valid && dat_ready[mon_bank] && dat_req[mon_bank].write &&
+          int'(dat_req[mon_bank].way) == mon_way) begin
+        hit_elements.push_back(elem_now);
+      end
+
+      // Prediction reads: reads since the last engine write
+      if (port_rsp[mon_bank].done) begin
+        if (cmd.op_write) reads_since_write = 0;
+        else reads_since_write++;
+      end
+      if (lock_seen && port_rsp[mon_bank].done) locked_ops++;
+
+      // The restore of the last attempt has ended before the lock request
+      if (lock_req[mon_bank].req && !lock_seen) begin
+        lock_seen = 1'b1;
+        restore_checks++;
+        if (!way_true(mon_bank, mon_way)) fail("way not restored when the lock is requested");
+      end
+
+      if (cmd.bank == BANK_W'(mon_bank)) begin
+        case (cmd.cmd)
+          PCMD_BEGIN: begin
+            elem_now = -1;
+            reads_since_write = 0;
+          end
+          PCMD_ELEM: begin
+            // First element of an attempt: the prediction pass has run and
+            // the restore before it left every word true
+            if (elem_now < 0) begin
+              attempt_reads.push_back(reads_since_write);
+              restore_checks++;
+              if (!way_true(mon_bank, mon_way)) begin
+                fail($sformatf("attempt %0d starts with inverted words", attempt_reads.size() - 1));
+              end
+              if (int'(cmd.ptr) != (elem_down[0] ? DEPTH - 1 : 0)) begin
+                fail($sformatf("attempt starts at word %0d", cmd.ptr));
+              end
+              elem_hit_sent = 1'b0;
+            end
+            elem_now++;
+          end
+          PCMD_STEP: begin
+            if (!elem_hit_sent && elem_now == hit_elements.size() && elem_now < elem_count &&
+                int'(cmd.ptr) == DEPTH / 2 && !lock_req[mon_bank].req) begin
+              req = '0;
+              req.valid = 1'b1;
+              req.write = 1'b1;
+              req.way = WAY_W'(mon_way);
+              req.addr = ROW_W'(elem_down[elem_now] ? DEPTH / 2 + 3 : DEPTH / 2 - 3);
+              req.wdata = {$urandom, $urandom, $urandom, $urandom};
+              directed[mon_bank].push_back(req);
+              hit_pointers.push_back(int'(cmd.ptr));
+              elem_hit_sent = 1'b1;
+            end
+          end
+          PCMD_RESTORE, PCMD_END: elem_now = -1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
   // Scenarios
   // Reads and writes per word of the transparent algorithms: the initial
   // write element is dropped from MATS+ (5n), March X (6n), March C- (10n)
@@ -998,6 +1088,71 @@ module tb_cnm_online
     check_log();
     check_aborts(10);
     if (blocked_writes < 10) fail($sformatf("only %0d engine writes blocked", blocked_writes));
+    check_memory(ids);
+  endtask
+
+  // A write hit in every element of the test pass in turn, one per attempt.
+  // ONL_RETRY equals the element count, so the attempt after the last hit
+  // waits for the lock and then runs clean under it.
+  task automatic element_hits_case(int alg);
+    int id = 48 + 11;
+    int ids[$] = '{id};
+    cnm_ref_online_pkg::slice_elem_t elems[MAX_ELEMS];
+    int reads;
+    int writes;
+    int expected[$];
+    logic [31:0] word;
+
+    elem_count = cnm_ref_online_pkg::slice_elements(alg, elems);
+    for (int e = 0; e < elem_count; e++) elem_down[e] = elems[e].down;
+    cnm_ref_online_pkg::slice_op_counts(alg, reads, writes);
+    reads = reads / DAT_ROWS;
+    writes = writes / DAT_ROWS;
+
+    mon_bank = id / NUM_WAYS;
+    mon_way = id % NUM_WAYS;
+    elem_hits = 1'b1;
+    traffic_on[mon_bank] = 1'b1;
+    target_way[mon_bank] = mon_way;
+    start_engine(ids, alg, elem_count, 2, 16, 100000);
+    wait_slices(1);
+    stop_engine();
+
+    $display("hits in elements %p at pointers %p", hit_elements, hit_pointers);
+    $display("prediction reads by attempt %p, %0d operations under the lock", attempt_reads,
+             locked_ops);
+
+    // Nothing logged, and the slice ended once with every hit counted
+    check_log();
+    check_aborts(elem_count);
+    reg_read(ONL_SLICES, word);
+    if (word[15:0] != 16'd1) fail($sformatf("%0d slices ended", word[15:0]));
+    reg_read(ONL_COUNTS, word);
+    if (word != 0) fail($sformatf("COUNTS %h after a clean slice", word));
+
+    // One hit in each element, in order
+    for (int e = 0; e < elem_count; e++) expected.push_back(e);
+    if (hit_elements != expected) begin
+      fail($sformatf("hits taken in elements %p, expected %p", hit_elements, expected));
+    end
+    if (restores != elem_count) fail($sformatf("%0d restores, expected %0d", restores, elem_count));
+
+    // Every attempt starts with a full prediction pass
+    if (attempt_reads.size() != elem_count + 1) begin
+      fail($sformatf("%0d attempts, expected %0d", attempt_reads.size(), elem_count + 1));
+    end
+    foreach (attempt_reads[i]) begin
+      if (attempt_reads[i] != DEPTH * reads) begin
+        fail($sformatf("attempt %0d: %0d prediction reads", i, attempt_reads[i]));
+      end
+    end
+
+    // The locked attempt is a whole clean run
+    if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+    if (locked_ops != DEPTH * (2 * reads + 2 * writes)) begin
+      fail($sformatf("%0d engine operations under the lock", locked_ops));
+    end
+    if (restore_checks != elem_count + 2) fail($sformatf("%0d restore checks", restore_checks));
     check_memory(ids);
   endtask
 
@@ -1669,6 +1824,10 @@ module tb_cnm_online
       "marchb_hits_a": marchb_case(0);
       "marchb_hits_b": marchb_case(15);
       "pending_hit": pending_hit_case();
+      "abort_mats": element_hits_case(0);
+      "abort_marchx": element_hits_case(1);
+      "abort_marchc": element_hits_case(2);
+      "abort_marchb": element_hits_case(3);
       "random_hits": random_hits_case();
       "spare_fault": spare_fault_case();
       "respare": respare_case();
