@@ -971,6 +971,10 @@ module tb_cnm_sched;
       on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
       on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
 
+      // Budget fields of 0 and above 32 act as 1 and 32
+      on_demand(150, 175, 0, ALG_MATS_PLUS, 1'b0, 13'h1, "budget 0, tag and snoop filter");
+      on_demand(0, 127, 40, ALG_MATS_PLUS, 1'b0, 13'h1, "budget 40, data");
+
       // Ids 0 to 19 are four arrays on each of lanes 0 to 3 and one on each
       // of lanes 4 to 7, so they take four sessions
       p_ovf = 0;
