@@ -15,7 +15,8 @@ module cnm_cover_online_seq (
   c_write_half :
   cover property (@(posedge i_clk) abort && i_elem == 3'd0 && i_past_half);
 
-  // Aborts in every element of the transparent algorithms
+  // Aborts in every element of the transparent algorithms. Dropping the
+  // initial write leaves March B with four elements, not five.
   c_abort_mats_e0 :
   cover property (@(posedge i_clk) abort && i_alg == 2'd0 && i_elem == 3'd0);
   c_abort_mats_e1 :
@@ -44,8 +45,6 @@ module cnm_cover_online_seq (
   cover property (@(posedge i_clk) abort && i_alg == 2'd3 && i_elem == 3'd2);
   c_abort_marchb_e3 :
   cover property (@(posedge i_clk) abort && i_alg == 2'd3 && i_elem == 3'd3);
-  c_abort_marchb_e4 :
-  cover property (@(posedge i_clk) abort && i_alg == 2'd3 && i_elem == 3'd4);
 
 endmodule
 
