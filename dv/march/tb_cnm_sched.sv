@@ -133,6 +133,7 @@ module tb_cnm_sched;
   bit [N_ARRAYS-1:0] forced_ovf = '0;  // these overflow in sessions of forced_min or more
   int forced_min = 3;
   bit [N_ARRAYS-1:0] forced_rt = '0;  // these always ask for a retest
+  int fuse_cycles = 0;  // fuse load duration, when set
 
   task automatic fail(input string msg);
     errors++;
@@ -327,8 +328,10 @@ module tb_cnm_sched;
         res_cnt <= res_cnt - 1;
         if (res_cnt == 1) res_clear_done <= 1'b1;
       end
-      if (fuse_load) fuse_cnt <= realistic ? 128 * 4 + 176 : $urandom_range(1, 200);
-      else if (fuse_cnt > 0) begin
+      if (fuse_load) begin
+        if (fuse_cycles != 0) fuse_cnt <= fuse_cycles;
+        else fuse_cnt <= realistic ? 128 * 4 + 176 : $urandom_range(1, 200);
+      end else if (fuse_cnt > 0) begin
         fuse_cnt <= fuse_cnt - 1;
         if (fuse_cnt == 1) fuse_load_done <= 1'b1;
       end
@@ -869,6 +872,11 @@ module tb_cnm_sched;
                                                                    48, 49, 50, 51})) begin
         fail($sformatf("budget 16: %0d sessions, first %s", first_runs.size(), idlist(first_runs[0])));
       end
+
+      // A fuse load that outlasts the write sweep holds back the chain load
+      fuse_cycles = 5000;
+      poweron(1'b0, 16, "init power-on with a slow fuse load");
+      fuse_cycles = 0;
 
       // Retests of failing arrays at positions 0 and 33 (ids 0 and 5) follow
       // their own sessions
