@@ -439,6 +439,10 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
    back to check it,
 5. raises ``o_func_ready`` and every port's ``ready``.
 
+Without BIST the write sweep does not wait for the fuse load, because it
+touches no repair. It runs beside steps 1 and 2, and the chain load of step 4
+starts when both have ended.
+
 If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
 CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
 from the first cycle after ``i_rst_n`` rises until the flow ends, which is
