@@ -1,17 +1,16 @@
-// Read-after-write proof: online port, bank port, collars and 8-word arrays
-// of one bank, with the cache side free and an online engine that keeps the
-// rules of the data port
+// Read-after-write proof of the online port over 8-word ways, with the cache
+// side free, an online engine that keeps the rules of the data port, and the
+// bank port as the memory that read_write_bank proves it to be
 module cnm_fml_read_write
   import cnm_pkg::*;
   import cnm_online_pkg::*;
 (
+    input logic clk,
     input logic next_rst_n,
     input logic next_func_en,
     input dat_req_t next_dat_req,
-    input logic next_chain_shift,
-    input logic next_chain_dat,
-    input logic next_chain_tag,
-    input logic next_chain_sf,
+    input logic next_bp_ready,
+    input dat_rdata_t free_rdata,
     input port_cmd_e next_cmd_kind,
     input logic [WAY_W-1:0] next_cmd_way,
     input logic [ROW_W-1:0] next_cmd_ptr,
@@ -32,20 +31,13 @@ module cnm_fml_read_write
   localparam int unsigned DEPTH = 8;
   localparam int unsigned WAYS = 2;
 
-  // The trace starts in reset
-  logic clk;
   logic started;
-
-  cnm_fml_clock u_clock (.clk(clk));
 
   // Inputs change only at the rising edge, as they would from flops
   logic rst_n = 1'b0;
   logic func_en;
   dat_req_t dat_req;
-  logic chain_shift;
-  logic chain_dat;
-  logic chain_tag;
-  logic chain_sf;
+  logic bank_ready;
   port_cmd_e cmd_kind;
   logic [WAY_W-1:0] cmd_way;
   logic [ROW_W-1:0] cmd_ptr;
@@ -64,10 +56,7 @@ module cnm_fml_read_write
     rst_n <= next_rst_n;
     func_en <= next_func_en;
     dat_req <= next_dat_req;
-    chain_shift <= next_chain_shift;
-    chain_dat <= next_chain_dat;
-    chain_tag <= next_chain_tag;
-    chain_sf <= next_chain_sf;
+    bank_ready <= next_bp_ready;
     cmd_kind <= next_cmd_kind;
     cmd_way <= next_cmd_way;
     cmd_ptr <= next_cmd_ptr;
@@ -85,13 +74,11 @@ module cnm_fml_read_write
 
   initial started = 1'b0;
 
-  logic ready_q;
   logic pin_valid_q;
   logic [ROW_W-1:0] pin_addr_q;
 
   always @(posedge clk) begin
     started <= 1'b1;
-    ready_q <= u_bp.ready;
     pin_valid_q <= pin_valid;
     pin_addr_q <= pin_addr;
     if (!started) assume (!rst_n);
@@ -106,15 +93,6 @@ module cnm_fml_read_write
   logic dat_ready;
   dat_rdata_t dat_rdata;
 
-  tag_rdata_t tag_rdata;
-  sf_rdata_t sf_rdata;
-  logic tag_ready;
-  logic sf_ready;
-  logic port_err;
-  logic chain_dat_out;
-  logic chain_tag_out;
-  logic chain_sf_out;
-  fail_rpt_t [SLOTS_PER_BANK-1:0] rpt;
 
   cnm_online_port #(
       .BANK (0),
@@ -132,38 +110,23 @@ module cnm_fml_read_write
       .o_rsp      (rsp)
   );
 
-  cnm_bank_port #(
-      .BANK      (0),
-      .ENTRY_LOAD(1'b1),
-      .DAT_DEPTH (DEPTH),
-      .DAT_WAYS  (WAYS)
-  ) u_bp (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_func_en    (func_en),
-      .i_dat_req    (bp_req),
-      .o_dat_ready  (bp_ready),
-      .o_dat_rdata  (bp_rdata),
-      .i_tag_req    ('0),
-      .o_tag_ready  (tag_ready),
-      .o_tag_rdata  (tag_rdata),
-      .i_sf_req     ('0),
-      .o_sf_ready   (sf_ready),
-      .o_sf_rdata   (sf_rdata),
-      .o_port_err   (port_err),
-      .i_type       (ARR_DAT),
-      .i_act        ('0),
-      .i_op         ('0),
-      .o_rpt        (rpt),
-      .i_chain_shift(chain_shift),
-      .i_chain_dat  (chain_dat),
-      .o_chain_dat  (chain_dat_out),
-      .i_chain_tag  (chain_tag),
-      .o_chain_tag  (chain_tag_out),
-      .i_chain_sf   (chain_sf),
-      .o_chain_sf   (chain_sf_out),
-      .i_entry_load ('0)
-  );
+  // Bank port as a memory: ready drops in reset and at will, a taken write
+  // of the watched word is stored, and a taken read returns the stored word
+  // in the next cycle. Every other read returns anything.
+  logic [DAT_BITS-1:0] bank_word;
+  logic bank_read_q;
+  logic [DAT_BITS-1:0] bank_rdata_q;
+  logic bank_go;
+
+  assign bp_ready = bank_ready && rst_n;
+  assign bank_go = bp_req.valid && bp_ready;
+  assign bp_rdata = bank_read_q ? bank_rdata_q : free_rdata;
+
+  always @(posedge clk) begin
+    bank_read_q <= bank_go && !bp_req.write && watched(bp_req.way, bp_req.addr);
+    bank_rdata_q <= bank_word;
+    if (bank_go && bp_req.write && watched(bp_req.way, bp_req.addr)) bank_word <= bp_req.wdata;
+  end
 
   // Reference: the last functional write of one word of way 0 or 1, chosen
   // freely at the start, so the proof holds for every word
@@ -370,20 +333,6 @@ module cnm_fml_read_write
   // Environment
   always @(posedge clk) begin
     if (started) begin
-      // Offline work and the repair chain only while the ports are off, and
-      // the loaded repair holds each row at most once
-      if (chain_shift) assume (!func_en);
-      if (u_bp.ready && !ready_q) begin
-        for (int w = 0; w < WAYS; w++) begin
-          for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-            for (int j = i + 1; j < NUM_SPARE_ROWS; j++) begin
-              assume (!(spare_usable(w, i) && spare_usable(w, j) &&
-                        u_bp.dat_spare[w][i].row == u_bp.dat_spare[w][j].row));
-            end
-          end
-        end
-      end
-
       // Requests to ways 0 and 1 and the 8 words
       if (dat_req.valid) assume (dat_req.way < WAY_W'(WAYS) && dat_req.addr < ROW_W'(DEPTH));
       if (pin_valid) assume (active && pin_addr < ROW_W'(DEPTH) && (known || !watched(way, pin_addr)));
@@ -414,10 +363,6 @@ module cnm_fml_read_write
     end
   end
 
-  function automatic logic spare_usable(input int w, input int i);
-    return u_bp.dat_spare[w][i].valid && !u_bp.dat_spare[w][i].retired;
-  endfunction
-
   // Check: a functional read of a written word returns the last write
   logic check_q;
   logic [DAT_BITS-1:0] expect_q;
@@ -435,20 +380,10 @@ module cnm_fml_read_write
     if (started && rst_n && check_q) assert (dat_rdata == expect_q);
   end
 
-  // Invariants that carry the induction: the repair holds each row once,
-  // the port's tables are the engine's, and every written word sits in its
-  // physical row with its stored polarity
+  // Invariants that carry the induction: the port's tables are the
+  // engine's, and the watched word is stored with its polarity
   always @(posedge clk) begin
     if (started && rst_n && bp_ready) begin
-      assert (u_bp.load_sel == '0 && u_bp.load_hit == '0);
-      for (int w = 0; w < WAYS; w++) begin
-        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-          for (int j = i + 1; j < NUM_SPARE_ROWS; j++) begin
-            assert (!(spare_usable(w, i) && spare_usable(w, j) &&
-                      u_bp.dat_spare[w][i].row == u_bp.dat_spare[w][j].row));
-          end
-        end
-      end
       assert (u_op.active_r == active);
       if (active) begin
         assert (u_op.way_r == way && way < WAY_W'(WAYS));
@@ -482,57 +417,16 @@ module cnm_fml_read_write
     end
   end
 
-  // The watched word in its physical row, with its stored polarity
-  logic [WAYS-1:0][DAT_PHYS_BITS-1:0] stored_way;
-  logic [DAT_PHYS_BITS-1:0] stored;
-  logic [DAT_PHYS_BITS-1:0] expected;
+  // The watched word as stored, with its polarity
   logic [DAT_BITS-1:0] logical;
 
-  for (genvar w = 0; w < WAYS; w++) begin : g_way
-    logic hit;
-    logic [SPARE_W-1:0] index;
-
-    always @(*) begin
-      hit = 1'b0;
-      index = '0;
-      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-        if (spare_usable(w, i) && u_bp.dat_spare[w][i].row == ROW_W'(watch_addr)) begin
-          hit = 1'b1;
-          index = SPARE_W'(i);
-        end
-      end
-      if (hit) begin
-        stored_way[w] = {u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[2].u_spare.u_macro.mem[index],
-                         u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[1].u_spare.u_macro.mem[index],
-                         u_bp.g_dat[w].u_collar.u_ram.g_split.g_spare[0].u_spare.u_macro.mem[index]}
-                        [DAT_PHYS_BITS-1:0];
-      end else if (!watch_addr[2]) begin
-        stored_way[w] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[watch_addr][0],
-                         u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_lo.u_macro.mem[watch_addr[1:0]]};
-      end else begin
-        stored_way[w] = {u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_top.u_macro.mem[watch_addr][0],
-                         u_bp.g_dat[w].u_collar.u_ram.g_split.u_main_hi.u_macro.mem[watch_addr[1:0]]};
-      end
-    end
-  end
-
   always @(*) begin
-    stored  = stored_way[watch_way];
     logical = shadow;
     if (active && way == WAY_W'(watch_way) && stored_pol[watch_addr]) logical = ~logical;
   end
 
-  cnm_io_shift #(
-      .BITS (DAT_BITS),
-      .WRITE(1'b1)
-  ) u_shift (
-      .i_col (u_bp.dat_col[watch_way]),
-      .i_data(logical),
-      .o_data(expected)
-  );
-
   always @(posedge clk) begin
-    if (started && rst_n && bp_ready && known) assert (stored == expected);
+    if (started && rst_n && bp_ready && known) assert (bank_word == logical);
   end
 
 endmodule
