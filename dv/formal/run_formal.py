@@ -17,7 +17,7 @@ TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2", "bitwuzla")
 
 
 def proof_options(sby_file):
-    """Mode and depth from the [options] section, as the proof runs them."""
+    """Mode and depth as the proof runs them. abc pdr has no depth."""
     options = {}
     section = None
     for line in sby_file.read_text().splitlines():
@@ -28,10 +28,14 @@ def proof_options(sby_file):
         if section == "options" and line and not line.startswith("#"):
             key, _, value = line.partition(" ")
             options[key] = value.strip()
+        if section == "engines" and line and not line.startswith("#"):
+            options.setdefault("engine", line)
     depth = options.get("depth", "?")
     if options.get("multiclock") == "on" and depth.isdigit():
         # The formal clock takes one solver step per edge
         depth = f"{depth} steps ({int(depth) // 2} cycles)"
+    if options.get("engine", "").startswith("abc pdr"):
+        depth = None
     return options.get("mode", "?"), depth
 
 
@@ -61,7 +65,9 @@ def run_proof(sby_file, build, timeout):
 
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
     status = done[-1][0] if done else None
-    if mode == "prove":
+    if mode == "prove" and depth is None:
+        how = "property directed reachability"
+    elif mode == "prove":
         how = f"k-induction, depth {depth}"
     elif mode == "bmc":
         how = f"bounded, depth {depth}"
@@ -102,21 +108,25 @@ def main():
         return 1
 
     # Proofs listed as known issues still run and are reported, but a
-    # failure among them does not fail the target
+    # failure among them does not fail the target. Each runs for at most its
+    # own time limit, so that an undecided proof does not take the budget.
     known = {}
+    limits = {}
     known_path = FORMAL_DIR / "known.tsv"
     if known_path.is_file():
         for line in known_path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                name, reason = line.split("\t", 1)
+                name, limit, reason = line.split("\t", 2)
                 known[name] = reason
+                limits[name] = min(args.timeout, int(limit))
 
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     known_lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = [pool.submit(run_proof, proof, build, args.timeout) for proof in proofs]
+        jobs = [pool.submit(run_proof, proof, build, limits.get(proof.stem, args.timeout))
+                for proof in proofs]
         for proof, job in zip(proofs, jobs):
             ok, line = job.result()
             if proof.stem in known:
