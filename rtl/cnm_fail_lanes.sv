@@ -475,6 +475,36 @@ module cnm_fail_lanes
   ));
   a_evt_lane_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_nxt.valid |-> request[evt_nxt.lane]);
+
+  // Queue contents: every queued report is sent once, in order, unchanged
+  entry_t sent_q[NUM_LANES][$];
+  logic [NUM_LANES-1:0] queue_ok;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic pop;
+      logic push;
+      pop  = grant_r[l] && !col_pend_r[l];
+      push = !i_run_start && (occ_nxt[l] != occ_r[l] - OCC_W'(pop));
+      if (!i_rst_n || i_run_start) begin
+        sent_q[l].delete();
+      end else begin
+        if (pop && sent_q[l].size() != 0) void'(sent_q[l].pop_front());
+        if (push) sent_q[l].push_back('{row: rpt_row, rpt: rpt_r[l]});
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      queue_ok[l] = !(grant_r[l] && !col_pend_r[l]) ||
+          (sent_q[l].size() != 0 && sent_q[l][0] == queue_r[l][0]);
+    end
+  end
+
+  a_queue_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &queue_ok)
+  else $error("fail lanes: a queued report was lost, repeated or changed");
 `endif
 
 endmodule

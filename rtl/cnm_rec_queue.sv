@@ -371,6 +371,31 @@ module cnm_rec_queue
 
   a_head_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid |-> !$isunknown(o_head));
+
+  // FIFO contents: every queued entry leaves the head once, in order,
+  // unchanged
+  rec_entry_t queued_q[$];
+  logic head_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      queued_q.delete();
+    end else begin
+      if (i_pop && queued_q.size() != 0) void'(queued_q.pop_front());
+      if (loss_push) queued_q.push_back(loss_entry);
+      for (int r = 0; r < EVT_BANKS; r++) begin
+        for (int b = 0; b < EVT_BANKS; b++) begin
+          if (fits[b] && rank_r[b] == RANK_W'(r)) queued_q.push_back(evt_entry[b]);
+        end
+      end
+    end
+  end
+
+  assign head_ok = queued_q.size() != 0 && queued_q[0] == o_head;
+
+  a_head_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pop |-> head_ok)
+  else $error("recorder queue: an entry was lost, repeated or changed");
 `endif
 
 endmodule
