@@ -1,15 +1,17 @@
 # A slice ends within its retry bound
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --ignore-assertions cnm_pkg.sv cnm_online_pkg.sv cnm_lfsr.sv cnm_misr.sv cnm_ram_sp.sv cnm_macros.sv cnm_online_regs.sv cnm_online_lock.sv cnm_online_seq.sv cnm_online_repair.sv cnm_online.sv slice_bound.sv --top cnm_fml_slice_bound
 prep -flatten -top cnm_fml_slice_bound
 add -assume env_ok
 add -assert bound_ok
+add -assert lemmas_ok
 cutpoint w:u_dut.cfg w:u_dut.init
 opt_clean
 memory_map

@@ -18,7 +18,8 @@ module cnm_fml_slice_bound
     input logic img_gnt,
     input logic [IMG_W-1:0] img_rdata,
     output logic env_ok,
-    output logic bound_ok
+    output logic bound_ok,
+    output logic lemmas_ok
 );
 
   localparam int unsigned DEPTH = 2;
@@ -69,6 +70,8 @@ module cnm_fml_slice_bound
   logic [1:0] img_wait;
   logic [IMG_RD_LATENCY-1:0] img_read;
   onl_cfg_t cfg_q;
+  logic stop_q;
+  logic in_slice_q;
 
   assign img_rsp.gnt = img_gnt;
   assign img_rsp.rvalid = img_read[IMG_RD_LATENCY-1];
@@ -79,6 +82,8 @@ module cnm_fml_slice_bound
     lock_req_q <= u_dut.lock_req;
     lock_gnt_q <= lock_gnt;
     cfg_q <= u_dut.cfg;
+    stop_q <= stop;
+    in_slice_q <= u_dut.in_slice;
     img_read <= {img_read[IMG_RD_LATENCY-2:0], img_req.valid && !img_req.write && img_gnt};
     if (!cmd.op_valid || rsp.done) wait_count <= '0;
     else wait_count <= wait_count + 1'b1;
@@ -88,7 +93,7 @@ module cnm_fml_slice_bound
 
   // Environment. The engine's own modules carry assertions that the proof
   // reader does not take, so the script reads without assertions and turns
-  // these two outputs into the assumption and the assertion.
+  // env_ok into the assumption and bound_ok and lemmas_ok into assertions.
   always @(*) begin
     env_ok = 1'b1;
     if (!started) env_ok &= !rst_n;
@@ -98,6 +103,9 @@ module cnm_fml_slice_bound
     env_ok &= u_dut.cfg.starve != '0 && u_dut.cfg.starve <= MAX_STARVE;
     env_ok &= u_dut.cfg.retry <= MAX_RETRY;
     env_ok &= u_dut.cfg.timeout != '0 && u_dut.cfg.timeout <= MAX_TIMEOUT;
+
+    // An offline command that asks the slice to end waits until it has
+    if (started && stop_q && in_slice_q) env_ok &= stop;
 
     // Port: an operation is taken at the latest after the starvation
     // interval, a write hit or cancel only with a functional write, and no
@@ -137,6 +145,243 @@ module cnm_fml_slice_bound
   always @(posedge clk) begin
     if (!rst_n || !in_slice) slice_cycles <= '0;
     else if (!(u_dut.state_r == ONL_REPAIR && fuse_busy)) slice_cycles <= slice_cycles + 1'b1;
+  end
+
+  // Progress of the slice as one rank that grows with every step the
+  // engine takes: the attempt (aborts plus runs), the phase of the attempt,
+  // and the place of the sequencer or of the soft repair within the phase.
+  // No place is held for PLACE_CYCLES counted cycles, so the slice has
+  // lasted at most PLACE_CYCLES times its rank plus the time in its place.
+  localparam int unsigned PLACE_CYCLES = 11;
+  localparam int unsigned STAGES = 7;
+  localparam int unsigned WORD_SPAN = 1 + MAX_OPS * STAGES;
+  localparam int unsigned PASS_SPAN = 8 * DEPTH * WORD_SPAN;
+  localparam int unsigned RWORD_SPAN = 1 + 2 * STAGES;
+  localparam int unsigned RESTORE_SPAN = DEPTH * RWORD_SPAN;
+  localparam int unsigned LOOP_SPAN = 20;
+  localparam int unsigned REPAIR_SPAN = 6 + (NUM_SPARE_ROWS + 1) * LOOP_SPAN + 3;
+  localparam int unsigned AT_LOCK = RESTORE_SPAN;
+  localparam int unsigned AT_BEGIN = AT_LOCK + 1;
+  localparam int unsigned AT_PIN = AT_BEGIN + 1;
+  localparam int unsigned AT_PRED = AT_PIN + 4;
+  localparam int unsigned AT_TEST = AT_PRED + PASS_SPAN;
+  localparam int unsigned AT_RESTORE = AT_TEST + PASS_SPAN;
+  localparam int unsigned AT_CHECK = AT_RESTORE + RESTORE_SPAN;
+  localparam int unsigned AT_REPAIR = AT_CHECK + 1;
+  localparam int unsigned AT_END = AT_REPAIR + REPAIR_SPAN;
+  localparam int unsigned AT_END_PIN = AT_END + 1;
+  localparam int unsigned AT_RELEASE = AT_END_PIN + 4;
+  localparam int unsigned ATTEMPT_SPAN = AT_RELEASE + 1;
+
+  logic [2:0] stage;
+  logic [19:0] place;
+  logic [19:0] rank;
+  logic [19:0] rank_q;
+  logic [4:0] attempt;
+  logic [4:0] held;
+  logic [2:0] bad_count;
+
+  always @(*) begin
+    case (u_dut.u_seq.seq_r)
+      3'd0: stage = 3'd0;
+      3'd1: stage = 3'd1;
+      3'd2: stage = 3'd2 + 3'(u_dut.u_seq.readback_r);
+      3'd3: stage = 3'd4;
+      3'd4: stage = 3'd5;
+      default: stage = 3'd6;
+    endcase
+    bad_count = 3'(u_dut.u_repair.bad_r[0]) + 3'(u_dut.u_repair.bad_r[1]) +
+        3'(u_dut.u_repair.bad_r[2]) + 3'(u_dut.u_repair.bad_r[3]);
+  end
+
+  function automatic logic [19:0] word_place(input logic [19:0] word, input int unsigned span);
+    if (u_dut.u_seq.seq_r == 3'd0) return word * span;
+    return word * span + 1 + 20'(u_dut.u_seq.opi_r) * STAGES + 20'(stage);
+  endfunction
+
+  function automatic logic [19:0] repair_place();
+    logic [19:0] loop_base;
+    loop_base = 6 + 20'(bad_count) * LOOP_SPAN;
+    case (u_dut.u_repair.state_r)
+      4'd0: return u_dut.u_repair.done_r ? 20'(REPAIR_SPAN - 1) : 20'd0;
+      4'd1: return 20'd1;
+      4'd2: return 20'd2;
+      4'd3: return (u_dut.state_r == ONL_LOCK) ? 20'd4 : u_dut.locked ? 20'd5 : 20'd3;
+      4'd5: return loop_base;
+      4'd6: return loop_base + 1 + 20'(u_dut.u_repair.step_r);
+      4'd7: return loop_base + 6;
+      4'd8: return loop_base + 7 + 20'(u_dut.u_repair.settle_r);
+      4'd9: return loop_base + 10 + 20'(u_dut.u_repair.phase_r) * 5 + 20'(u_dut.u_repair.step_r);
+      4'd4: return 20'(REPAIR_SPAN - 3);
+      default: return 20'(REPAIR_SPAN - 2);
+    endcase
+  endfunction
+
+  always @(*) begin
+    logic [19:0] word;
+    logic [19:0] restore_word;
+    word = (20'(u_dut.u_seq.elem_r) * DEPTH) +
+        (u_dut.u_seq.tel.down ? 20'(DEPTH - 1) - 20'(u_dut.u_seq.addr_r) : 20'(u_dut.u_seq.addr_r));
+    restore_word = 20'(u_dut.u_seq.addr_r);
+    attempt = 5'(u_dut.attempts_r) + 5'(u_dut.run_r);
+    case (u_dut.state_r)
+      ONL_LOCK:
+      place = (u_dut.lock_return_r == ONL_REPAIR) ? 20'(AT_REPAIR) + repair_place() : 20'(AT_LOCK);
+      ONL_BEGIN: place = AT_BEGIN;
+      ONL_PIN_WB:
+      place = ((u_dut.wb_return_r == ONL_RELEASE) ? 20'(AT_END_PIN) : 20'(AT_PIN)) +
+          20'(u_dut.u_seq.wb_step_r);
+      ONL_PRED: place = 20'(AT_PRED) + word_place(word, WORD_SPAN);
+      ONL_TEST: place = 20'(AT_TEST) + word_place(word, WORD_SPAN);
+      ONL_RESTORE:
+      place = ((u_dut.why_r == 1'b0 && !stop) ? 20'd0 : 20'(AT_RESTORE)) +
+          word_place(restore_word, RWORD_SPAN);
+      ONL_CHECK: place = AT_CHECK;
+      ONL_REPAIR: place = 20'(AT_REPAIR) + repair_place();
+      ONL_END: place = AT_END;
+      default: place = AT_RELEASE;
+    endcase
+    rank = 20'(attempt) * ATTEMPT_SPAN + place;
+  end
+
+  logic counted;
+  logic [4:0] held_next;
+
+  assign counted = !(u_dut.state_r == ONL_REPAIR && fuse_busy);
+  assign held = (rank != rank_q) ? '0 : held_next;
+
+  always @(posedge clk) begin
+    rank_q <= rank;
+    if (!rst_n || !in_slice) held_next <= '0;
+    else if (held != '1) held_next <= held + 5'(counted);
+    else held_next <= held;
+  end
+
+  logic [7:0] lemma_ok;
+  logic held_ok;
+
+  assign lemmas_ok = &lemma_ok;
+
+  always @(*) begin
+    lemma_ok = '1;
+    if (started && rst_n && func_en && in_slice) begin
+      lemma_ok[0] = 32'(slice_cycles) <= PLACE_CYCLES * 32'(rank) + 32'(held);
+      lemma_ok[1] = held < PLACE_CYCLES;
+      lemma_ok[2] = attempt <= 5'(u_dut.cfg.retry) + 5'd3;
+      lemma_ok[3] = place < ATTEMPT_SPAN;
+    end
+    if (started && rst_n) begin
+      lemma_ok[4] = u_dut.state_r <= ONL_RELEASE && u_dut.u_seq.seq_r <= 3'd5 &&
+          u_dut.u_seq.addr_r < ROW_W'(DEPTH) && u_dut.u_seq.opi_r < 3'(MAX_OPS) &&
+          u_dut.u_repair.state_r <= 4'd10 && u_dut.u_repair.step_r <= 3'd4 &&
+          (u_dut.u_repair.state_r != 4'd8 || u_dut.u_repair.settle_r <= 2'd2) &&
+          u_dut.u_lock.quiet_r <= 2'd2;
+      lemma_ok[5] = (u_dut.lock_return_r == ONL_BEGIN || u_dut.lock_return_r == ONL_REPAIR) &&
+          (u_dut.wb_return_r == ONL_PRED || u_dut.wb_return_r == ONL_RELEASE);
+      lemma_ok[6] = (u_dut.attempts_r <= u_dut.cfg.retry || !func_en) &&
+          (!u_dut.locked || (lock_gnt_q && lock_req_q && u_dut.u_lock.req_r)) &&
+          (u_dut.locked || u_dut.attempts_r < u_dut.cfg.retry ||
+           !(u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
+             u_dut.state_r == ONL_CHECK || (u_dut.state_r == ONL_RESTORE && u_dut.why_r) ||
+             (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED)));
+      lemma_ok[7] = wait_count <= u_dut.cfg.starve && held_ok;
+      if (u_dut.u_seq.seq_r != 3'd0) begin
+        if (u_dut.state_r == ONL_RESTORE) lemma_ok[3] = lemma_ok[3] && u_dut.u_seq.opi_r <= 3'd1;
+        if (u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST) begin
+          lemma_ok[3] = lemma_ok[3] && u_dut.u_seq.opi_r < u_dut.u_seq.tel.num_ops;
+        end
+      end
+      if (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED) begin
+        lemma_ok[3] = lemma_ok[3] && u_dut.u_seq.seq_r == 3'd0 && u_dut.u_seq.elem_r == '0 &&
+            u_dut.u_seq.addr_r == '0 && !u_dut.u_seq.readback_r;
+      end
+      if (u_dut.state_r == ONL_PRED) lemma_ok[3] = lemma_ok[3] && !u_dut.u_seq.readback_r;
+      if (u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
+          u_dut.state_r == ONL_RESTORE || u_dut.state_r == ONL_CHECK ||
+          (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED)) begin
+        lemma_ok[5] = lemma_ok[5] && u_dut.lock_return_r == ONL_BEGIN;
+      end
+      if (u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
+          u_dut.state_r == ONL_RESTORE || u_dut.state_r == ONL_CHECK ||
+          (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED) ||
+          (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_BEGIN)) begin
+        lemma_ok[5] = lemma_ok[5] &&
+            (u_dut.u_repair.state_r == 4'd0 ||
+             (u_dut.u_repair.state_r == 4'd10 && u_dut.u_repair.abandoned_r));
+      end
+      if (!in_slice) lemma_ok[2] = lemma_ok[2] && !u_dut.u_lock.req_r && !u_dut.locked;
+      if (!in_slice || u_dut.state_r == ONL_END || u_dut.state_r == ONL_RELEASE ||
+          (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_RELEASE)) begin
+        lemma_ok[5] = lemma_ok[5] &&
+            (u_dut.u_repair.state_r == 4'd0 || u_dut.u_repair.state_r == 4'd3 ||
+             u_dut.u_repair.state_r == 4'd10);
+      end
+      if (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR) begin
+        lemma_ok[3] = lemma_ok[3] && u_dut.u_repair.state_r == 4'd3;
+      end
+      if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd0) begin
+        lemma_ok[3] = lemma_ok[3] && (u_dut.repair_start_r || u_dut.u_repair.done_r);
+      end
+      if ((u_dut.state_r == ONL_REPAIR && !u_dut.repair_start_r) ||
+          (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR)) begin
+        lemma_ok[3] = lemma_ok[3] && !u_dut.u_repair.abandoned_r;
+      end
+      if (u_dut.u_repair.state_r >= 4'd6 && u_dut.u_repair.state_r <= 4'd9) begin
+        lemma_ok[3] = lemma_ok[3] && !u_dut.u_repair.bad_r[u_dut.u_repair.new_r];
+      end
+      lemma_ok[2] = lemma_ok[2] && (!u_dut.u_lock.req_r || u_dut.locked ||
+                                    u_dut.state_r == ONL_LOCK || u_dut.state_r == ONL_END ||
+                                    u_dut.state_r == ONL_RELEASE ||
+                                    (u_dut.state_r == ONL_PIN_WB &&
+                                     u_dut.wb_return_r == ONL_RELEASE));
+    end
+  end
+
+  // Places that wait: for the port, the image, the lock or the release
+  logic seq_wait;
+
+  logic repair_wait;
+
+  assign seq_wait = (u_dut.u_seq.seq_r == 3'd2 &&
+                     (u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
+                      u_dut.state_r == ONL_RESTORE)) ||
+      (u_dut.state_r == ONL_PIN_WB && u_dut.u_seq.wb_step_r == 2'd2);
+  assign repair_wait = u_dut.state_r == ONL_REPAIR &&
+      ((u_dut.u_repair.state_r == 4'd6 && u_dut.u_repair.step_r == 3'd1) ||
+       (u_dut.u_repair.state_r == 4'd9 &&
+        (u_dut.u_repair.step_r == 3'd1 || u_dut.u_repair.step_r == 3'd2)));
+
+  always @(*) begin
+    held_ok = 1'b1;
+    if (in_slice) begin
+      if (seq_wait) held_ok = 5'(wait_count) >= held && cmd.op_valid;
+      if (repair_wait) begin
+        held_ok = (cmd.op_valid && 5'(wait_count) + 5'd1 >= held) ||
+            (u_dut.repair_op.valid && held == '0);
+      end
+      if (seq_wait && u_dut.state_r != ONL_PIN_WB && u_dut.u_seq.readback_r) begin
+        held_ok = held_ok && !cmd.op_write;
+      end
+      if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd1) begin
+        held_ok = img_req.valid && !img_req.write && held <= 5'd1;
+      end
+      if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd2) begin
+        held_ok = img_read != '0 && held <= 5'd1;
+      end
+      if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd10) begin
+        held_ok = (held == '0 ||
+                   (img_req.valid && img_req.write && (held == 5'd1 || img_wait != '0))) &&
+            held <= 5'd2;
+      end
+      if (u_dut.state_r == ONL_LOCK) begin
+        held_ok = u_dut.u_lock.req_r ? held <= 5'd4 + 5'(u_dut.u_lock.cnt_r) &&
+            u_dut.u_lock.cnt_r < u_dut.cfg.timeout : held <= 5'd3;
+      end
+      if (u_dut.state_r == ONL_RELEASE) held_ok = held <= 5'd2;
+      if (u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_CHECK || u_dut.state_r == ONL_END) begin
+        held_ok = held == '0;
+      end
+    end
   end
 
   assign bound_ok = !(started && rst_n && func_en) || slice_cycles <= slice_bound;
