@@ -257,90 +257,99 @@ module cnm_fml_slice_bound
     else held_next <= held;
   end
 
-  logic [7:0] lemma_ok;
+  // Lemmas that carry the induction, each a fact of every reachable state
+  logic in_attempt;
+  logic in_ending;
+  logic repair_owned;
+  logic progress_ok;
+  logic codes_ok;
+  logic lock_ok;
+  logic seq_ok;
+  logic repair_ok;
   logic held_ok;
 
-  assign lemmas_ok = &lemma_ok;
+  assign in_attempt = u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED ||
+      u_dut.state_r == ONL_TEST || u_dut.state_r == ONL_RESTORE || u_dut.state_r == ONL_CHECK ||
+      (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED);
+  assign in_ending = u_dut.state_r == ONL_END || u_dut.state_r == ONL_RELEASE ||
+      (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_RELEASE);
+  assign repair_owned = u_dut.state_r == ONL_REPAIR ||
+      (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR);
+  assign lemmas_ok = !(started && rst_n) ||
+      (progress_ok && codes_ok && lock_ok && seq_ok && repair_ok && held_ok);
 
   always @(*) begin
-    lemma_ok = '1;
-    if (started && rst_n && func_en && in_slice) begin
-      lemma_ok[0] = 32'(slice_cycles) <= PLACE_CYCLES * 32'(rank) + 32'(held);
-      lemma_ok[1] = held < PLACE_CYCLES;
-      lemma_ok[2] = attempt <= 5'(u_dut.cfg.retry) + 5'd3;
-      lemma_ok[3] = place < ATTEMPT_SPAN;
+    // Progress within the slice
+    progress_ok = 1'b1;
+    if (func_en && in_slice) begin
+      progress_ok = 32'(slice_cycles) <= PLACE_CYCLES * 32'(rank) + 32'(held) &&
+          held < PLACE_CYCLES && attempt <= 5'(u_dut.cfg.retry) + 5'd3 && place < ATTEMPT_SPAN;
     end
-    if (started && rst_n) begin
-      lemma_ok[4] = u_dut.state_r <= ONL_RELEASE && u_dut.u_seq.seq_r <= 3'd5 &&
-          u_dut.u_seq.addr_r < ROW_W'(DEPTH) && u_dut.u_seq.opi_r < 3'(MAX_OPS) &&
-          u_dut.u_repair.state_r <= 4'd10 && u_dut.u_repair.step_r <= 3'd4 &&
-          (u_dut.u_repair.state_r != 4'd8 || u_dut.u_repair.settle_r <= 2'd2) &&
-          u_dut.u_lock.quiet_r <= 2'd2;
-      lemma_ok[5] = (u_dut.lock_return_r == ONL_BEGIN || u_dut.lock_return_r == ONL_REPAIR) &&
-          (u_dut.wb_return_r == ONL_PRED || u_dut.wb_return_r == ONL_RELEASE);
-      lemma_ok[6] = (u_dut.attempts_r <= u_dut.cfg.retry || !func_en) &&
-          (!u_dut.locked || (lock_gnt_q && lock_req_q && u_dut.u_lock.req_r)) &&
-          (u_dut.locked || u_dut.attempts_r < u_dut.cfg.retry ||
-           !(u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
-             u_dut.state_r == ONL_CHECK || (u_dut.state_r == ONL_RESTORE && u_dut.why_r) ||
-             (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED)));
-      lemma_ok[7] = wait_count <= u_dut.cfg.starve && held_ok;
-      if (u_dut.u_seq.seq_r != 3'd0) begin
-        if (u_dut.state_r == ONL_RESTORE) lemma_ok[3] = lemma_ok[3] && u_dut.u_seq.opi_r <= 3'd1;
-        if (u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST) begin
-          lemma_ok[3] = lemma_ok[3] && u_dut.u_seq.opi_r < u_dut.u_seq.tel.num_ops;
-        end
+
+    // State codes in range
+    codes_ok = u_dut.state_r <= ONL_RELEASE && u_dut.u_seq.seq_r <= 3'd5 &&
+        u_dut.u_seq.addr_r < ROW_W'(DEPTH) && u_dut.u_seq.opi_r < 3'(MAX_OPS) &&
+        u_dut.u_repair.state_r <= 4'd10 && u_dut.u_repair.step_r <= 3'd4 &&
+        (u_dut.u_repair.state_r != 4'd8 || u_dut.u_repair.settle_r <= 2'd2) &&
+        u_dut.u_lock.quiet_r <= 2'd2 &&
+        (u_dut.lock_return_r == ONL_BEGIN || u_dut.lock_return_r == ONL_REPAIR) &&
+        (u_dut.wb_return_r == ONL_PRED || u_dut.wb_return_r == ONL_RELEASE) &&
+        (!in_attempt || u_dut.lock_return_r == ONL_BEGIN);
+
+    // Retries and the lock. Without the lock an attempt starts only below
+    // the retry limit, and a request without the lock is only waited for or
+    // being ended.
+    lock_ok = (u_dut.attempts_r <= u_dut.cfg.retry || !func_en) &&
+        (!u_dut.locked || (lock_gnt_q && lock_req_q && u_dut.u_lock.req_r)) &&
+        (u_dut.locked || u_dut.attempts_r < u_dut.cfg.retry ||
+         !((in_attempt && u_dut.state_r != ONL_RESTORE) ||
+           (u_dut.state_r == ONL_RESTORE && u_dut.why_r))) &&
+        (!u_dut.u_lock.req_r || u_dut.locked || u_dut.state_r == ONL_LOCK || in_ending) &&
+        (in_slice || (!u_dut.u_lock.req_r && !u_dut.locked));
+
+    // Sequencer within a pass, a restore and a write-back
+    seq_ok = 1'b1;
+    if (u_dut.u_seq.seq_r != 3'd0) begin
+      if (u_dut.state_r == ONL_RESTORE) seq_ok &= u_dut.u_seq.opi_r <= 3'd1;
+      if (u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST) begin
+        seq_ok &= u_dut.u_seq.opi_r < u_dut.u_seq.tel.num_ops;
       end
-      if (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED) begin
-        lemma_ok[3] = lemma_ok[3] && u_dut.u_seq.seq_r == 3'd0 && u_dut.u_seq.elem_r == '0 &&
-            u_dut.u_seq.addr_r == '0 && !u_dut.u_seq.readback_r;
-      end
-      if (u_dut.state_r == ONL_PRED) lemma_ok[3] = lemma_ok[3] && !u_dut.u_seq.readback_r;
-      if (u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
-          u_dut.state_r == ONL_RESTORE || u_dut.state_r == ONL_CHECK ||
-          (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED)) begin
-        lemma_ok[5] = lemma_ok[5] && u_dut.lock_return_r == ONL_BEGIN;
-      end
-      if (u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
-          u_dut.state_r == ONL_RESTORE || u_dut.state_r == ONL_CHECK ||
-          (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED) ||
-          (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_BEGIN)) begin
-        lemma_ok[5] = lemma_ok[5] &&
-            (u_dut.u_repair.state_r == 4'd0 ||
-             (u_dut.u_repair.state_r == 4'd10 && u_dut.u_repair.abandoned_r));
-      end
-      if (!in_slice) lemma_ok[2] = lemma_ok[2] && !u_dut.u_lock.req_r && !u_dut.locked;
-      if (!in_slice || u_dut.state_r == ONL_END || u_dut.state_r == ONL_RELEASE ||
-          (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_RELEASE)) begin
-        lemma_ok[5] = lemma_ok[5] &&
-            (u_dut.u_repair.state_r == 4'd0 || u_dut.u_repair.state_r == 4'd3 ||
-             u_dut.u_repair.state_r == 4'd10);
-      end
-      if (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR) begin
-        lemma_ok[3] = lemma_ok[3] && u_dut.u_repair.state_r == 4'd3;
-      end
-      if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd0) begin
-        lemma_ok[3] = lemma_ok[3] && (u_dut.repair_start_r || u_dut.u_repair.done_r);
-      end
-      if ((u_dut.state_r == ONL_REPAIR && !u_dut.repair_start_r) ||
-          (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR)) begin
-        lemma_ok[3] = lemma_ok[3] && !u_dut.u_repair.abandoned_r;
-      end
-      if (u_dut.u_repair.state_r >= 4'd6 && u_dut.u_repair.state_r <= 4'd9) begin
-        lemma_ok[3] = lemma_ok[3] && !u_dut.u_repair.bad_r[u_dut.u_repair.new_r];
-      end
-      lemma_ok[2] = lemma_ok[2] && (!u_dut.u_lock.req_r || u_dut.locked ||
-                                    u_dut.state_r == ONL_LOCK || u_dut.state_r == ONL_END ||
-                                    u_dut.state_r == ONL_RELEASE ||
-                                    (u_dut.state_r == ONL_PIN_WB &&
-                                     u_dut.wb_return_r == ONL_RELEASE));
+    end
+    if (u_dut.state_r == ONL_PIN_WB && u_dut.wb_return_r == ONL_PRED) begin
+      seq_ok &= u_dut.u_seq.seq_r == 3'd0 && u_dut.u_seq.elem_r == '0 &&
+          u_dut.u_seq.addr_r == '0 && !u_dut.u_seq.readback_r;
+    end
+    if (u_dut.state_r == ONL_PRED) seq_ok &= !u_dut.u_seq.readback_r;
+
+    // Soft repair: idle in an attempt, or finishing an abandoned repair,
+    // and in its own states only while the slice is in a repair
+    repair_ok = 1'b1;
+    if (in_attempt || (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_BEGIN)) begin
+      repair_ok &= u_dut.u_repair.state_r == 4'd0 ||
+          (u_dut.u_repair.state_r == 4'd10 && u_dut.u_repair.abandoned_r);
+    end
+    if (!in_slice || in_ending) begin
+      repair_ok &= u_dut.u_repair.state_r == 4'd0 || u_dut.u_repair.state_r == 4'd3 ||
+          u_dut.u_repair.state_r == 4'd10;
+    end
+    if (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR) begin
+      repair_ok &= u_dut.u_repair.state_r == 4'd3;
+    end
+    if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd0) begin
+      repair_ok &= u_dut.repair_start_r || u_dut.u_repair.done_r;
+    end
+    if (repair_owned && !(u_dut.state_r == ONL_REPAIR && u_dut.repair_start_r)) begin
+      repair_ok &= !u_dut.u_repair.abandoned_r;
+    end
+    if (u_dut.u_repair.state_r >= 4'd6 && u_dut.u_repair.state_r <= 4'd9) begin
+      repair_ok &= !u_dut.u_repair.bad_r[u_dut.u_repair.new_r];
     end
   end
 
   // Places that wait: for the port, the image, the lock or the release
   logic seq_wait;
-
   logic repair_wait;
+  logic dwell_ok;
 
   assign seq_wait = (u_dut.u_seq.seq_r == 3'd2 &&
                      (u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST ||
@@ -352,37 +361,39 @@ module cnm_fml_slice_bound
         (u_dut.u_repair.step_r == 3'd1 || u_dut.u_repair.step_r == 3'd2)));
 
   always @(*) begin
-    held_ok = 1'b1;
+    dwell_ok = 1'b1;
     if (in_slice) begin
-      if (seq_wait) held_ok = 5'(wait_count) >= held && cmd.op_valid;
+      if (seq_wait) dwell_ok = 5'(wait_count) >= held && cmd.op_valid;
       if (repair_wait) begin
-        held_ok = (cmd.op_valid && 5'(wait_count) + 5'd1 >= held) ||
+        dwell_ok = (cmd.op_valid && 5'(wait_count) + 5'd1 >= held) ||
             (u_dut.repair_op.valid && held == '0);
       end
       if (seq_wait && u_dut.state_r != ONL_PIN_WB && u_dut.u_seq.readback_r) begin
-        held_ok = held_ok && !cmd.op_write;
+        dwell_ok = dwell_ok && !cmd.op_write;
       end
       if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd1) begin
-        held_ok = img_req.valid && !img_req.write && held <= 5'd1;
+        dwell_ok = img_req.valid && !img_req.write && held <= 5'd1;
       end
       if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd2) begin
-        held_ok = img_read != '0 && held <= 5'd1;
+        dwell_ok = img_read != '0 && held <= 5'd1;
       end
       if (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd10) begin
-        held_ok = (held == '0 ||
+        dwell_ok = (held == '0 ||
                    (img_req.valid && img_req.write && (held == 5'd1 || img_wait != '0))) &&
             held <= 5'd2;
       end
       if (u_dut.state_r == ONL_LOCK) begin
-        held_ok = u_dut.u_lock.req_r ? held <= 5'd4 + 5'(u_dut.u_lock.cnt_r) &&
+        dwell_ok = u_dut.u_lock.req_r ? held <= 5'd4 + 5'(u_dut.u_lock.cnt_r) &&
             u_dut.u_lock.cnt_r < u_dut.cfg.timeout : held <= 5'd3;
       end
-      if (u_dut.state_r == ONL_RELEASE) held_ok = held <= 5'd2;
+      if (u_dut.state_r == ONL_RELEASE) dwell_ok = held <= 5'd2;
       if (u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_CHECK || u_dut.state_r == ONL_END) begin
-        held_ok = held == '0;
+        dwell_ok = held == '0;
       end
     end
   end
+
+  assign held_ok = wait_count <= u_dut.cfg.starve && dwell_ok;
 
   assign bound_ok = !(started && rst_n && func_en) || slice_cycles <= slice_bound;
 
