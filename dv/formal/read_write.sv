@@ -7,7 +7,6 @@ module cnm_fml_read_write
 (
     input logic clk,
     input logic next_rst_n,
-    input logic next_func_en,
     input dat_req_t next_dat_req,
     input logic next_bp_ready,
     input dat_rdata_t free_rdata,
@@ -35,7 +34,6 @@ module cnm_fml_read_write
 
   // Inputs change only at the rising edge, as they would from flops
   logic rst_n = 1'b0;
-  logic func_en;
   dat_req_t dat_req;
   logic bank_ready;
   port_cmd_e cmd_kind;
@@ -54,7 +52,6 @@ module cnm_fml_read_write
 
   always @(posedge clk) begin
     rst_n <= next_rst_n;
-    func_en <= next_func_en;
     dat_req <= next_dat_req;
     bank_ready <= next_bp_ready;
     cmd_kind <= next_cmd_kind;
@@ -250,7 +247,6 @@ module cnm_fml_read_write
   // Functional side as the online port sees it
   logic func_go;
   logic func_write_target;
-  logic eng_flip_target;
 
   assign func_go = dat_req.valid && dat_ready;
   assign func_write_target = func_go && dat_req.write && active && dat_req.way == way;
