@@ -17,7 +17,7 @@ TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2", "bitwuzla")
 
 
 def proof_options(sby_file):
-    """Mode and depth as the proof runs them. abc pdr has no depth."""
+    """Mode and depth from the [options] section, as the proof runs them."""
     options = {}
     section = None
     for line in sby_file.read_text().splitlines():
@@ -28,14 +28,10 @@ def proof_options(sby_file):
         if section == "options" and line and not line.startswith("#"):
             key, _, value = line.partition(" ")
             options[key] = value.strip()
-        if section == "engines" and line and not line.startswith("#"):
-            options.setdefault("engine", line)
     depth = options.get("depth", "?")
     if options.get("multiclock") == "on" and depth.isdigit():
         # The formal clock takes one solver step per edge
         depth = f"{depth} steps ({int(depth) // 2} cycles)"
-    if options.get("engine", "").startswith("abc pdr"):
-        depth = None
     return options.get("mode", "?"), depth
 
 
@@ -65,9 +61,7 @@ def run_proof(sby_file, build, timeout):
 
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
     status = done[-1][0] if done else None
-    if mode == "prove" and depth is None:
-        how = "property directed reachability"
-    elif mode == "prove":
+    if mode == "prove":
         how = f"k-induction, depth {depth}"
     elif mode == "bmc":
         how = f"bounded, depth {depth}"
