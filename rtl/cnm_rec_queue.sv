@@ -391,7 +391,9 @@ module cnm_rec_queue
     end
   end
 
-  assign head_ok = queued_q.size() != 0 && queued_q[0] == o_head;
+  always_comb begin
+    head_ok = queued_q.size() != 0 && queued_q[0] == o_head;
+  end
 
   a_head_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pop |-> head_ok)
