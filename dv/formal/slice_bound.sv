@@ -22,10 +22,13 @@ module cnm_fml_slice_bound
     output logic lemmas_ok
 );
 
+  // Settings up to these limits keep every wait of the engine shorter than
+  // PLACE_CYCLES, which the progress rank below relies on. They include the
+  // reset values of ONL_STARVE and ONL_RETRY, not that of ONL_TIMEOUT.
   localparam int unsigned DEPTH = 2;
-  localparam logic [7:0] MAX_STARVE = 8'd2;
-  localparam logic [3:0] MAX_RETRY = 4'd2;
-  localparam logic [23:0] MAX_TIMEOUT = 24'd4;
+  localparam logic [7:0] MAX_STARVE = 8'd8;
+  localparam logic [3:0] MAX_RETRY = 4'd3;
+  localparam logic [23:0] MAX_TIMEOUT = 24'd6;
 
   // Design
   logic idle;
@@ -319,7 +322,9 @@ module cnm_fml_slice_bound
       seq_ok &= u_dut.u_seq.seq_r == 3'd0 && u_dut.u_seq.elem_r == '0 &&
           u_dut.u_seq.addr_r == '0 && !u_dut.u_seq.readback_r;
     end
-    if (u_dut.state_r == ONL_PRED) seq_ok &= !u_dut.u_seq.readback_r;
+    if (u_dut.state_r == ONL_PRED) begin
+      seq_ok &= !u_dut.u_seq.readback_r && !(u_dut.u_seq.seq_r == 3'd2 && cmd.op_write);
+    end
 
     // Soft repair: idle in an attempt, or finishing an abandoned repair,
     // and in its own states only while the slice is in a repair
