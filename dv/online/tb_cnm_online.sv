@@ -423,35 +423,6 @@ module tb_cnm_online
     foreach (lock_req[b]) lock_prev[b] <= rst_n && lock_req[b].req;
   end
 
-  // Register access
-  task automatic reg_access(input logic write, input logic [UNIT_REG_W-1:0] offset,
-                            input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
-    @(posedge clk);
-    reg_req <= '{
-        valid: 1'b1,
-        write: write,
-        addr: REG_ONL_BASE | REG_ADDR_W'(offset),
-        wdata: wdata
-    };
-    do @(posedge clk); while (!reg_rsp.ack);
-    rdata = reg_rsp.rdata;
-    err   = reg_rsp.err;
-    reg_req <= '0;
-  endtask
-
-  task automatic reg_write(input logic [UNIT_REG_W-1:0] offset, input logic [31:0] wdata);
-    logic [31:0] rdata;
-    logic err;
-    reg_access(1'b1, offset, wdata, rdata, err);
-    if (err) fail($sformatf("write of offset %0h refused", offset));
-  endtask
-
-  task automatic reg_read(input logic [UNIT_REG_W-1:0] offset, output logic [31:0] rdata);
-    logic err;
-    reg_access(1'b0, offset, '0, rdata, err);
-    if (err) fail($sformatf("read of offset %0h refused", offset));
-  endtask
-
   // Expected log, filled by each scenario from the specification
   typedef struct {
     log_kind_e kind;
@@ -468,140 +439,6 @@ module tb_cnm_online
     e.addr = addr;
     expected_log.push_back(e);
   endfunction
-
-  task automatic check_log();
-    logic [31:0] word;
-    int index;
-    index = 0;
-    forever begin
-      reg_read(ONL_LOG, word);
-      if (!word[31]) break;
-      if (index >= expected_log.size()) begin
-        fail($sformatf(
-             "unexpected log entry kind %0d id %0d addr %0d", word[26:24], word[22:16], word[8:0]));
-      end else if (word[26:24] != 3'(expected_log[index].kind) ||
-                   int'(word[22:16]) != expected_log[index].id ||
-                   int'(word[8:0]) != expected_log[index].addr) begin
-        fail($sformatf(
-             "log entry %0d: kind %0d id %0d addr %0d, expected %0d %0d %0d",
-             index,
-             word[26:24],
-             word[22:16],
-             word[8:0],
-             expected_log[index].kind,
-             expected_log[index].id,
-             expected_log[index].addr
-             ));
-      end
-      index++;
-    end
-    if (index < expected_log.size()) begin
-      fail($sformatf("log held %0d entries, expected %0d", index, expected_log.size()));
-    end
-  endtask
-
-  // Configuration and run control
-  task automatic start_engine(int ids[$], int alg, int retry, int starve, int interval,
-                              int timeout);
-    logic [NUM_DAT_ARRAYS-1:0] mask;
-    mask = '0;
-    foreach (ids[i]) mask[ids[i]] = 1'b1;
-    for (int w = 0; w < 4; w++) reg_write(ONL_MASK0 + 5'(w), mask[32*w+:32]);
-    reg_write(ONL_INTERVAL, interval);
-    reg_write(ONL_STARVE, starve);
-    reg_write(ONL_RETRY, retry);
-    reg_write(ONL_TIMEOUT, timeout);
-    reg_write(ONL_CTRL, {29'd0, 2'(alg), 1'b1});
-  endtask
-
-  task automatic wait_slices(int count, int limit = 2_000_000);
-    logic [31:0] word;
-    longint unsigned start;
-    start = cyc;
-    do begin
-      repeat (50) @(posedge clk);
-      reg_read(ONL_SLICES, word);
-    end while (int'(word[15:0]) < count && cyc - start < limit);
-    if (int'(word[15:0]) < count)
-      fail($sformatf("only %0d of %0d slices ended", word[15:0], count));
-  endtask
-
-  task automatic stop_engine();
-    logic [31:0] word;
-    reg_write(ONL_CTRL, 32'd0);
-    do reg_read(ONL_STATUS, word); while (word[11]);
-  endtask
-
-  // Every word of the tested ways must hold its last functional write in
-  // true polarity once the engine has stopped
-  task automatic check_memory(int ids[$]);
-    int bank;
-    int way;
-    int key;
-    logic [DAT_BITS-1:0] word;
-    foreach (ids[i]) begin
-      bank = ids[i] / NUM_WAYS;
-      way  = ids[i] % NUM_WAYS;
-      if (REAL_BANK && bank == 0) begin
-        check_front(bank, way);
-        continue;
-      end
-      for (int r = 0; r < DEPTH; r++) begin
-        key = key_of(bank, way, r);
-        if (skip_check.exists(key) || !shadow.exists(key)) continue;
-        word = mem_get(bank, way, mem_phys(bank, way, r));
-        if (word !== shadow[key]) begin
-          fail($sformatf("array %0d row %0d holds %h, last write %h", ids[i], r, word, shadow[key]
-               ));
-        end
-      end
-    end
-  endtask
-
-  // The real bank port is filled and checked through its data port
-  task automatic drain(int bank);
-    while (directed[bank].size() != 0 || dat_req[bank].valid) @(posedge clk);
-    repeat (2) @(posedge clk);
-  endtask
-
-  task automatic fill_front(int bank);
-    dat_req_t req;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      for (int r = 0; r < DEPTH + 2; r++) begin
-        req = '{
-            valid: 1'b1,
-            write: 1'b1,
-            way: WAY_W'(w),
-            addr: ROW_W'(r),
-            wdata: {$urandom, $urandom, $urandom, $urandom}
-        };
-        directed[bank].push_back(req);
-      end
-    end
-    drain(bank);
-  endtask
-
-  task automatic check_front(int bank, int way);
-    for (int r = 0; r < DEPTH; r++) begin
-      directed[bank].push_back('{valid: 1'b1, write: 1'b0, way: WAY_W'(way), addr: ROW_W'(r),
-                               wdata: '0});
-    end
-    drain(bank);
-  endtask
-
-  task automatic reset_all(int num_banks);
-    rst_n <= 1'b0;
-    func_en <= 1'b0;
-    poweron_done <= 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
-    fill_memory(num_banks);
-    func_en <= 1'b1;
-    poweron_done <= 1'b1;
-    repeat (2) @(posedge clk);
-    if (REAL_BANK) fill_front(0);
-  endtask
 
   // Observation of one word of the array under test on the port side. After
   // every engine operation on the word in a test pass a read of the word can
@@ -847,7 +684,6 @@ module tb_cnm_online
     end
   end
 
-  // Scenarios
   // Reads and writes per word of the transparent algorithms: the initial
   // write element is dropped from MATS+ (5n), March X (6n), March C- (10n)
   // and March B (17n)
@@ -868,405 +704,6 @@ module tb_cnm_online
       default: return 10;
     endcase
   endfunction
-
-  // A clean slice takes the prediction reads, the test reads and writes, and
-  // one read-back per write, for every word
-  task automatic run_clean(int alg);
-    int ids[$] = '{3, 16 + 10, 32};
-    int per_slice;
-    logic [31:0] word;
-    foreach (ids[i]) begin
-      traffic_on[ids[i]/NUM_WAYS] = 1'b1;
-      target_way[ids[i]/NUM_WAYS] = ids[i] % NUM_WAYS;
-    end
-    start_engine(ids, alg, 3, 2, 16, 1000);
-    wait_slices(6);
-    stop_engine();
-    check_log();
-    check_memory(ids);
-    reg_read(ONL_SLICES, word);
-    per_slice = DEPTH * (2 * reads_per_word(alg) + 2 * writes_per_word(alg));
-    if (engine_ops != int'(word[15:0]) * per_slice || word[31:16] != 0) begin
-      fail($sformatf(
-           "%0d engine operations in %0d slices with %0d aborts, expected %0d a slice",
-           engine_ops,
-           word[15:0],
-           word[31:16],
-           per_slice
-           ));
-    end
-    if (lock_requests != 0) fail("lock requested in a clean run");
-  endtask
-
-  task automatic hard_fault_case(int id, int row, fault_e kind, int bit_idx, log_kind_e outcome,
-                                 int spare);
-    int bank = id / NUM_WAYS;
-    int way = id % NUM_WAYS;
-    int ids[$] = '{id};
-    logic [DAT_BITS-1:0] word;
-    word = shadow[key_of(bank, way, row)];
-    // The fault agrees with the word now, so only the inverted word shows it
-    if (REAL_BANK && bank == 0) begin
-      if (kind == F_STUCK) void'(cnm_fault_pkg::add_stuck_at(id, row, bit_idx, word[bit_idx]));
-      else void'(cnm_fault_pkg::add_transition(id, row, bit_idx, !word[bit_idx]));
-    end else if (kind == F_STUCK) begin
-      add_fault(F_STUCK, bank, way, row, bit_idx, word[bit_idx]);
-    end else begin
-      add_fault(F_TRANSITION, bank, way, row, bit_idx, !word[bit_idx]);
-    end
-    traffic_on[bank] = 1'b1;
-    target_way[bank] = way;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(outcome, id, row);
-    check_log();
-    if (outcome == LOG_REPAIRED) begin
-      if (!image[id].spare[spare].valid || int'(image[id].spare[spare].row) != row ||
-          !image[id].spare[spare].cand || image[id].spare[spare].fused) begin
-        fail($sformatf("image spare %0d is %p", spare, image[id].spare[spare]));
-      end
-      if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
-      if (loads.size() != 1 || int'(loads[0].spare) != spare || loads[0].clear ||
-          int'(loads[0].row) != row) begin
-        fail($sformatf("entry loads %p", loads));
-      end
-      if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != DAT_ROWS + spare) begin
-        fail("row not remapped to the spare");
-      end
-    end
-    check_memory(ids);
-  endtask
-
-  task automatic check_aborts(int expected);
-    logic [31:0] word;
-    reg_read(ONL_SLICES, word);
-    if (int'(word[31:16]) != expected)
-      fail($sformatf("%0d aborts, expected %0d", word[31:16], expected));
-  endtask
-
-  // A fault that damages another word than the one the engine holds: the
-  // hash locates the victim, and two equal retests make it hard
-  task automatic victim_case(int id, int victim, int aggressor, fault_e kind);
-    int bank = id / NUM_WAYS;
-    int way = id % NUM_WAYS;
-    int ids[$] = '{id};
-    logic [DAT_BITS-1:0] word;
-    if (kind == F_COUPLING) begin
-      // Aggressor bit 0 rises on the first inverting write
-      word = shadow[key_of(bank, way, aggressor)];
-      word[0] = 1'b0;
-      add_fault(F_COUPLING, bank, way, victim, 5, 0, aggressor);
-    end else begin
-      // The victim holds the aggressor's word, so the alias writes it inverted
-      word = shadow[key_of(bank, way, aggressor)];
-      shadow[key_of(bank, way, victim)] = word;
-      mem_set(bank, way, victim, word);
-      add_fault(F_ALIAS, bank, way, victim, 0, 0, aggressor);
-    end
-    shadow[key_of(bank, way, aggressor)] = word;
-    mem_set(bank, way, aggressor, word);
-    skip_check[key_of(bank, way, victim)] = 1'b1;
-    avoid_row[bank] = victim;
-    traffic_on[bank] = 1'b1;
-    target_way[bank] = way;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_REPAIRED, id, victim);
-    check_log();
-    if (mem_phys(bank, way, victim) != DAT_ROWS) fail("victim row not on spare 0");
-    check_memory(ids);
-  endtask
-
-  // A read that returns one bit inverted once, in the closing read element
-  // of March C- (read 14 of the word: 5 prediction reads, then r, read-back
-  // four times, then the last read)
-  task automatic transient_case();
-    int id = 16 + 14;
-    int ids[$] = '{id};
-    add_fault(F_TRANSIENT, 1, 14, 6, 77, 0, 0, 14);
-    avoid_row[1]  = 6;
-    traffic_on[1] = 1'b1;
-    target_way[1] = 14;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_TRANSIENT, id, 6);
-    check_log();
-    if (loads.size() != 0 || repair_irqs != 0) fail("a transient was repaired");
-    check_memory(ids);
-  endtask
-
-  // Snoops of one word right after each engine operation on it, so that
-  // some land inside a read-invert-write and before a read-back
-  task automatic snoop_case();
-    int ids[$] = '{2};
-    mon_bank = 0;
-    mon_way = 2;
-    mon_word = 5;
-    snoop_after_op = 1'b1;
-    traffic_on[0] = 1'b1;
-    target_way[0] = 2;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(2);
-    stop_engine();
-    check_log();
-    check_aborts(0);
-    if (mid_rmw < 8 || mid_readback < 8) begin
-      fail($sformatf(
-           "only %0d reads inside a read-invert-write and %0d before a read-back",
-           mid_rmw,
-           mid_readback
-           ));
-    end
-    check_memory(ids);
-  endtask
-
-  // A write hit when the first element has inverted half the way, and in
-  // the restore a write to the word just read for its write-back: once, or
-  // to every inverted word the restore reads (R16)
-  task automatic write_half_case(bit storm);
-    int ids[$] = '{16};
-    mon_bank = 1;
-    mon_way = 0;
-    half_hit_word = 3;
-    restore_hit_word = storm ? RESTORE_HIT_ALL : 5;
-    traffic_on[1] = 1'b1;
-    target_way[1] = 0;
-    start_engine(ids, 2, 2, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    check_log();
-    check_aborts(1);
-    if (!half_hit_done || restore_hits == 0) fail("a directed write was not issued");
-    if (storm && restore_hits < DEPTH / 2)
-      fail($sformatf("%0d writes into the restore", restore_hits));
-    if (restores != 1) fail($sformatf("%0d restores, expected 1", restores));
-    check_memory(ids);
-  endtask
-
-  // March B with a snoop after every engine operation on one word and a
-  // write hit after operation offset + attempt. The test pass holds 26
-  // operations on a word (6 reads, 10 writes, 10 read-backs), so attempts
-  // abort until that count or the retry limit of 15 is reached.
-  task automatic marchb_case(int offset);
-    int ids[$] = '{32 + 6};
-    int aborts;
-    mon_bank = 2;
-    mon_way = 6;
-    mon_word = 4;
-    snoop_after_op = 1'b1;
-    hit_at = offset;
-    hit_step = 1;
-    traffic_on[2] = 1'b1;
-    target_way[2] = 6;
-    start_engine(ids, 3, 15, 2, 16, 100000);
-    wait_slices(1);
-    stop_engine();
-    aborts = (26 - offset < 15) ? 26 - offset : 15;
-    check_log();
-    check_aborts(aborts);
-    if (lock_requests != ((aborts == 15) ? 1 : 0))
-      fail($sformatf("%0d lock requests", lock_requests));
-    check_memory(ids);
-  endtask
-
-  // A write hit while the engine's write to the word is waiting for the
-  // port, at each of the ten writes of March B in turn
-  task automatic pending_hit_case();
-    int ids[$] = '{32 + 6};
-    mon_bank = 2;
-    mon_way = 6;
-    mon_word = 4;
-    hit_pending = 1'b1;
-    hit_at = 0;
-    target_way[2] = 6;
-    start_engine(ids, 3, 15, 2, 16, 100000);
-    wait_slices(1);
-    stop_engine();
-    check_log();
-    check_aborts(10);
-    if (blocked_writes < 10) fail($sformatf("only %0d engine writes blocked", blocked_writes));
-    check_memory(ids);
-  endtask
-
-  // A write hit in every element of the test pass in turn, one per attempt.
-  // ONL_RETRY equals the element count, so the attempt after the last hit
-  // waits for the lock and then runs clean under it.
-  task automatic element_hits_case(int alg);
-    int id = 48 + 11;
-    int ids[$] = '{id};
-    cnm_ref_online_pkg::slice_elem_t elems[MAX_ELEMS];
-    int reads;
-    int writes;
-    int expected[$];
-    logic [31:0] word;
-
-    elem_count = cnm_ref_online_pkg::slice_elements(alg, elems);
-    for (int e = 0; e < elem_count; e++) elem_down[e] = elems[e].down;
-    cnm_ref_online_pkg::slice_op_counts(alg, reads, writes);
-    reads = reads / DAT_ROWS;
-    writes = writes / DAT_ROWS;
-
-    mon_bank = id / NUM_WAYS;
-    mon_way = id % NUM_WAYS;
-    elem_hits = 1'b1;
-    traffic_on[mon_bank] = 1'b1;
-    target_way[mon_bank] = mon_way;
-    start_engine(ids, alg, elem_count, 2, 16, 100000);
-    wait_slices(1);
-    stop_engine();
-
-    $display("hits in elements %p at pointers %p", hit_elements, hit_pointers);
-    $display("prediction reads by attempt %p, %0d operations under the lock", attempt_reads,
-             locked_ops);
-
-    // Nothing logged, and the slice ended once with every hit counted
-    check_log();
-    check_aborts(elem_count);
-    reg_read(ONL_SLICES, word);
-    if (word[15:0] != 16'd1) fail($sformatf("%0d slices ended", word[15:0]));
-    reg_read(ONL_COUNTS, word);
-    if (word != 0) fail($sformatf("COUNTS %h after a clean slice", word));
-
-    // One hit in each element, in order
-    for (int e = 0; e < elem_count; e++) expected.push_back(e);
-    if (hit_elements != expected) begin
-      fail($sformatf("hits taken in elements %p, expected %p", hit_elements, expected));
-    end
-    if (restores != elem_count) fail($sformatf("%0d restores, expected %0d", restores, elem_count));
-
-    // Every attempt starts with a full prediction pass
-    if (attempt_reads.size() != elem_count + 1) begin
-      fail($sformatf("%0d attempts, expected %0d", attempt_reads.size(), elem_count + 1));
-    end
-    foreach (attempt_reads[i]) begin
-      if (attempt_reads[i] != DEPTH * reads) begin
-        fail($sformatf("attempt %0d: %0d prediction reads", i, attempt_reads[i]));
-      end
-    end
-
-    // The locked attempt is a whole clean run
-    if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
-    if (locked_ops != DEPTH * (2 * reads + 2 * writes)) begin
-      fail($sformatf("%0d engine operations under the lock", locked_ops));
-    end
-    if (restore_checks != elem_count + 2) fail($sformatf("%0d restore checks", restore_checks));
-    check_memory(ids);
-  endtask
-
-  // Random write hits on the way under test, several slices
-  task automatic random_hits_case();
-    int ids[$] = '{5, 16 + 5};
-    logic [31:0] word;
-    traffic_on[0] = 1'b1;
-    traffic_on[1] = 1'b1;
-    target_way[0] = 5;
-    target_way[1] = 5;
-    target_writes = 1'b1;
-    pct_write = 10;
-    start_engine(ids, 2, 4, 3, 16, 100000);
-    wait_slices(6);
-    stop_engine();
-    check_log();
-    reg_read(ONL_SLICES, word);
-    if (word[31:16] == 0 || lock_requests == 0) begin
-      fail($sformatf("%0d aborts and %0d lock requests", word[31:16], lock_requests));
-    end
-    check_memory(ids);
-  endtask
-
-  // Soft repair where the first free spare fails its test
-  task automatic spare_fault_case();
-    int bank = REAL_BANK ? 0 : 3;
-    int id = bank * NUM_WAYS + 3;
-    int ids[$] = '{id};
-    logic [DAT_BITS-1:0] word;
-    word = shadow[key_of(bank, 3, 7)];
-    if (REAL_BANK) begin
-      void'(cnm_fault_pkg::add_stuck_at(id, 7, 17, word[17]));
-      void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS, 40, 1'b0));
-    end else begin
-      add_fault(F_STUCK, bank, 3, 7, 17, word[17]);
-      add_fault(F_STUCK, bank, 3, DAT_ROWS, 40, 0);
-    end
-    traffic_on[bank] = 1'b1;
-    target_way[bank] = 3;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_REPAIRED, id, 7);
-    check_log();
-    if (image[id].spare[0].valid || !image[id].retired[0] || !image[id].spare[0].cand) begin
-      fail($sformatf("failed spare not retired: %p", image[id]));
-    end
-    if (image[id].spare[1] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
-      fail($sformatf("spare 1 is %p", image[id].spare[1]));
-    end
-    if (loads.size() != 2 || loads[0].spare != 0 || loads[0].clear || loads[1].spare != 1 ||
-        !loads[1].clear || loads[1].clear_spare != 0) begin
-      fail($sformatf("%0d entry loads, %p", loads.size(), loads));
-    end
-    if (!REAL_BANK && mem_phys(bank, 3, 7) != DAT_ROWS + 1) fail("row 7 not on spare 1");
-    check_memory(ids);
-  endtask
-
-  // A fused row whose spare fails in the field moves to another spare
-  task automatic respare_case();
-    int id = 32 + 12;
-    int ids[$] = '{id};
-    logic [DAT_BITS-1:0] word;
-    image[id].spare[0] = '{valid: 1'b1, row: 9'd7, fused: 1'b1, cand: 1'b0};
-    mem_spare(2, 12, 0, 1'b1, 7);
-    word = shadow[key_of(2, 12, 7)];
-    mem_set(2, 12, DAT_ROWS, word);
-    add_fault(F_STUCK, 2, 12, DAT_ROWS, 9, word[9]);
-    traffic_on[2] = 1'b1;
-    target_way[2] = 12;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_REPAIRED, id, 7);
-    check_log();
-    if (!image[id].retired[0] || !image[id].spare[0].cand || !image[id].spare[0].fused) begin
-      fail($sformatf("old spare not retired: %p", image[id]));
-    end
-    if (image[id].spare[1] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
-      fail($sformatf("spare 1 is %p", image[id].spare[1]));
-    end
-    if (loads.size() != 1 || loads[0].spare != 1 || !loads[0].clear || loads[0].clear_spare != 0) begin
-      fail($sformatf("%0d entry loads, %p", loads.size(), loads));
-    end
-    if (mem_phys(2, 12, 7) != DAT_ROWS + 1) fail("row 7 not on spare 1");
-    check_memory(ids);
-  endtask
-
-  // Every spare already holds another row
-  task automatic no_spare_case();
-    int id = 16 + 7;
-    int ids[$] = '{id};
-    img_entry_t original;
-    logic [DAT_BITS-1:0] word;
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
-      mem_spare(1, 7, i, 1'b1, 100 + i);
-    end
-    original = image[id];
-    word = shadow[key_of(1, 7, 7)];
-    add_fault(F_STUCK, 1, 7, 7, 3, word[3]);
-    traffic_on[1] = 1'b1;
-    target_way[1] = 7;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_UNREPAIRABLE, id, 7);
-    check_log();
-    if (loads.size() != 0 || image[id] != original || repair_irqs != 0)
-      fail("repair without a spare");
-    if (error_irqs != 1) fail($sformatf("%0d error interrupts", error_irqs));
-    check_memory(ids);
-  endtask
 
   // Every free spare fails its test. The collar must end as the image says,
   // before the UNREPAIRABLE entry. With on_spare the row starts on spare 0,
@@ -1289,227 +726,6 @@ module tb_cnm_online
     endcase
   endfunction
 
-  task automatic all_spares_fail_case(bit on_spare);
-    int bank = REAL_BANK ? 0 : 2;
-    int way = 9;
-    int id = bank * NUM_WAYS + way;
-    int row = 7;
-    int ids[$] = '{id};
-    int tried[$];
-    int last;
-    img_entry_t original;
-    img_entry_t expected;
-    entry_load_t want;
-    logic [DAT_BITS-1:0] word;
-    word = shadow[key_of(bank, way, row)];
-    if (REAL_BANK) begin
-      void'(cnm_fault_pkg::add_stuck_at(id, row, 17, word[17]));
-      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-        void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS + i, 40, 1'b0));
-        tried.push_back(i);
-      end
-    end else if (on_spare) begin
-      image[id].spare[0] = '{valid: 1'b1, row: 9'(row), fused: 1'b1, cand: 1'b0};
-      mem_spare(bank, way, 0, 1'b1, row);
-      mem_set(bank, way, DAT_ROWS, word);
-      add_fault(F_STUCK, bank, way, DAT_ROWS, 9, word[9]);
-      for (int i = 1; i < NUM_SPARE_ROWS; i++) begin
-        add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
-        tried.push_back(i);
-      end
-    end else begin
-      for (int i = 0; i < NUM_SPARE_ROWS; i += 2) begin
-        image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
-        mem_spare(bank, way, i, 1'b1, 100 + i);
-      end
-      add_fault(F_STUCK, bank, way, row, 17, word[17]);
-      for (int i = 1; i < NUM_SPARE_ROWS; i += 2) begin
-        add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
-        tried.push_back(i);
-      end
-    end
-    original = image[id];
-    traffic_on[bank] = 1'b1;
-    target_way[bank] = way;
-    start_engine(ids, 2, 3, 2, 16, 1000);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_UNREPAIRABLE, id, row);
-    check_log();
-
-    // Loads: each spare tried in turn, then the collar put back
-    last = tried[tried.size()-1];
-    if (loads.size() != tried.size() + 1) begin
-      fail($sformatf("%0d entry loads, expected %0d: %p", loads.size(), tried.size() + 1, loads));
-    end else begin
-      foreach (tried[k]) begin
-        want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: 2'(tried[k]), row: 9'(row),
-                 clear: (k > 0) || on_spare, clear_spare: (k > 0) ? 2'(tried[k-1]) : 2'd0};
-        if (loads[k] != want) fail($sformatf("load %0d is %p, expected %p", k, loads[k], want));
-      end
-      want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: on_spare ? 2'd0 : 2'(last),
-               row: 9'(row), clear: 1'b1, clear_spare: 2'(last)};
-      if (!on_spare) want.row = loads[tried.size()].row;
-      if (loads[tried.size()] != want) begin
-        fail($sformatf("closing load is %p, expected %p", loads[tried.size()], want));
-      end
-    end
-
-    // Image: the spares tried are retired candidates, the rest unchanged
-    expected = original;
-    foreach (tried[k]) begin
-      expected.retired[tried[k]] = 1'b1;
-      expected.spare[tried[k]].cand = 1'b1;
-    end
-    if (image[id] != expected) fail($sformatf("image %p, expected %p", image[id], expected));
-
-    // The collar's remap matches the image
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      bit want_valid;
-      want_valid = image[id].spare[i].valid && !image[id].retired[i];
-      if (collar_valid(bank, way, i) !== want_valid ||
-          (want_valid && collar_row(bank, way, i) != int'(image[id].spare[i].row))) begin
-        fail($sformatf("collar entry %0d valid %0d row %0d, image %p", i, collar_valid(bank, way, i),
-                       collar_row(bank, way, i), image[id]));
-      end
-    end
-    if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != (on_spare ? DAT_ROWS : row)) begin
-      fail($sformatf("row %0d reads physical row %0d", row, mem_phys(bank, way, row)));
-    end
-
-    // The log entry comes once the ports use the final entries
-    if (error_irq_cycle < last_load_cycle + 2) begin
-      fail($sformatf("error event in cycle %0d, closing load in %0d", error_irq_cycle, last_load_cycle));
-    end
-    if (repair_irqs != 0 || error_irqs != 1) begin
-      fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
-    end
-    check_memory(ids);
-  endtask
-
-  // The way lock never comes for a repair: the engine logs the timeout with
-  // the address, and the repair writes the image entry back as it read it,
-  // which releases the image for fuse programming
-  task automatic repair_lock_timeout_case();
-    int id = 48 + 4;
-    int ids[$] = '{id};
-    img_entry_t original;
-    logic [DAT_BITS-1:0] word;
-    image[id].spare[2] = '{valid: 1'b1, row: 9'd3, fused: 1'b1, cand: 1'b0};
-    mem_spare(3, 4, 2, 1'b1, 3);
-    mem_set(3, 4, DAT_ROWS + 2, shadow[key_of(3, 4, 3)]);
-    original = image[id];
-    word = shadow[key_of(3, 4, 7)];
-    add_fault(F_STUCK, 3, 4, 7, 3, word[3]);
-    traffic_on[3] = 1'b1;
-    target_way[3] = 4;
-    grant_on[3] = 1'b0;
-    start_engine(ids, 2, 15, 2, 16, 60);
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_LOCK_TIMEOUT, id, 7);
-    check_log();
-    if (image[id] != original) fail($sformatf("image %p, expected %p", image[id], original));
-    if (img_writes != 1) fail($sformatf("%0d image writes, expected the one release", img_writes));
-    if (loads.size() != 0 || repair_irqs != 0) fail("a load or repair without the lock");
-    if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
-    check_memory(ids);
-  endtask
-
-  // A hard fault found under the lock while fuse programming is busy. The
-  // lock is given back while the image read waits, and the repair takes it
-  // again once programming ends.
-  task automatic repair_fuse_wait_case();
-    int id = 32 + 7;
-    int ids[$] = '{id};
-    longint unsigned start;
-    logic [DAT_BITS-1:0] word;
-    word = shadow[key_of(2, 7, 7)];
-    add_fault(F_STUCK, 2, 7, 7, 3, word[3]);
-    traffic_on[2] = 1'b1;
-    target_way[2] = 7;
-    fuse_busy = 1'b1;
-    start_engine(ids, 2, 0, 2, 16, 1000);
-    start = cyc;
-    while (u_dut.state_r != ONL_REPAIR && cyc - start < 2_000_000) @(posedge clk);
-    if (u_dut.state_r != ONL_REPAIR) fail("no soft repair started");
-    repeat (400) @(posedge clk);
-    if (u_dut.state_r != ONL_REPAIR) fail("repair went on while fuse programming was busy");
-    if (lock_req[2].req || lock_gnt[2]) fail("way lock held while the repair waits for programming");
-    if (lock_requests != 1) fail($sformatf("%0d lock requests before programming ended", lock_requests));
-    @(negedge clk);
-    fuse_busy = 1'b0;
-    wait_slices(1);
-    stop_engine();
-    expect_log(LOG_REPAIRED, id, 7);
-    check_log();
-    if (lock_requests != 2) fail($sformatf("%0d lock requests, expected 2", lock_requests));
-    if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
-    if (loads.size() != 1 || loads[0].spare != 0 || loads[0].clear || int'(loads[0].row) != 7) begin
-      fail($sformatf("entry loads %p", loads));
-    end
-    if (!image[id].spare[0].valid || int'(image[id].spare[0].row) != 7 || !image[id].spare[0].cand) begin
-      fail($sformatf("image spare 0 is %p", image[id].spare[0]));
-    end
-    if (mem_phys(2, 7, 7) != DAT_ROWS) fail("row 7 not remapped to spare 0");
-    check_memory(ids);
-  endtask
-
-  // Reset, or an offline operation, in the middle of a test pass
-  task automatic interrupt_case(bit offline);
-    int id = offline ? 16 + 1 : 9;
-    int bank = id / NUM_WAYS;
-    int ids[$] = '{id};
-    logic [31:0] word;
-    mon_bank = bank;
-    mon_way = id % NUM_WAYS;
-    mon_word = 0;
-    traffic_on[bank] = 1'b1;
-    target_way[bank] = id % NUM_WAYS;
-    start_engine(ids, 2, 3, 2, offline ? 3000 : 16, 1000);
-    wait (in_test);
-    repeat (40) @(posedge clk);
-    if (offline) begin
-      func_en <= 1'b0;
-    end else begin
-      rst_n <= 1'b0;
-      func_en <= 1'b0;
-      poweron_done <= 1'b0;
-    end
-    repeat (6) begin
-      @(posedge clk);
-      if (dat_ready[bank] || lock_req[bank].req) fail("port ready or lock held while taken over");
-    end
-    // A request in the first cycle after the reset must wait for the flow
-    directed[bank].push_back('{valid: 1'b1, write: 1'b0, way: 4'(id % NUM_WAYS), addr: '0,
-                             wdata: '0});
-    rst_n <= 1'b1;
-    @(posedge clk);
-    @(posedge clk);
-    if (dat_ready[bank]) fail("port ready in the first cycle after the takeover");
-    repeat (10) @(posedge clk);
-    fill_memory(4);
-    func_en <= 1'b1;
-    poweron_done <= 1'b1;
-    repeat (3) @(posedge clk);
-    if (offline) begin
-      // The offline operation cleared the initialized vector
-      do begin
-        repeat (20) @(posedge clk);
-        reg_read(ONL_LOG_STATUS, word);
-      end while (word[3:0] == 0);
-      expect_log(LOG_NOT_INIT, id, 0);
-      reg_write(ONL_INIT0, 32'(1) << id);
-      wait_slices(2);
-    end else begin
-      start_engine(ids, 2, 3, 2, 16, 1000);
-      wait_slices(1);
-    end
-    stop_engine();
-    check_log();
-    check_memory(ids);
-  endtask
-
   // Lock timeouts: no grant, then a grant in the cycle the request falls,
   // then a grant in time
   int unsigned req_cycles[$];
@@ -1529,65 +745,6 @@ module tb_cnm_online
     end
   end
 
-  task automatic lock_timeout_case();
-    int id = 32 + 2;
-    int ids[$] = '{id};
-    traffic_on[2] = 1'b1;
-    target_way[2] = 2;
-    grant_on[2]   = 1'b0;
-    start_engine(ids, 2, 0, 2, 100, 40);
-    wait_slices(1);
-    grant_on[2] = 1'b1;
-    grant_delay = 39;
-    wait_slices(2);
-    grant_delay = 5;
-    wait_slices(3);
-    stop_engine();
-    expect_log(LOG_LOCK_TIMEOUT, id, 0);
-    expect_log(LOG_LOCK_TIMEOUT, id, 0);
-    check_log();
-    if (req_cycles.size() < 3 || req_cycles[0] != 40 || req_cycles[1] != 40 ||
-        req_cycles[2] <= 40) begin
-      fail($sformatf("lock request lengths %p", req_cycles));
-    end
-    if (gnt_crossed != 1) fail($sformatf("%0d grants crossed a release", gnt_crossed));
-    check_memory(ids);
-  endtask
-
-  // Offline command while a slice runs. The testbench plays the scheduler:
-  // it holds the stop until the engine leaves its slice and takes the ports
-  // in the next cycle. The ports must keep serving traffic meanwhile.
-  task automatic offline_command(bit reload, int bank, output int unsigned stop_cycles);
-    int unsigned reads_before;
-    bit ready_before;
-    reads_before = reads_taken[bank];
-    stop_cycles  = 0;
-    ready_before = 1'b1;
-    @(posedge clk);
-    onl_reload <= reload;
-    onl_stop   <= 1'b1;
-    do begin
-      @(negedge clk);
-      stop_cycles++;
-      if (!dat_ready[bank] && !ready_before) begin
-        fail("data port not ready two cycles in a row while the slice is ended");
-      end
-      ready_before = dat_ready[bank];
-      if (stop_cycles > 20_000) begin
-        fail("engine did not end its slice");
-        break;
-      end
-    end while (!onl_idle);
-    @(posedge clk);
-    func_en  <= 1'b0;
-    onl_stop <= 1'b0;
-    if (stop_cycles > 20 && reads_taken[bank] == reads_before) begin
-      fail("no functional read taken while the slice was ended");
-    end
-    repeat (4) @(posedge clk);
-    if (lock_req[bank].req) fail("lock request held after the slice ended");
-  endtask
-
   typedef enum int {
     OFF_PRED,
     OFF_TEST,
@@ -1597,194 +754,1058 @@ module tb_cnm_online
     OFF_LOCK
   } offline_point_e;
 
-  // Each point of the slice in turn: prediction pass (RUN), test pass,
-  // restore after a write hit, retest of a hard fault (RELOAD), soft repair
-  // (RUN) and the wait for the lock (RELOAD). Afterwards every word of the
-  // way must hold its last functional write, and a RELOAD must leave the
-  // initialized vector as it was.
-  task automatic offline_case(offline_point_e point);
-    int id;
-    int bank;
-    int way;
-    int ids[$];
-    bit reload;
-    int unsigned stop_cycles;
-    logic [31:0] slices_before;
-    logic [31:0] word;
-    logic [DAT_BITS-1:0] data;
+  // The simulator's two-state start refuses a queue or table of this module
+  // written from the class below when the module is not the top, so the test
+  // steps write them through these functions.
+  function automatic void push_request(int bank, dat_req_t req);
+    directed[bank].push_back(req);
+  endfunction
 
-    id = (point == OFF_REPAIR || point == OFF_RETEST) ? 16 + 5 : 32 + 9;
-    bank = id / NUM_WAYS;
-    way = id % NUM_WAYS;
-    ids = '{id};
-    reload = (point != OFF_PRED && point != OFF_REPAIR);
-    mon_bank = bank;
-    mon_way = way;
-    mon_word = 0;
-    traffic_on[bank] = 1'b1;
-    target_way[bank] = way;
+  function automatic void shadow_write(int bank, int way, int row, logic [DAT_BITS-1:0] word);
+    shadow[key_of(bank, way, row)] = word;
+  endfunction
 
-    if (point == OFF_REPAIR || point == OFF_RETEST) begin
-      data = shadow[key_of(bank, way, 7)];
-      add_fault(F_STUCK, bank, way, 7, 17, data[17]);
-    end
-    if (point == OFF_RESTORE) begin
+  function automatic void skip_word(int bank, int way, int row);
+    skip_check[key_of(bank, way, row)] = 1'b1;
+  endfunction
+
+  // Test steps are static tasks of a class, so that Verilator compiles each
+  // body once rather than inlining it into every caller
+  class online_steps;
+
+    // Register access
+    static task reg_access(input logic write, input logic [UNIT_REG_W-1:0] offset,
+                           input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+      @(posedge clk);
+      reg_req <= '{
+          valid: 1'b1,
+          write: write,
+          addr: REG_ONL_BASE | REG_ADDR_W'(offset),
+          wdata: wdata
+      };
+      do @(posedge clk); while (!reg_rsp.ack);
+      rdata = reg_rsp.rdata;
+      err   = reg_rsp.err;
+      reg_req <= '0;
+    endtask
+
+    static task reg_write(input logic [UNIT_REG_W-1:0] offset, input logic [31:0] wdata);
+      logic [31:0] rdata;
+      logic err;
+      reg_access(1'b1, offset, wdata, rdata, err);
+      if (err) fail($sformatf("write of offset %0h refused", offset));
+    endtask
+
+    static task reg_read(input logic [UNIT_REG_W-1:0] offset, output logic [31:0] rdata);
+      logic err;
+      reg_access(1'b0, offset, '0, rdata, err);
+      if (err) fail($sformatf("read of offset %0h refused", offset));
+    endtask
+
+    static task check_log();
+      logic [31:0] word;
+      int index;
+      index = 0;
+      forever begin
+        reg_read(ONL_LOG, word);
+        if (!word[31]) break;
+        if (index >= expected_log.size()) begin
+          fail($sformatf(
+               "unexpected log entry kind %0d id %0d addr %0d", word[26:24], word[22:16], word[8:0]));
+        end else if (word[26:24] != 3'(expected_log[index].kind) ||
+                     int'(word[22:16]) != expected_log[index].id ||
+                     int'(word[8:0]) != expected_log[index].addr) begin
+          fail($sformatf(
+               "log entry %0d: kind %0d id %0d addr %0d, expected %0d %0d %0d",
+               index,
+               word[26:24],
+               word[22:16],
+               word[8:0],
+               expected_log[index].kind,
+               expected_log[index].id,
+               expected_log[index].addr
+               ));
+        end
+        index++;
+      end
+      if (index < expected_log.size()) begin
+        fail($sformatf("log held %0d entries, expected %0d", index, expected_log.size()));
+      end
+    endtask
+
+    // Configuration and run control
+    static task start_engine(int ids[$], int alg, int retry, int starve, int interval,
+                             int timeout);
+      logic [NUM_DAT_ARRAYS-1:0] mask;
+      mask = '0;
+      foreach (ids[i]) mask[ids[i]] = 1'b1;
+      for (int w = 0; w < 4; w++) reg_write(ONL_MASK0 + 5'(w), mask[32*w+:32]);
+      reg_write(ONL_INTERVAL, interval);
+      reg_write(ONL_STARVE, starve);
+      reg_write(ONL_RETRY, retry);
+      reg_write(ONL_TIMEOUT, timeout);
+      reg_write(ONL_CTRL, {29'd0, 2'(alg), 1'b1});
+    endtask
+
+    static task wait_slices(int count, int limit = 2_000_000);
+      logic [31:0] word;
+      longint unsigned start;
+      start = cyc;
+      do begin
+        repeat (50) @(posedge clk);
+        reg_read(ONL_SLICES, word);
+      end while (int'(word[15:0]) < count && cyc - start < limit);
+      if (int'(word[15:0]) < count)
+        fail($sformatf("only %0d of %0d slices ended", word[15:0], count));
+    endtask
+
+    static task stop_engine();
+      logic [31:0] word;
+      reg_write(ONL_CTRL, 32'd0);
+      do reg_read(ONL_STATUS, word); while (word[11]);
+    endtask
+
+    // Every word of the tested ways must hold its last functional write in
+    // true polarity once the engine has stopped
+    static task check_memory(int ids[$]);
+      int bank;
+      int way;
+      int key;
+      logic [DAT_BITS-1:0] word;
+      foreach (ids[i]) begin
+        bank = ids[i] / NUM_WAYS;
+        way  = ids[i] % NUM_WAYS;
+        if (REAL_BANK && bank == 0) begin
+          check_front(bank, way);
+          continue;
+        end
+        for (int r = 0; r < DEPTH; r++) begin
+          key = key_of(bank, way, r);
+          if (skip_check.exists(key) || !shadow.exists(key)) continue;
+          word = mem_get(bank, way, mem_phys(bank, way, r));
+          if (word !== shadow[key]) begin
+            fail($sformatf("array %0d row %0d holds %h, last write %h", ids[i], r, word, shadow[key]
+                 ));
+          end
+        end
+      end
+    endtask
+
+    // The real bank port is filled and checked through its data port
+    static task drain(int bank);
+      while (directed[bank].size() != 0 || dat_req[bank].valid) @(posedge clk);
+      repeat (2) @(posedge clk);
+    endtask
+
+    static task fill_front(int bank);
+      dat_req_t req;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int r = 0; r < DEPTH + 2; r++) begin
+          req = '{
+              valid: 1'b1,
+              write: 1'b1,
+              way: WAY_W'(w),
+              addr: ROW_W'(r),
+              wdata: {$urandom, $urandom, $urandom, $urandom}
+          };
+          push_request(bank, req);
+        end
+      end
+      drain(bank);
+    endtask
+
+    static task check_front(int bank, int way);
+      for (int r = 0; r < DEPTH; r++) begin
+        push_request(bank, '{valid: 1'b1, write: 1'b0, way: WAY_W'(way), addr: ROW_W'(r),
+                             wdata: '0});
+      end
+      drain(bank);
+    endtask
+
+    static task reset_all(int num_banks);
+      rst_n <= 1'b0;
+      func_en <= 1'b0;
+      poweron_done <= 1'b0;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+      repeat (3) @(posedge clk);
+      fill_memory(num_banks);
+      func_en <= 1'b1;
+      poweron_done <= 1'b1;
+      repeat (2) @(posedge clk);
+      if (REAL_BANK) fill_front(0);
+    endtask
+
+    // Scenarios
+    // A clean slice takes the prediction reads, the test reads and writes, and
+    // one read-back per write, for every word
+    static task run_clean(int alg);
+      int ids[$] = '{3, 16 + 10, 32};
+      int per_slice;
+      logic [31:0] word;
+      foreach (ids[i]) begin
+        traffic_on[ids[i]/NUM_WAYS] = 1'b1;
+        target_way[ids[i]/NUM_WAYS] = ids[i] % NUM_WAYS;
+      end
+      start_engine(ids, alg, 3, 2, 16, 1000);
+      wait_slices(6);
+      stop_engine();
+      check_log();
+      check_memory(ids);
+      reg_read(ONL_SLICES, word);
+      per_slice = DEPTH * (2 * reads_per_word(alg) + 2 * writes_per_word(alg));
+      if (engine_ops != int'(word[15:0]) * per_slice || word[31:16] != 0) begin
+        fail($sformatf(
+             "%0d engine operations in %0d slices with %0d aborts, expected %0d a slice",
+             engine_ops,
+             word[15:0],
+             word[31:16],
+             per_slice
+             ));
+      end
+      if (lock_requests != 0) fail("lock requested in a clean run");
+    endtask
+
+    static task hard_fault_case(int id, int row, fault_e kind, int bit_idx, log_kind_e outcome,
+                                int spare);
+      int bank = id / NUM_WAYS;
+      int way = id % NUM_WAYS;
+      int ids[$] = '{id};
+      logic [DAT_BITS-1:0] word;
+      word = shadow[key_of(bank, way, row)];
+      // The fault agrees with the word now, so only the inverted word shows it
+      if (REAL_BANK && bank == 0) begin
+        if (kind == F_STUCK) void'(cnm_fault_pkg::add_stuck_at(id, row, bit_idx, word[bit_idx]));
+        else void'(cnm_fault_pkg::add_transition(id, row, bit_idx, !word[bit_idx]));
+      end else if (kind == F_STUCK) begin
+        add_fault(F_STUCK, bank, way, row, bit_idx, word[bit_idx]);
+      end else begin
+        add_fault(F_TRANSITION, bank, way, row, bit_idx, !word[bit_idx]);
+      end
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(outcome, id, row);
+      check_log();
+      if (outcome == LOG_REPAIRED) begin
+        if (!image[id].spare[spare].valid || int'(image[id].spare[spare].row) != row ||
+            !image[id].spare[spare].cand || image[id].spare[spare].fused) begin
+          fail($sformatf("image spare %0d is %p", spare, image[id].spare[spare]));
+        end
+        if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
+        if (loads.size() != 1 || int'(loads[0].spare) != spare || loads[0].clear ||
+            int'(loads[0].row) != row) begin
+          fail($sformatf("entry loads %p", loads));
+        end
+        if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != DAT_ROWS + spare) begin
+          fail("row not remapped to the spare");
+        end
+      end
+      check_memory(ids);
+    endtask
+
+    static task check_aborts(int expected);
+      logic [31:0] word;
+      reg_read(ONL_SLICES, word);
+      if (int'(word[31:16]) != expected)
+        fail($sformatf("%0d aborts, expected %0d", word[31:16], expected));
+    endtask
+
+    // A fault that damages another word than the one the engine holds: the
+    // hash locates the victim, and two equal retests make it hard
+    static task victim_case(int id, int victim, int aggressor, fault_e kind);
+      int bank = id / NUM_WAYS;
+      int way = id % NUM_WAYS;
+      int ids[$] = '{id};
+      logic [DAT_BITS-1:0] word;
+      if (kind == F_COUPLING) begin
+        // Aggressor bit 0 rises on the first inverting write
+        word = shadow[key_of(bank, way, aggressor)];
+        word[0] = 1'b0;
+        add_fault(F_COUPLING, bank, way, victim, 5, 0, aggressor);
+      end else begin
+        // The victim holds the aggressor's word, so the alias writes it inverted
+        word = shadow[key_of(bank, way, aggressor)];
+        shadow_write(bank, way, victim, word);
+        mem_set(bank, way, victim, word);
+        add_fault(F_ALIAS, bank, way, victim, 0, 0, aggressor);
+      end
+      shadow_write(bank, way, aggressor, word);
+      mem_set(bank, way, aggressor, word);
+      skip_word(bank, way, victim);
+      avoid_row[bank] = victim;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_REPAIRED, id, victim);
+      check_log();
+      if (mem_phys(bank, way, victim) != DAT_ROWS) fail("victim row not on spare 0");
+      check_memory(ids);
+    endtask
+
+    // A read that returns one bit inverted once, in the closing read element
+    // of March C- (read 14 of the word: 5 prediction reads, then r, read-back
+    // four times, then the last read)
+    static task transient_case();
+      int id = 16 + 14;
+      int ids[$] = '{id};
+      add_fault(F_TRANSIENT, 1, 14, 6, 77, 0, 0, 14);
+      avoid_row[1]  = 6;
+      traffic_on[1] = 1'b1;
+      target_way[1] = 14;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_TRANSIENT, id, 6);
+      check_log();
+      if (loads.size() != 0 || repair_irqs != 0) fail("a transient was repaired");
+      check_memory(ids);
+    endtask
+
+    // Snoops of one word right after each engine operation on it, so that
+    // some land inside a read-invert-write and before a read-back
+    static task snoop_case();
+      int ids[$] = '{2};
+      mon_bank = 0;
+      mon_way = 2;
+      mon_word = 5;
+      snoop_after_op = 1'b1;
+      traffic_on[0] = 1'b1;
+      target_way[0] = 2;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(2);
+      stop_engine();
+      check_log();
+      check_aborts(0);
+      if (mid_rmw < 8 || mid_readback < 8) begin
+        fail($sformatf(
+             "only %0d reads inside a read-invert-write and %0d before a read-back",
+             mid_rmw,
+             mid_readback
+             ));
+      end
+      check_memory(ids);
+    endtask
+
+    // A write hit when the first element has inverted half the way, and in
+    // the restore a write to the word just read for its write-back: once, or
+    // to every inverted word the restore reads (R16)
+    static task write_half_case(bit storm);
+      int ids[$] = '{16};
+      mon_bank = 1;
+      mon_way = 0;
       half_hit_word = 3;
-    end
-    if (point == OFF_LOCK) begin
-      grant_on[bank] = 1'b0;
-    end
+      restore_hit_word = storm ? RESTORE_HIT_ALL : 5;
+      traffic_on[1] = 1'b1;
+      target_way[1] = 0;
+      start_engine(ids, 2, 2, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      check_log();
+      check_aborts(1);
+      if (!half_hit_done || restore_hits == 0) fail("a directed write was not issued");
+      if (storm && restore_hits < DEPTH / 2)
+        fail($sformatf("%0d writes into the restore", restore_hits));
+      if (restores != 1) fail($sformatf("%0d restores, expected 1", restores));
+      check_memory(ids);
+    endtask
 
-    start_engine(ids, 2, (point == OFF_LOCK) ? 0 : 3, 2, 3000, 100000);
-    case (point)
-      OFF_PRED: wait (u_dut.state_r == ONL_PRED);
-      OFF_TEST: wait (in_test);
-      OFF_RESTORE: wait (u_dut.state_r == ONL_RESTORE);
-      OFF_RETEST: wait (u_dut.run_r == 2'd2 && u_dut.state_r == ONL_TEST);
-      OFF_REPAIR: wait (u_dut.state_r == ONL_REPAIR);
-      default: wait (lock_req[bank].req);
-    endcase
-    case (point)
-      OFF_PRED: repeat (60) @(posedge clk);
-      OFF_TEST, OFF_RETEST: repeat (300) @(posedge clk);
-      OFF_RESTORE: repeat (12) @(posedge clk);
-      OFF_REPAIR: repeat (3) @(posedge clk);
-      default: repeat (20) @(posedge clk);
-    endcase
-    reg_read(ONL_SLICES, slices_before);
-    offline_command(reload, bank, stop_cycles);
-    $display("slice ended %0d cycles after the command", stop_cycles);
+    // March B with a snoop after every engine operation on one word and a
+    // write hit after operation offset + attempt. The test pass holds 26
+    // operations on a word (6 reads, 10 writes, 10 read-backs), so attempts
+    // abort until that count or the retry limit of 15 is reached.
+    static task marchb_case(int offset);
+      int ids[$] = '{32 + 6};
+      int aborts;
+      mon_bank = 2;
+      mon_way = 6;
+      mon_word = 4;
+      snoop_after_op = 1'b1;
+      hit_at = offset;
+      hit_step = 1;
+      traffic_on[2] = 1'b1;
+      target_way[2] = 6;
+      start_engine(ids, 3, 15, 2, 16, 100000);
+      wait_slices(1);
+      stop_engine();
+      aborts = (26 - offset < 15) ? 26 - offset : 15;
+      check_log();
+      check_aborts(aborts);
+      if (lock_requests != ((aborts == 15) ? 1 : 0))
+        fail($sformatf("%0d lock requests", lock_requests));
+      check_memory(ids);
+    endtask
 
-    // The slice ended on its own terms
-    if (point == OFF_REPAIR) expect_log(LOG_REPAIRED, id, 7);
-    check_log();
-    reg_read(ONL_SLICES, word);
-    if (word[15:0] != slices_before[15:0] + 16'd1) begin
-      fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0] + 1));
-    end
-    check_aborts((point == OFF_RESTORE) ? 1 : 0);
-    if (point == OFF_TEST && restores != 1) fail($sformatf("%0d restores, expected 1", restores));
-    if (point == OFF_REPAIR && mem_phys(bank, way, 7) != DAT_ROWS) fail("row 7 not on spare 0");
-    if (point != OFF_REPAIR && loads.size() != 0) fail("a stopped slice loaded a spare");
-    check_memory(ids);
+    // A write hit while the engine's write to the word is waiting for the
+    // port, at each of the ten writes of March B in turn
+    static task pending_hit_case();
+      int ids[$] = '{32 + 6};
+      mon_bank = 2;
+      mon_way = 6;
+      mon_word = 4;
+      hit_pending = 1'b1;
+      hit_at = 0;
+      target_way[2] = 6;
+      start_engine(ids, 3, 15, 2, 16, 100000);
+      wait_slices(1);
+      stop_engine();
+      check_log();
+      check_aborts(10);
+      if (blocked_writes < 10) fail($sformatf("only %0d engine writes blocked", blocked_writes));
+      check_memory(ids);
+    endtask
 
-    // The initialized vector after the command
-    reg_read(ONL_INIT0 + 5'(id / 32), word);
-    if (word[id%32] != reload) begin
-      fail($sformatf(
-           "initialized bit of array %0d is %0d after a %s",
-           id,
-           word[id%32],
-           reload ? "RELOAD" : "RUN"
-           ));
-    end
+    // A write hit in every element of the test pass in turn, one per attempt.
+    // ONL_RETRY equals the element count, so the attempt after the last hit
+    // waits for the lock and then runs clean under it.
+    static task element_hits_case(int alg);
+      int id = 48 + 11;
+      int ids[$] = '{id};
+      cnm_ref_online_pkg::slice_elem_t elems[MAX_ELEMS];
+      int reads;
+      int writes;
+      int expected[$];
+      logic [31:0] word;
 
-    // Ports back. A RELOAD kept the contents, a RUN rewrote them.
-    traffic_on[bank] = 1'b0;
-    grant_on[bank]   = 1'b1;
-    if (!reload) fill_memory(4);
-    repeat (4) @(posedge clk);
-    func_en <= 1'b1;
-    repeat (4) @(posedge clk);
-    stop_engine();
-    if (reload) check_memory(ids);
-  endtask
+      elem_count = cnm_ref_online_pkg::slice_elements(alg, elems);
+      for (int e = 0; e < elem_count; e++) elem_down[e] = elems[e].down;
+      cnm_ref_online_pkg::slice_op_counts(alg, reads, writes);
+      reads = reads / DAT_ROWS;
+      writes = writes / DAT_ROWS;
 
-  // A command accepted in the very cycle the interval ends. The engine is
-  // idle in that cycle, so the command takes the ports in the next one, and
-  // the engine must not take the array.
-  task automatic offline_accept_case();
-    int id = 16 + 9;
-    int ids[$] = '{id};
-    logic [31:0] slices_before;
-    logic [31:0] word;
-    bit taken;
-    traffic_on[id / NUM_WAYS] = 1'b1;
-    target_way[id / NUM_WAYS] = id % NUM_WAYS;
-    start_engine(ids, 2, 3, 2, 2000, 100000);
-    wait_slices(1);
-    reg_read(ONL_SLICES, slices_before);
-    do @(negedge clk);
-    while (!(u_dut.state_r == ONL_WAIT && u_dut.cfg.mask[u_dut.cand_r] &&
-             u_dut.interval_cnt_r >= u_dut.cfg.interval));
-    if (!onl_idle) fail("engine in a slice at the end of the interval");
-    onl_hold = 1'b1;
-    onl_reload = 1'b1;
-    @(posedge clk);
-    func_en <= 1'b0;
-    @(negedge clk);
-    onl_hold = 1'b0;
-    taken = !onl_idle || u_dut.log_valid_r;
-    if (taken) fail("array taken in the cycle the command was accepted");
-    repeat (20) @(negedge clk);
-    if (!onl_idle || lock_req[id / NUM_WAYS].req) fail("engine active while the command runs");
-    traffic_on[id / NUM_WAYS] = 1'b0;
-    repeat (4) @(posedge clk);
-    func_en <= 1'b1;
-    onl_reload <= 1'b0;
-    repeat (4) @(posedge clk);
-    stop_engine();
-    check_log();
-    reg_read(ONL_SLICES, word);
-    if (word[15:0] != slices_before[15:0]) begin
-      fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0]));
-    end
-    check_memory(ids);
-  endtask
+      mon_bank = id / NUM_WAYS;
+      mon_way = id % NUM_WAYS;
+      elem_hits = 1'b1;
+      traffic_on[mon_bank] = 1'b1;
+      target_way[mon_bank] = mon_way;
+      start_engine(ids, alg, elem_count, 2, 16, 100000);
+      wait_slices(1);
+      stop_engine();
 
-  // Register block: reset values, a bad offset, stored limits, the log
-  // FIFO with its loss count, counters and the initialized vector
-  task automatic regs_case();
-    logic [31:0] word;
-    logic err;
-    int ids[$];
-    reg_read(ONL_CTRL, word);
-    if (word != 32'h4) fail($sformatf("CTRL reset %h", word));
-    reg_read(ONL_MASK0 + 5'd2, word);
-    if (word != '1) fail($sformatf("MASK2 reset %h", word));
-    reg_read(ONL_INTERVAL, word);
-    if (word != 4096) fail($sformatf("INTERVAL reset %0d", word));
-    reg_read(ONL_STARVE, word);
-    if (word != 4) fail($sformatf("STARVE reset %0d", word));
-    reg_read(ONL_RETRY, word);
-    if (word != 3) fail($sformatf("RETRY reset %0d", word));
-    reg_read(ONL_TIMEOUT, word);
-    if (word != 32'h10_0000) fail($sformatf("TIMEOUT reset %h", word));
-    reg_read(ONL_INIT0 + 5'd3, word);
-    if (word != '1) fail($sformatf("INIT3 after the power-on flow %h", word));
-    reg_access(1'b0, 5'h0E, '0, word, err);
-    if (!err) fail("offset 0x0E answered");
-    reg_access(1'b1, 5'h1F, 32'h1, word, err);
-    if (!err) fail("write of offset 0x1F answered");
-    reg_write(ONL_STARVE, 0);
-    reg_read(ONL_STARVE, word);
-    if (word != 1) fail($sformatf("STARVE 0 reads %0d", word));
-    reg_write(ONL_STATUS, '1);
-    reg_read(ONL_STATUS, word);
-    if (word != 0) fail($sformatf("STATUS after a write %h", word));
+      $display("hits in elements %p at pointers %p", hit_elements, hit_pointers);
+      $display("prediction reads by attempt %p, %0d operations under the lock", attempt_reads,
+               locked_ops);
 
-    // Ten arrays not initialized: the first eight entries stay in the log
-    for (int i = 0; i < 4; i++) reg_write(ONL_INIT0 + 5'(i), 0);
-    for (int i = 0; i < 10; i++) ids.push_back(i);
-    start_engine(ids, 2, 3, 2, 4, 1000);
-    repeat (400) @(posedge clk);
-    stop_engine();
-    for (int i = 0; i < 8; i++) expect_log(LOG_NOT_INIT, i, 0);
-    reg_read(ONL_LOG_STATUS, word);
-    if (word[3:0] != 8 || word[15:8] < 2) fail($sformatf("LOG_STATUS %h", word));
-    reg_read(ONL_COUNTS, word);
-    if (word[31:24] < 10 || int'(word[31:24]) != error_irqs) begin
-      fail($sformatf("COUNTS %h with %0d error interrupts", word, error_irqs));
-    end
-    check_log();
-    reg_write(ONL_COUNTS, 0);
-    reg_write(ONL_LOG_STATUS, 0);
-    reg_read(ONL_COUNTS, word);
-    if (word != 0) fail($sformatf("COUNTS after clearing %h", word));
-    reg_read(ONL_LOG_STATUS, word);
-    if (word != 0) fail($sformatf("LOG_STATUS after clearing %h", word));
-    registers_checked = 1'b1;
-  endtask
+      // Nothing logged, and the slice ended once with every hit counted
+      check_log();
+      check_aborts(elem_count);
+      reg_read(ONL_SLICES, word);
+      if (word[15:0] != 16'd1) fail($sformatf("%0d slices ended", word[15:0]));
+      reg_read(ONL_COUNTS, word);
+      if (word != 0) fail($sformatf("COUNTS %h after a clean slice", word));
+
+      // One hit in each element, in order
+      for (int e = 0; e < elem_count; e++) expected.push_back(e);
+      if (hit_elements != expected) begin
+        fail($sformatf("hits taken in elements %p, expected %p", hit_elements, expected));
+      end
+      if (restores != elem_count) fail($sformatf("%0d restores, expected %0d", restores, elem_count));
+
+      // Every attempt starts with a full prediction pass
+      if (attempt_reads.size() != elem_count + 1) begin
+        fail($sformatf("%0d attempts, expected %0d", attempt_reads.size(), elem_count + 1));
+      end
+      foreach (attempt_reads[i]) begin
+        if (attempt_reads[i] != DEPTH * reads) begin
+          fail($sformatf("attempt %0d: %0d prediction reads", i, attempt_reads[i]));
+        end
+      end
+
+      // The locked attempt is a whole clean run
+      if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+      if (locked_ops != DEPTH * (2 * reads + 2 * writes)) begin
+        fail($sformatf("%0d engine operations under the lock", locked_ops));
+      end
+      if (restore_checks != elem_count + 2) fail($sformatf("%0d restore checks", restore_checks));
+      check_memory(ids);
+    endtask
+
+    // Random write hits on the way under test, several slices
+    static task random_hits_case();
+      int ids[$] = '{5, 16 + 5};
+      logic [31:0] word;
+      traffic_on[0] = 1'b1;
+      traffic_on[1] = 1'b1;
+      target_way[0] = 5;
+      target_way[1] = 5;
+      target_writes = 1'b1;
+      pct_write = 10;
+      start_engine(ids, 2, 4, 3, 16, 100000);
+      wait_slices(6);
+      stop_engine();
+      check_log();
+      reg_read(ONL_SLICES, word);
+      if (word[31:16] == 0 || lock_requests == 0) begin
+        fail($sformatf("%0d aborts and %0d lock requests", word[31:16], lock_requests));
+      end
+      check_memory(ids);
+    endtask
+
+    // Soft repair where the first free spare fails its test
+    static task spare_fault_case();
+      int bank = REAL_BANK ? 0 : 3;
+      int id = bank * NUM_WAYS + 3;
+      int ids[$] = '{id};
+      logic [DAT_BITS-1:0] word;
+      word = shadow[key_of(bank, 3, 7)];
+      if (REAL_BANK) begin
+        void'(cnm_fault_pkg::add_stuck_at(id, 7, 17, word[17]));
+        void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS, 40, 1'b0));
+      end else begin
+        add_fault(F_STUCK, bank, 3, 7, 17, word[17]);
+        add_fault(F_STUCK, bank, 3, DAT_ROWS, 40, 0);
+      end
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = 3;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_REPAIRED, id, 7);
+      check_log();
+      if (image[id].spare[0].valid || !image[id].retired[0] || !image[id].spare[0].cand) begin
+        fail($sformatf("failed spare not retired: %p", image[id]));
+      end
+      if (image[id].spare[1] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
+        fail($sformatf("spare 1 is %p", image[id].spare[1]));
+      end
+      if (loads.size() != 2 || loads[0].spare != 0 || loads[0].clear || loads[1].spare != 1 ||
+          !loads[1].clear || loads[1].clear_spare != 0) begin
+        fail($sformatf("%0d entry loads, %p", loads.size(), loads));
+      end
+      if (!REAL_BANK && mem_phys(bank, 3, 7) != DAT_ROWS + 1) fail("row 7 not on spare 1");
+      check_memory(ids);
+    endtask
+
+    // A fused row whose spare fails in the field moves to another spare
+    static task respare_case();
+      int id = 32 + 12;
+      int ids[$] = '{id};
+      logic [DAT_BITS-1:0] word;
+      image[id].spare[0] = '{valid: 1'b1, row: 9'd7, fused: 1'b1, cand: 1'b0};
+      mem_spare(2, 12, 0, 1'b1, 7);
+      word = shadow[key_of(2, 12, 7)];
+      mem_set(2, 12, DAT_ROWS, word);
+      add_fault(F_STUCK, 2, 12, DAT_ROWS, 9, word[9]);
+      traffic_on[2] = 1'b1;
+      target_way[2] = 12;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_REPAIRED, id, 7);
+      check_log();
+      if (!image[id].retired[0] || !image[id].spare[0].cand || !image[id].spare[0].fused) begin
+        fail($sformatf("old spare not retired: %p", image[id]));
+      end
+      if (image[id].spare[1] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
+        fail($sformatf("spare 1 is %p", image[id].spare[1]));
+      end
+      if (loads.size() != 1 || loads[0].spare != 1 || !loads[0].clear || loads[0].clear_spare != 0) begin
+        fail($sformatf("%0d entry loads, %p", loads.size(), loads));
+      end
+      if (mem_phys(2, 12, 7) != DAT_ROWS + 1) fail("row 7 not on spare 1");
+      check_memory(ids);
+    endtask
+
+    // Every spare already holds another row
+    static task no_spare_case();
+      int id = 16 + 7;
+      int ids[$] = '{id};
+      img_entry_t original;
+      logic [DAT_BITS-1:0] word;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+        mem_spare(1, 7, i, 1'b1, 100 + i);
+      end
+      original = image[id];
+      word = shadow[key_of(1, 7, 7)];
+      add_fault(F_STUCK, 1, 7, 7, 3, word[3]);
+      traffic_on[1] = 1'b1;
+      target_way[1] = 7;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_UNREPAIRABLE, id, 7);
+      check_log();
+      if (loads.size() != 0 || image[id] != original || repair_irqs != 0)
+        fail("repair without a spare");
+      if (error_irqs != 1) fail($sformatf("%0d error interrupts", error_irqs));
+      check_memory(ids);
+    endtask
+
+    static task all_spares_fail_case(bit on_spare);
+      int bank = REAL_BANK ? 0 : 2;
+      int way = 9;
+      int id = bank * NUM_WAYS + way;
+      int row = 7;
+      int ids[$] = '{id};
+      int tried[$];
+      int last;
+      img_entry_t original;
+      img_entry_t expected;
+      entry_load_t want;
+      logic [DAT_BITS-1:0] word;
+      word = shadow[key_of(bank, way, row)];
+      if (REAL_BANK) begin
+        void'(cnm_fault_pkg::add_stuck_at(id, row, 17, word[17]));
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS + i, 40, 1'b0));
+          tried.push_back(i);
+        end
+      end else if (on_spare) begin
+        image[id].spare[0] = '{valid: 1'b1, row: 9'(row), fused: 1'b1, cand: 1'b0};
+        mem_spare(bank, way, 0, 1'b1, row);
+        mem_set(bank, way, DAT_ROWS, word);
+        add_fault(F_STUCK, bank, way, DAT_ROWS, 9, word[9]);
+        for (int i = 1; i < NUM_SPARE_ROWS; i++) begin
+          add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
+          tried.push_back(i);
+        end
+      end else begin
+        for (int i = 0; i < NUM_SPARE_ROWS; i += 2) begin
+          image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+          mem_spare(bank, way, i, 1'b1, 100 + i);
+        end
+        add_fault(F_STUCK, bank, way, row, 17, word[17]);
+        for (int i = 1; i < NUM_SPARE_ROWS; i += 2) begin
+          add_fault(F_STUCK, bank, way, DAT_ROWS + i, 40, 0);
+          tried.push_back(i);
+        end
+      end
+      original = image[id];
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_UNREPAIRABLE, id, row);
+      check_log();
+
+      // Loads: each spare tried in turn, then the collar put back
+      last = tried[tried.size()-1];
+      if (loads.size() != tried.size() + 1) begin
+        fail($sformatf("%0d entry loads, expected %0d: %p", loads.size(), tried.size() + 1, loads));
+      end else begin
+        foreach (tried[k]) begin
+          want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: 2'(tried[k]), row: 9'(row),
+                   clear: (k > 0) || on_spare, clear_spare: (k > 0) ? 2'(tried[k-1]) : 2'd0};
+          if (loads[k] != want) fail($sformatf("load %0d is %p, expected %p", k, loads[k], want));
+        end
+        want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: on_spare ? 2'd0 : 2'(last),
+                 row: 9'(row), clear: 1'b1, clear_spare: 2'(last)};
+        if (!on_spare) want.row = loads[tried.size()].row;
+        if (loads[tried.size()] != want) begin
+          fail($sformatf("closing load is %p, expected %p", loads[tried.size()], want));
+        end
+      end
+
+      // Image: the spares tried are retired candidates, the rest unchanged
+      expected = original;
+      foreach (tried[k]) begin
+        expected.retired[tried[k]] = 1'b1;
+        expected.spare[tried[k]].cand = 1'b1;
+      end
+      if (image[id] != expected) fail($sformatf("image %p, expected %p", image[id], expected));
+
+      // The collar's remap matches the image
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        bit want_valid;
+        want_valid = image[id].spare[i].valid && !image[id].retired[i];
+        if (collar_valid(bank, way, i) !== want_valid ||
+            (want_valid && collar_row(bank, way, i) != int'(image[id].spare[i].row))) begin
+          fail($sformatf("collar entry %0d valid %0d row %0d, image %p", i, collar_valid(bank, way, i),
+                         collar_row(bank, way, i), image[id]));
+        end
+      end
+      if (!(REAL_BANK && bank == 0) && mem_phys(bank, way, row) != (on_spare ? DAT_ROWS : row)) begin
+        fail($sformatf("row %0d reads physical row %0d", row, mem_phys(bank, way, row)));
+      end
+
+      // The log entry comes once the ports use the final entries
+      if (error_irq_cycle < last_load_cycle + 2) begin
+        fail($sformatf("error event in cycle %0d, closing load in %0d", error_irq_cycle, last_load_cycle));
+      end
+      if (repair_irqs != 0 || error_irqs != 1) begin
+        fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
+      end
+      check_memory(ids);
+    endtask
+
+    // The way lock never comes for a repair: the engine logs the timeout with
+    // the address, and the repair writes the image entry back as it read it,
+    // which releases the image for fuse programming
+    static task repair_lock_timeout_case();
+      int id = 48 + 4;
+      int ids[$] = '{id};
+      img_entry_t original;
+      logic [DAT_BITS-1:0] word;
+      image[id].spare[2] = '{valid: 1'b1, row: 9'd3, fused: 1'b1, cand: 1'b0};
+      mem_spare(3, 4, 2, 1'b1, 3);
+      mem_set(3, 4, DAT_ROWS + 2, shadow[key_of(3, 4, 3)]);
+      original = image[id];
+      word = shadow[key_of(3, 4, 7)];
+      add_fault(F_STUCK, 3, 4, 7, 3, word[3]);
+      traffic_on[3] = 1'b1;
+      target_way[3] = 4;
+      grant_on[3] = 1'b0;
+      start_engine(ids, 2, 15, 2, 16, 60);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_LOCK_TIMEOUT, id, 7);
+      check_log();
+      if (image[id] != original) fail($sformatf("image %p, expected %p", image[id], original));
+      if (img_writes != 1) fail($sformatf("%0d image writes, expected the one release", img_writes));
+      if (loads.size() != 0 || repair_irqs != 0) fail("a load or repair without the lock");
+      if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+      check_memory(ids);
+    endtask
+
+    // A hard fault found under the lock while fuse programming is busy. The
+    // lock is given back while the image read waits, and the repair takes it
+    // again once programming ends.
+    static task repair_fuse_wait_case();
+      int id = 32 + 7;
+      int ids[$] = '{id};
+      longint unsigned start;
+      logic [DAT_BITS-1:0] word;
+      word = shadow[key_of(2, 7, 7)];
+      add_fault(F_STUCK, 2, 7, 7, 3, word[3]);
+      traffic_on[2] = 1'b1;
+      target_way[2] = 7;
+      fuse_busy = 1'b1;
+      start_engine(ids, 2, 0, 2, 16, 1000);
+      start = cyc;
+      while (u_dut.state_r != ONL_REPAIR && cyc - start < 2_000_000) @(posedge clk);
+      if (u_dut.state_r != ONL_REPAIR) fail("no soft repair started");
+      repeat (400) @(posedge clk);
+      if (u_dut.state_r != ONL_REPAIR) fail("repair went on while fuse programming was busy");
+      if (lock_req[2].req || lock_gnt[2]) fail("way lock held while the repair waits for programming");
+      if (lock_requests != 1) fail($sformatf("%0d lock requests before programming ended", lock_requests));
+      @(negedge clk);
+      fuse_busy = 1'b0;
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_REPAIRED, id, 7);
+      check_log();
+      if (lock_requests != 2) fail($sformatf("%0d lock requests, expected 2", lock_requests));
+      if (repair_irqs != 1) fail($sformatf("%0d repair interrupts", repair_irqs));
+      if (loads.size() != 1 || loads[0].spare != 0 || loads[0].clear || int'(loads[0].row) != 7) begin
+        fail($sformatf("entry loads %p", loads));
+      end
+      if (!image[id].spare[0].valid || int'(image[id].spare[0].row) != 7 || !image[id].spare[0].cand) begin
+        fail($sformatf("image spare 0 is %p", image[id].spare[0]));
+      end
+      if (mem_phys(2, 7, 7) != DAT_ROWS) fail("row 7 not remapped to spare 0");
+      check_memory(ids);
+    endtask
+
+    // Reset, or an offline operation, in the middle of a test pass
+    static task interrupt_case(bit offline);
+      int id = offline ? 16 + 1 : 9;
+      int bank = id / NUM_WAYS;
+      int ids[$] = '{id};
+      logic [31:0] word;
+      mon_bank = bank;
+      mon_way = id % NUM_WAYS;
+      mon_word = 0;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = id % NUM_WAYS;
+      start_engine(ids, 2, 3, 2, offline ? 3000 : 16, 1000);
+      wait (in_test);
+      repeat (40) @(posedge clk);
+      if (offline) begin
+        func_en <= 1'b0;
+      end else begin
+        rst_n <= 1'b0;
+        func_en <= 1'b0;
+        poweron_done <= 1'b0;
+      end
+      repeat (6) begin
+        @(posedge clk);
+        if (dat_ready[bank] || lock_req[bank].req) fail("port ready or lock held while taken over");
+      end
+      // A request in the first cycle after the reset must wait for the flow
+      push_request(bank, '{valid: 1'b1, write: 1'b0, way: 4'(id % NUM_WAYS), addr: '0,
+                           wdata: '0});
+      rst_n <= 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      if (dat_ready[bank]) fail("port ready in the first cycle after the takeover");
+      repeat (10) @(posedge clk);
+      fill_memory(4);
+      func_en <= 1'b1;
+      poweron_done <= 1'b1;
+      repeat (3) @(posedge clk);
+      if (offline) begin
+        // The offline operation cleared the initialized vector
+        do begin
+          repeat (20) @(posedge clk);
+          reg_read(ONL_LOG_STATUS, word);
+        end while (word[3:0] == 0);
+        expect_log(LOG_NOT_INIT, id, 0);
+        reg_write(ONL_INIT0, 32'(1) << id);
+        wait_slices(2);
+      end else begin
+        start_engine(ids, 2, 3, 2, 16, 1000);
+        wait_slices(1);
+      end
+      stop_engine();
+      check_log();
+      check_memory(ids);
+    endtask
+
+    static task lock_timeout_case();
+      int id = 32 + 2;
+      int ids[$] = '{id};
+      traffic_on[2] = 1'b1;
+      target_way[2] = 2;
+      grant_on[2]   = 1'b0;
+      start_engine(ids, 2, 0, 2, 100, 40);
+      wait_slices(1);
+      grant_on[2] = 1'b1;
+      grant_delay = 39;
+      wait_slices(2);
+      grant_delay = 5;
+      wait_slices(3);
+      stop_engine();
+      expect_log(LOG_LOCK_TIMEOUT, id, 0);
+      expect_log(LOG_LOCK_TIMEOUT, id, 0);
+      check_log();
+      if (req_cycles.size() < 3 || req_cycles[0] != 40 || req_cycles[1] != 40 ||
+          req_cycles[2] <= 40) begin
+        fail($sformatf("lock request lengths %p", req_cycles));
+      end
+      if (gnt_crossed != 1) fail($sformatf("%0d grants crossed a release", gnt_crossed));
+      check_memory(ids);
+    endtask
+
+    // Offline command while a slice runs. The testbench plays the scheduler:
+    // it holds the stop until the engine leaves its slice and takes the ports
+    // in the next cycle. The ports must keep serving traffic meanwhile.
+    static task offline_command(bit reload, int bank, output int unsigned stop_cycles);
+      int unsigned reads_before;
+      bit ready_before;
+      reads_before = reads_taken[bank];
+      stop_cycles  = 0;
+      ready_before = 1'b1;
+      @(posedge clk);
+      onl_reload <= reload;
+      onl_stop   <= 1'b1;
+      do begin
+        @(negedge clk);
+        stop_cycles++;
+        if (!dat_ready[bank] && !ready_before) begin
+          fail("data port not ready two cycles in a row while the slice is ended");
+        end
+        ready_before = dat_ready[bank];
+        if (stop_cycles > 20_000) begin
+          fail("engine did not end its slice");
+          break;
+        end
+      end while (!onl_idle);
+      @(posedge clk);
+      func_en  <= 1'b0;
+      onl_stop <= 1'b0;
+      if (stop_cycles > 20 && reads_taken[bank] == reads_before) begin
+        fail("no functional read taken while the slice was ended");
+      end
+      repeat (4) @(posedge clk);
+      if (lock_req[bank].req) fail("lock request held after the slice ended");
+    endtask
+
+    // Each point of the slice in turn: prediction pass (RUN), test pass,
+    // restore after a write hit, retest of a hard fault (RELOAD), soft repair
+    // (RUN) and the wait for the lock (RELOAD). Afterwards every word of the
+    // way must hold its last functional write, and a RELOAD must leave the
+    // initialized vector as it was.
+    static task offline_case(offline_point_e point);
+      int id;
+      int bank;
+      int way;
+      int ids[$];
+      bit reload;
+      int unsigned stop_cycles;
+      logic [31:0] slices_before;
+      logic [31:0] word;
+      logic [DAT_BITS-1:0] data;
+
+      id = (point == OFF_REPAIR || point == OFF_RETEST) ? 16 + 5 : 32 + 9;
+      bank = id / NUM_WAYS;
+      way = id % NUM_WAYS;
+      ids = '{id};
+      reload = (point != OFF_PRED && point != OFF_REPAIR);
+      mon_bank = bank;
+      mon_way = way;
+      mon_word = 0;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+
+      if (point == OFF_REPAIR || point == OFF_RETEST) begin
+        data = shadow[key_of(bank, way, 7)];
+        add_fault(F_STUCK, bank, way, 7, 17, data[17]);
+      end
+      if (point == OFF_RESTORE) begin
+        half_hit_word = 3;
+      end
+      if (point == OFF_LOCK) begin
+        grant_on[bank] = 1'b0;
+      end
+
+      start_engine(ids, 2, (point == OFF_LOCK) ? 0 : 3, 2, 3000, 100000);
+      case (point)
+        OFF_PRED: wait (u_dut.state_r == ONL_PRED);
+        OFF_TEST: wait (in_test);
+        OFF_RESTORE: wait (u_dut.state_r == ONL_RESTORE);
+        OFF_RETEST: wait (u_dut.run_r == 2'd2 && u_dut.state_r == ONL_TEST);
+        OFF_REPAIR: wait (u_dut.state_r == ONL_REPAIR);
+        default: wait (lock_req[bank].req);
+      endcase
+      case (point)
+        OFF_PRED: repeat (60) @(posedge clk);
+        OFF_TEST, OFF_RETEST: repeat (300) @(posedge clk);
+        OFF_RESTORE: repeat (12) @(posedge clk);
+        OFF_REPAIR: repeat (3) @(posedge clk);
+        default: repeat (20) @(posedge clk);
+      endcase
+      reg_read(ONL_SLICES, slices_before);
+      offline_command(reload, bank, stop_cycles);
+      $display("slice ended %0d cycles after the command", stop_cycles);
+
+      // The slice ended on its own terms
+      if (point == OFF_REPAIR) expect_log(LOG_REPAIRED, id, 7);
+      check_log();
+      reg_read(ONL_SLICES, word);
+      if (word[15:0] != slices_before[15:0] + 16'd1) begin
+        fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0] + 1));
+      end
+      check_aborts((point == OFF_RESTORE) ? 1 : 0);
+      if (point == OFF_TEST && restores != 1) fail($sformatf("%0d restores, expected 1", restores));
+      if (point == OFF_REPAIR && mem_phys(bank, way, 7) != DAT_ROWS) fail("row 7 not on spare 0");
+      if (point != OFF_REPAIR && loads.size() != 0) fail("a stopped slice loaded a spare");
+      check_memory(ids);
+
+      // The initialized vector after the command
+      reg_read(ONL_INIT0 + 5'(id / 32), word);
+      if (word[id%32] != reload) begin
+        fail($sformatf(
+             "initialized bit of array %0d is %0d after a %s",
+             id,
+             word[id%32],
+             reload ? "RELOAD" : "RUN"
+             ));
+      end
+
+      // Ports back. A RELOAD kept the contents, a RUN rewrote them.
+      traffic_on[bank] = 1'b0;
+      grant_on[bank]   = 1'b1;
+      if (!reload) fill_memory(4);
+      repeat (4) @(posedge clk);
+      func_en <= 1'b1;
+      repeat (4) @(posedge clk);
+      stop_engine();
+      if (reload) check_memory(ids);
+    endtask
+
+    // A command accepted in the very cycle the interval ends. The engine is
+    // idle in that cycle, so the command takes the ports in the next one, and
+    // the engine must not take the array.
+    static task offline_accept_case();
+      int id = 16 + 9;
+      int ids[$] = '{id};
+      logic [31:0] slices_before;
+      logic [31:0] word;
+      bit taken;
+      traffic_on[id / NUM_WAYS] = 1'b1;
+      target_way[id / NUM_WAYS] = id % NUM_WAYS;
+      start_engine(ids, 2, 3, 2, 2000, 100000);
+      wait_slices(1);
+      reg_read(ONL_SLICES, slices_before);
+      do @(negedge clk);
+      while (!(u_dut.state_r == ONL_WAIT && u_dut.cfg.mask[u_dut.cand_r] &&
+               u_dut.interval_cnt_r >= u_dut.cfg.interval));
+      if (!onl_idle) fail("engine in a slice at the end of the interval");
+      onl_hold = 1'b1;
+      onl_reload = 1'b1;
+      @(posedge clk);
+      func_en <= 1'b0;
+      @(negedge clk);
+      onl_hold = 1'b0;
+      taken = !onl_idle || u_dut.log_valid_r;
+      if (taken) fail("array taken in the cycle the command was accepted");
+      repeat (20) @(negedge clk);
+      if (!onl_idle || lock_req[id / NUM_WAYS].req) fail("engine active while the command runs");
+      traffic_on[id / NUM_WAYS] = 1'b0;
+      repeat (4) @(posedge clk);
+      func_en <= 1'b1;
+      onl_reload <= 1'b0;
+      repeat (4) @(posedge clk);
+      stop_engine();
+      check_log();
+      reg_read(ONL_SLICES, word);
+      if (word[15:0] != slices_before[15:0]) begin
+        fail($sformatf("%0d slices ended, expected %0d", word[15:0], slices_before[15:0]));
+      end
+      check_memory(ids);
+    endtask
+
+    // Register block: reset values, a bad offset, stored limits, the log
+    // FIFO with its loss count, counters and the initialized vector
+    static task regs_case();
+      logic [31:0] word;
+      logic err;
+      int ids[$];
+      reg_read(ONL_CTRL, word);
+      if (word != 32'h4) fail($sformatf("CTRL reset %h", word));
+      reg_read(ONL_MASK0 + 5'd2, word);
+      if (word != '1) fail($sformatf("MASK2 reset %h", word));
+      reg_read(ONL_INTERVAL, word);
+      if (word != 4096) fail($sformatf("INTERVAL reset %0d", word));
+      reg_read(ONL_STARVE, word);
+      if (word != 4) fail($sformatf("STARVE reset %0d", word));
+      reg_read(ONL_RETRY, word);
+      if (word != 3) fail($sformatf("RETRY reset %0d", word));
+      reg_read(ONL_TIMEOUT, word);
+      if (word != 32'h10_0000) fail($sformatf("TIMEOUT reset %h", word));
+      reg_read(ONL_INIT0 + 5'd3, word);
+      if (word != '1) fail($sformatf("INIT3 after the power-on flow %h", word));
+      reg_access(1'b0, 5'h0E, '0, word, err);
+      if (!err) fail("offset 0x0E answered");
+      reg_access(1'b1, 5'h1F, 32'h1, word, err);
+      if (!err) fail("write of offset 0x1F answered");
+      reg_write(ONL_STARVE, 0);
+      reg_read(ONL_STARVE, word);
+      if (word != 1) fail($sformatf("STARVE 0 reads %0d", word));
+      reg_write(ONL_STATUS, '1);
+      reg_read(ONL_STATUS, word);
+      if (word != 0) fail($sformatf("STATUS after a write %h", word));
+
+      // Ten arrays not initialized: the first eight entries stay in the log
+      for (int i = 0; i < 4; i++) reg_write(ONL_INIT0 + 5'(i), 0);
+      for (int i = 0; i < 10; i++) ids.push_back(i);
+      start_engine(ids, 2, 3, 2, 4, 1000);
+      repeat (400) @(posedge clk);
+      stop_engine();
+      for (int i = 0; i < 8; i++) expect_log(LOG_NOT_INIT, i, 0);
+      reg_read(ONL_LOG_STATUS, word);
+      if (word[3:0] != 8 || word[15:8] < 2) fail($sformatf("LOG_STATUS %h", word));
+      reg_read(ONL_COUNTS, word);
+      if (word[31:24] < 10 || int'(word[31:24]) != error_irqs) begin
+        fail($sformatf("COUNTS %h with %0d error interrupts", word, error_irqs));
+      end
+      check_log();
+      reg_write(ONL_COUNTS, 0);
+      reg_write(ONL_LOG_STATUS, 0);
+      reg_read(ONL_COUNTS, word);
+      if (word != 0) fail($sformatf("COUNTS after clearing %h", word));
+      reg_read(ONL_LOG_STATUS, word);
+      if (word != 0) fail($sformatf("LOG_STATUS after clearing %h", word));
+      registers_checked = 1'b1;
+    endtask
+
+  endclass
 
   initial begin
     int ids[$];
@@ -1805,48 +1826,50 @@ module tb_cnm_online
     if (!$value$plusargs("case=%s", case_name)) case_name = "clean_marchc";
     test_name = {REAL_BANK ? "online_bank_" : "online_unit_", case_name};
     clear_faults();
-    reset_all(4);
+    online_steps::reset_all(4);
 
     case (case_name)
-      "clean_mats": run_clean(0);
-      "clean_marchx": run_clean(1);
-      "clean_marchc": run_clean(2);
-      "clean_marchb": run_clean(3);
-      "stuck": hard_fault_case(REAL_BANK ? 5 : 16 + 5, 7, F_STUCK, 17, LOG_REPAIRED, 0);
+      "clean_mats": online_steps::run_clean(0);
+      "clean_marchx": online_steps::run_clean(1);
+      "clean_marchc": online_steps::run_clean(2);
+      "clean_marchb": online_steps::run_clean(3);
+      "stuck":
+      online_steps::hard_fault_case(REAL_BANK ? 5 : 16 + 5, 7, F_STUCK, 17, LOG_REPAIRED, 0);
       "transition":
-      hard_fault_case(REAL_BANK ? 9 : 2 * 16 + 9, 3, F_TRANSITION, 100, LOG_REPAIRED, 0);
-      "coupling": victim_case(48 + 1, 9, 4, F_COUPLING);
-      "decoder": victim_case(48 + 8, 11, 2, F_ALIAS);
-      "transient": transient_case();
-      "snoop_rmw": snoop_case();
-      "write_half": write_half_case(1'b0);
-      "restore_storm": write_half_case(1'b1);
-      "marchb_hits_a": marchb_case(0);
-      "marchb_hits_b": marchb_case(15);
-      "pending_hit": pending_hit_case();
-      "abort_mats": element_hits_case(0);
-      "abort_marchx": element_hits_case(1);
-      "abort_marchc": element_hits_case(2);
-      "abort_marchb": element_hits_case(3);
-      "random_hits": random_hits_case();
-      "spare_fault": spare_fault_case();
-      "respare": respare_case();
-      "no_spare": no_spare_case();
-      "all_spares_fail": all_spares_fail_case(1'b0);
-      "all_spares_fail_respare": all_spares_fail_case(1'b1);
-      "repair_lock_timeout": repair_lock_timeout_case();
-      "repair_fuse_wait": repair_fuse_wait_case();
-      "reset": interrupt_case(1'b0);
-      "offline": interrupt_case(1'b1);
-      "lock_timeout": lock_timeout_case();
-      "offline_pred": offline_case(OFF_PRED);
-      "offline_test": offline_case(OFF_TEST);
-      "offline_restore": offline_case(OFF_RESTORE);
-      "offline_retest": offline_case(OFF_RETEST);
-      "offline_repair": offline_case(OFF_REPAIR);
-      "offline_lock": offline_case(OFF_LOCK);
-      "offline_accept": offline_accept_case();
-      "regs": regs_case();
+      online_steps::hard_fault_case(REAL_BANK ? 9 : 2 * 16 + 9, 3, F_TRANSITION, 100, LOG_REPAIRED,
+                                    0);
+      "coupling": online_steps::victim_case(48 + 1, 9, 4, F_COUPLING);
+      "decoder": online_steps::victim_case(48 + 8, 11, 2, F_ALIAS);
+      "transient": online_steps::transient_case();
+      "snoop_rmw": online_steps::snoop_case();
+      "write_half": online_steps::write_half_case(1'b0);
+      "restore_storm": online_steps::write_half_case(1'b1);
+      "marchb_hits_a": online_steps::marchb_case(0);
+      "marchb_hits_b": online_steps::marchb_case(15);
+      "pending_hit": online_steps::pending_hit_case();
+      "abort_mats": online_steps::element_hits_case(0);
+      "abort_marchx": online_steps::element_hits_case(1);
+      "abort_marchc": online_steps::element_hits_case(2);
+      "abort_marchb": online_steps::element_hits_case(3);
+      "random_hits": online_steps::random_hits_case();
+      "spare_fault": online_steps::spare_fault_case();
+      "respare": online_steps::respare_case();
+      "no_spare": online_steps::no_spare_case();
+      "all_spares_fail": online_steps::all_spares_fail_case(1'b0);
+      "all_spares_fail_respare": online_steps::all_spares_fail_case(1'b1);
+      "repair_lock_timeout": online_steps::repair_lock_timeout_case();
+      "repair_fuse_wait": online_steps::repair_fuse_wait_case();
+      "reset": online_steps::interrupt_case(1'b0);
+      "offline": online_steps::interrupt_case(1'b1);
+      "lock_timeout": online_steps::lock_timeout_case();
+      "offline_pred": online_steps::offline_case(OFF_PRED);
+      "offline_test": online_steps::offline_case(OFF_TEST);
+      "offline_restore": online_steps::offline_case(OFF_RESTORE);
+      "offline_retest": online_steps::offline_case(OFF_RETEST);
+      "offline_repair": online_steps::offline_case(OFF_REPAIR);
+      "offline_lock": online_steps::offline_case(OFF_LOCK);
+      "offline_accept": online_steps::offline_accept_case();
+      "regs": online_steps::regs_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
         $finish;
