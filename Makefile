@@ -42,14 +42,9 @@ export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
   --coverage-line --coverage-user $(VLT_COVERAGE) \
   -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
-  -MAKEFLAGS "OPT_FAST={opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{coverage} {plusargs}
-
-# Verilator turns the test program of these testbenches into one function of
-# over 30 MB of C++, which gcc does not optimize within the build time-out,
-# so their models are compiled without optimization.
-export VLT_UNOPTIMIZED_TOPS := tb_cnm_online tb_cnm_online_bank
 
 # Cover points of the test plan, bound into every test that holds their unit
 COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv))

@@ -180,7 +180,6 @@ class Runner:
         self.refused_word = os.environ.get("SIM_REFUSED_WORD", "")
         self.sim_cmd = os.environ.get("SIM_RUN_CMD", "")
         self.vlt_build_cmd = os.environ.get("VLT_BUILD_CMD", "")
-        self.unoptimized = set(os.environ.get("VLT_UNOPTIMIZED_TOPS", "").split())
         self.vlt_run_cmd = os.environ.get("VLT_RUN_CMD", "")
         self.build_locks = {}
         self.build_results = {}
@@ -195,7 +194,6 @@ class Runner:
             "seed": str(self.args.seed),
             "plusargs": " ".join(shlex.quote(word) for word in test.plusargs),
             "cover": " ".join(shlex.quote(path) for path in self.extra_sources(test)),
-            "opt_fast": "-O0" if test.top in self.unoptimized else "-O1",
         }
         values.update(fields)
         return template.format(**values)
