@@ -45,16 +45,19 @@ module cnm_io_shift
     end
   end
 
+  // Word-wide selects, so that simulation and coverage see one select per
+  // word and not one per bit
   if (WRITE) begin : g_write
-    assign o_data[0] = i_data[0];
-    for (genvar p = 1; p < BITS; p++) begin : g_bit
-      assign o_data[p] = above[p-1] ? i_data[p-1] : i_data[p];
-    end
-    assign o_data[BITS] = above[BITS-1] & i_data[BITS-1];
+    logic [OUT_W-1:0] shifted;
+    logic [OUT_W-1:0] straight;
+    logic [OUT_W-1:0] take_lower;
+
+    assign shifted = {i_data, 1'b0};
+    assign straight = {1'b0, i_data};
+    assign take_lower = {above, 1'b0};
+    assign o_data = (take_lower & shifted) | (~take_lower & straight);
   end else begin : g_read
-    for (genvar i = 0; i < BITS; i++) begin : g_bit
-      assign o_data[i] = above[i] ? i_data[i+1] : i_data[i];
-    end
+    assign o_data = (above & i_data[BITS:1]) | (~above & i_data[BITS-1:0]);
   end
 
 endmodule
