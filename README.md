@@ -217,14 +217,36 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
 | Factory | `top_main_short` | pass, power-on with BIST in 99,868 cycles and 121,856 functional reads checked without error |
 | Field | `field_regs` | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
 
-Formal proofs (`make formal`, SymbiYosys on reduced sizes):
+Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof is
+decided, by k-induction. With `FORMAL_JOBS=1` the target took 3 min 29 s on
+one core.
 
-| Proof | Property | Reduced to | Mode |
-|---|---|---|---|
-| `rec_contiguous` | recorder sequence numbers contiguous, every loss recorded | 2 banks, 4 FIFO slots, 16 records | k-induction, depth 8, proved |
-| `remap` | remap never selects a failing resource | field bank port with 2 data ways of 8 words | k-induction, depth 8 steps (4 cycles), proved |
-| `way_lock` | way-lock request and grant handshake, timeout | the engine's lock unit | k-induction, depth 8, proved |
-| `read_write` | functional reads return the last functional write | online port and bank port, 2 data ways of 8 words | undecided (listed) |
+| Proof | Property | Reduced to | Depth | Time |
+|---|---|---|---|---|
+| `fail_lanes` | every report a fail lane queues reaches the analysis once, in order and unchanged | all 32 lanes as built | 4 | 8 s |
+| `read_write` | functional reads return the last functional write, whatever the online engine does | online port, 2 ways of 8 words, the bank port taken as a memory | 8 | 9 s |
+| `read_write_bank` | the bank port and its arrays return the last functional write of every data word | field bank port, 2 data ways of 8 words, tag and snoop-filter collars and compare slots cut to free outputs | 8 steps (4 cycles) | 84 s |
+| `rec_contiguous` | recorder sequence numbers contiguous, every loss recorded | 2 banks, 4 FIFO slots, 16 records | 8 | 3 s |
+| `rec_queue` | every numbered event leaves the recorder FIFO once with its content, or inside exactly one loss record | 2 banks, 4 FIFO slots | 6 | 45 s |
+| `remap` | remap never selects a failing resource | field bank port, 2 data ways of 8 words | 8 steps (4 cycles) | 14 s |
+| `slice_bound` | a slice ends within (ONL_RETRY + 4) x 18,632 + 2 x ONL_TIMEOUT + 6,320 counted cycles | engine with 2-word ways, ONL_STARVE 1 to 8, ONL_RETRY 0 to 3, ONL_TIMEOUT 1 to 6 | 4 | 45 s |
+| `way_lock` | way-lock request and grant handshake, time-out | the engine's lock unit | 8 | 1 s |
+
+The read-after-write property is proved in two parts. `read_write_bank`
+shows that the bank port behaves as a memory: with the row remap and I/O
+shift of any repair loaded while its ports were off, a read returns the last
+write to that word since the ports became ready. `read_write` then takes the
+bank port as such a memory and proves the property for the online port.
+
+The slice bound is the formula of the assertion `a_slice_bound`, at 2 words
+per way. Cycles in which a soft repair waits for fuse programming are not
+counted. The proof assumes only what the specification promises of the
+engine's neighbours: the port takes each engine operation within
+ONL_STARVE + 1 cycles and sends no write to the way while the grant is high,
+the cache controller grants only on a request and drops the grant the cycle
+after the request drops, the image port grants within two cycles while fuse
+programming is idle, and an offline command that ends the slice waits until
+it has ended. Writes, grants, time-outs and compare results are free.
 
 ## Known issues
 
@@ -305,16 +327,17 @@ Formal proofs (`make formal`, SymbiYosys on reduced sizes):
   clock gates come from flops of the same edge (the gate wrapper is a black
   box there). The gate latches its enable while the clock is low, and the
   chain and entry-load tests pass in both simulators.
-- Formal: the read-after-write proof (online port, bank port, 2 data ways of
-  8 words) is undecided, its induction step not finishing within the
-  time-out, and is listed in `dv/formal/known.tsv`; its base case holds for
-  4 cycles. "A slice finishes within its retry bound" has no proof and is
-  checked in simulation only (assertion `a_slice_bound`). No proof covers
-  the fail-lane queues or the recorder FIFO. The remap proof takes the
-  chain-loaded registers as a checked image load, so the repair
-  distribution, fuse controller and chain check are outside it, and the
-  read-after-write proof assumes some data-port rules of the engine instead
-  of checking them.
+- Formal: the remap proof takes the chain-loaded registers as a checked
+  image load, so the repair distribution, fuse controller and chain check
+  are outside it. The online port's read-after-write proof assumes that the
+  engine keeps the data-port rules instead of checking the engine, and both
+  read-after-write proofs tie off the online entry load, so a soft repair
+  that moves a live word is outside them. `read_write_bank` has no matching
+  assertion in the bank port, because the fault-injecting array models break
+  read-after-write on purpose; simulation checks the whole property at the
+  field build's online ports (`a_func_read_last_write`). The slice bound is
+  proved with 2-word ways and ONL_TIMEOUT up to 6, not at 512 words and the
+  reset value 0x100000, and with the settings held during the slice.
 - Coverage (`make coverage`, Verilator runs of `make test` merged): the
   scheduler's branches are at 88.8% against 90%, and the cover points of a
   slice abort in both elements of MATS+, every element of March X, elements
