@@ -31,6 +31,10 @@ export SIM_REFUSED_WORD := refused
 # Message prefixes of a failed check or assertion
 export SIM_ERROR_RE := ^(ERROR|FATAL):
 
+# Added to the run command of a planted-bug test, which ends at the first
+# failed check
+export SIM_FIRST_FAIL := --stop-after-errors 1
+
 # Commands that the flow needs on the path
 TEAM_TOOLS := $(SYN) $(SIM)
 
