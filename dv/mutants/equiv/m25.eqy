@@ -9,7 +9,3 @@ prep -top cnm_fuse_ctrl
 [strategy sat]
 use sat
 depth 5
-
-# All nets in one partition, which saves a solver process per net
-[collect *]
-group *

@@ -10,7 +10,3 @@ prep -top cnm_ram_repairable
 [strategy sat]
 use sat
 depth 5
-
-# All nets in one partition, which saves a solver process per net
-[collect *]
-group *
