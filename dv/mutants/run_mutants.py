@@ -218,7 +218,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sims", default="sim", help="simulators each mutant's test runs in")
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--proof-timeout", type=int, default=360,
+    parser.add_argument("--proof-timeout", type=int, default=600,
                         help="seconds that one equivalence proof may take")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
                         help="cores: tests and proofs that run at once")
