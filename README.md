@@ -129,7 +129,7 @@ so the test runs also give the coverage data.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 160,952 snoops under full read traffic) | `make snoop-latency` (`online_snoop_latency`, simulator) |
 | Line coverage of the RTL, both builds | at least 90% | 98.9% (3,549 of 3,588), every module at least 96% | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | 96.7% (1,484 of 1,535); `cnm_sched` 88.8% (listed) | `make coverage` |
-| Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 3 proved equivalent, 2 waived, 2 survive (m41, m45, listed) | `make mutants` |
+| Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 4 proved equivalent (m22, m25, m30, m45), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
 | CI time on 8 cores | about 30 minutes | 61 minutes (missed, see Known issues) | `.ci/run` |
 
 The power-on and snoop figures come from the same tests in the last
@@ -349,11 +349,11 @@ it has ended. Writes, grants, time-outs and compare results are free.
   proofs, because each is a reset value that is never seen and the
   equivalence checker splits the design at the register that hides it.
 - Planted bug m41 (the restore walk's first-word flag held at 1) survives
-  and is listed in `dv/mutants/known.tsv`. We expect it to be equivalent,
-  but no tool proof was made and no test can catch it.
-- Planted bug m45 (a loop bound one past the last bank in the recorder
-  queue) survives and is listed in `dv/mutants/known.tsv`. Its equivalence
-  proof did not finish, with about a hundred of 726 partitions left.
+  and is listed in `dv/mutants/known.tsv`. By a reading of the RTL it is
+  equivalent from reset, so no test can catch it. The equivalence checker
+  cannot prove it, because it splits the design at matched registers, and a
+  miter of both designs (online engine with the eight online ports, 8-word
+  arrays) proved from reset did not finish within 6 minutes.
 - The top-level testbenches of the factory build (tb_top, tb_topmarch,
   tb_faults) still repeat the DUT and model instantiation that the field
   testbenches now share in one harness.
