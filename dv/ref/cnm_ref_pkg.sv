@@ -873,6 +873,7 @@ package cnm_ref_pkg;
     bit [MAX_PHYS_BITS-1:0] kept_cells[2][DAT_PHYS_ROWS];
     bit hard_either[2];
     bit replaced;
+    bit retire_hard[NUM_SPARE_ROWS];
     bit fused_col;
     int r;
     start = img_start[id];
@@ -925,6 +926,12 @@ package cnm_ref_pkg;
       counted_cells(id, start, 0, c, col_used && !fused_col, l[0], kept_cells[l]);
     end
 
+    // A fused spare row that fails in both runs, in any cells, is a retire
+    // candidate. One that fails in the kept run only is retired as a transient.
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      retire_hard[s] = (fail_map[id][rows+s] & included) != '0 &&
+          (first_unrepairable || (retested[id] && (first_map[id][rows+s] & included) != '0));
+
     // spare rows in use
     for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
     in_use = 0;
@@ -937,9 +944,12 @@ package cnm_ref_pkg;
       if (start.retired[s] && !dut.retired[s]) return $sformatf("retired spare %0d reused", s);
       if (!start.retired[s] && start.spare[s].valid && start.spare[s].fused) begin
         if (bad) begin
-          if (!dut.retired[s] || !dut.spare[s].cand)
-            return $sformatf("failing fused spare %0d not retired as candidate", s);
-          any_cand = 1;
+          if (!dut.retired[s]) return $sformatf("failing fused spare %0d not retired", s);
+          if (dut.spare[s].cand != retire_hard[s])
+            return $sformatf("retired fused spare %0d cand=%0d expected %0d", s, dut.spare[s].cand,
+                             retire_hard[s]);
+          if (retire_hard[s]) any_cand = 1;
+          else any_transient = 1;
         end else if (dut.retired[s] || !dut.spare[s].valid || !dut.spare[s].fused ||
                      dut.spare[s].cand || dut.spare[s].row != start.spare[s].row) begin
           return $sformatf("fused spare %0d not kept", s);
@@ -959,12 +969,12 @@ package cnm_ref_pkg;
           // new allocation
           if (dut.spare[s].fused) return $sformatf("new spare %0d marked fused", s);
           // a hard cell of the row outside the kept excluded column, or the
-          // row of a fused spare retired now
+          // row of a fused spare retired now as a candidate
           r = int'(dut.spare[s].row);
           replaced = 0;
           for (int f = 0; f < NUM_SPARE_ROWS; f++)
             if (start.spare[f].valid && start.spare[f].fused && !start.retired[f] &&
-                int'(start.spare[f].row) == r && dut.retired[f])
+                int'(start.spare[f].row) == r && dut.retired[f] && retire_hard[f])
               replaced = 1;
           for (int l = 0; l < 2; l++)
             hard_either[l] = ((first_cells[l][r] & kept_cells[l][r] & included) != '0);
