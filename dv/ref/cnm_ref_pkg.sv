@@ -1035,6 +1035,14 @@ package cnm_ref_pkg;
     // too. Where retention makes the first run depend on spacing, either
     // outcome of that part is taken.
     dropped = first_alloc_dropped(id, start, held, c);
+
+    // So is a fused spare row that the first run retired and the kept run keeps
+    included = width_mask(id);
+    included[first_column] = 1'b0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      if (retested[id] && start.spare[s].valid && start.spare[s].fused && !start.retired[s] &&
+          !dut.retired[s] && (first_map[id][rows+s] & included) != '0)
+        dropped = 1;
     if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
       return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
                        any_transient || dropped, dropped);

@@ -6,11 +6,12 @@ class release_tests;
   localparam int unsigned FUSE_LIMIT = 400_000;
 
   // Variants of a fused spare row that fails under the power-on March.
-  // Each takes its own array, so one power-on runs all three.
+  // Each takes its own array, so one power-on runs them all.
   typedef enum int {
     SPARE_TWO_BITS,  // bit 40 in the first run, bit 90 in the kept run
     SPARE_SAME_CELL,  // bit 40 in both runs
-    SPARE_KEPT_ONLY  // bit 90 in the kept run only
+    SPARE_KEPT_ONLY,  // bit 90 in the kept run only
+    SPARE_FIRST_ONLY  // bit 40 in the first run only
   } spare_case_e;
 
   typedef struct {
@@ -133,6 +134,7 @@ class release_tests;
         void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 90, 1, 6, 11));
       end
       SPARE_SAME_CELL: void'(cnm_fault_pkg::add_stuck_at(t.id, spare_row, 40, 1));
+      SPARE_FIRST_ONLY: void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 40, 1, 0, 5));
       default: begin
         void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 90, 1, 6, 11));
         // a one-off fail elsewhere makes the first run ask for a retest
@@ -152,8 +154,8 @@ class release_tests;
   endfunction
 
   // A fused spare row fails under the power-on March: at one bit in the
-  // first run and another in the kept run, at the same cell in both, or in
-  // the kept run only. The result, the candidates, the records that
+  // first run and another in the kept run, at the same cell in both, in the
+  // kept run only or in the first run only. The result, the candidates, the records that
   // FUSE_PROG appends and a power-on without BIST from them are checked
   // against the model, and the row is read back through the cache model.
   static task release_fused_spare_retire();
@@ -170,6 +172,7 @@ class release_tests;
     add_trial(SPARE_TWO_BITS, "two bits", dat_id(0, 9), 100);
     add_trial(SPARE_SAME_CELL, "same cell", dat_id(1, 10), 77);
     add_trial(SPARE_KEPT_ONLY, "kept run only", dat_id(2, 11), 300);
+    add_trial(SPARE_FIRST_ONLY, "first run only", dat_id(3, 12), 411);
 
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
@@ -188,7 +191,7 @@ class release_tests;
       id = trials[i].id;
       if (!retested[id]) fail($sformatf("%s: model: array %0d is not retested", trials[i].label, id));
       if ((first_map[id][DAT_ROWS] != '0) != (trials[i].kind != SPARE_KEPT_ONLY) ||
-          fail_map[id][DAT_ROWS] == '0)
+          (fail_map[id][DAT_ROWS] != '0) != (trials[i].kind != SPARE_FIRST_ONLY))
         fail($sformatf("%s: model: spare row 0 fails %h in the first run and %h in the kept run",
                        trials[i].label, first_map[id][DAT_ROWS], fail_map[id][DAT_ROWS]));
       read_entry(id, results[id], images[id]);
@@ -198,11 +201,18 @@ class release_tests;
                        msg, results[id], images[id], img_start[id]));
         cnm_fault_pkg::print_faults(id);
       end
-      if (!images[id].retired[0])
-        fail($sformatf("%s: spare 0 of array %0d is not retired", trials[i].label, id));
-      if (phys_row_of(images[id], trials[i].row) < DAT_ROWS + 1)
-        fail($sformatf("%s: row %0d of array %0d is not on a new spare", trials[i].label,
-                       trials[i].row, id));
+      // a spare row that the kept run finds good stays in use
+      if (trials[i].kind == SPARE_FIRST_ONLY) begin
+        if (phys_row_of(images[id], trials[i].row) != DAT_ROWS)
+          fail($sformatf("%s: row %0d of array %0d left fused spare 0", trials[i].label,
+                         trials[i].row, id));
+      end else begin
+        if (!images[id].retired[0])
+          fail($sformatf("%s: spare 0 of array %0d is not retired", trials[i].label, id));
+        if (phys_row_of(images[id], trials[i].row) < DAT_ROWS + 1)
+          fail($sformatf("%s: row %0d of array %0d is not on a new spare", trials[i].label,
+                         trials[i].row, id));
+      end
       note($sformatf("%s: array %0d result %08h image %016h", trials[i].label, id, results[id],
                      images[id]));
       entries[id] = images[id];
