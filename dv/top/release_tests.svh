@@ -155,9 +155,11 @@ class release_tests;
 
   // A fused spare row fails under the power-on March: at one bit in the
   // first run and another in the kept run, at the same cell in both, in the
-  // kept run only or in the first run only. The result, the candidates, the records that
-  // FUSE_PROG appends and a power-on without BIST from them are checked
-  // against the model, and the row is read back through the cache model.
+  // kept run only or in the first run only. The result, the candidates, the
+  // records that FUSE_PROG appends and a power-on without BIST from them are
+  // checked against the model, and the row is read back through the cache
+  // model. Only a spare row failing in both runs gives records, a row map
+  // for its row's new spare and its own retire.
   static task release_fused_spare_retire();
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
@@ -224,7 +226,7 @@ class release_tests;
 
     // fuse programming appends the candidates in array order
     count = program_records(entries, recs);
-    note($sformatf("%0d records expected from programming", count));
+    if (count != 4) fail($sformatf("%0d fuse candidates, expected 4", count));
     reg_write(REG_STATUS, status);
     reg_write(REG_CTRL, 32'(1) << CTRL_FUSE_PROG);
     wait_fuse_done("programming", status);
