@@ -53,34 +53,36 @@ class release_tests;
     image = img_entry_t'({hi, lo});
   endtask
 
-  // Model of a power-on from the present fuses and cells. With BIST every
-  // array is tested and the faulty ones are predicted run by run.
-  static function void model_power_on(input bit bist);
+  // Model of a power-on without BIST from the present fuses
+  static function void model_power_on();
     logic [31:0] slots[NUM_FUSE_RECORDS];
-    march_elem_t none[MAX_ELEMS];
-    cnm_fault_pkg::word_t mem[];
     for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_h.u_efuse.peek(7'(s));
-    for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
     fuse_load(slots);
     clear_results();
     func_power_on();
+  endfunction
+
+  // Model of a March C- run of arrays first to last from their present cells
+  static function void model_run(input int first, input int last);
+    march_elem_t none[MAX_ELEMS];
+    cnm_fault_pkg::word_t mem[];
+    for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
     cnm_fault_pkg::commit();
-    if (!bist) return;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = first; id <= last; id++) begin
       tested[id] = 1;
-      if (cnm_fault_pkg::faults[id].size() == 0) continue;
       mem = cnm_fault_pkg::cells[id];
-      predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+      if (mem.size() != 0) predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+      func_forget(id, id);
     end
   endfunction
 
-  static task power_on(input bit bist, input string label);
+  static task power_on(input string label);
     longint unsigned start;
     @(negedge u_h.clk);
     u_h.rst_n = 1'b0;
-    u_h.bist_on_reset = bist;
+    u_h.bist_on_reset = 1'b0;
     repeat (RESET_CYCLES) @(negedge u_h.clk);
-    model_power_on(bist);
+    model_power_on();
     u_h.rst_n = 1'b1;
     start = u_h.cycle;
     while (u_h.func_ready !== 1'b1 && u_h.cycle - start < READY_LIMIT) @(posedge u_h.clk);
@@ -90,6 +92,24 @@ class release_tests;
     end
     note($sformatf("%s: func_ready after %0d cycles", label, u_h.cycle - start));
     @(negedge u_h.clk);
+  endtask
+
+  // A March C- run with the analysis, solid background, budget 16
+  static task run(input int first, input int last, output logic [31:0] status);
+    longint unsigned start;
+    reg_write(REG_ALGO, 32'(ALG_MARCH_CM));
+    reg_write(REG_BGSEL, 32'h1);
+    reg_write(REG_BUDGET, 32'd16);
+    reg_write(REG_RANGE, 32'(last << 8 | first));
+    model_run(first, last);
+    reg_write(REG_CTRL, 32'(1) << CTRL_RUN);
+    start = u_h.cycle;
+    do begin
+      repeat (256) @(posedge u_h.clk);
+      reg_read(REG_STATUS, status);
+    end while (!status[ST_RUN_DONE] && u_h.cycle - start < READY_LIMIT);
+    if (!status[ST_RUN_DONE] || status[ST_BUSY])
+      fail($sformatf("RUN of arrays %0d to %0d: STATUS %08h", first, last, status));
   endtask
 
   static task wait_fuse_done(input string label, output logic [31:0] status);
@@ -119,26 +139,26 @@ class release_tests;
   endtask
 
   // Faults of one variant. Main row `row` is fused onto spare 0 and has a
-  // cell stuck at 1, so the row must never go back to it. March C- writes a
-  // row five times per run, and a read sees the count of writes before it,
-  // so the first run reads at counts 1 to 5 and the retest at 6 to 10. A
-  // window of 0 to 4 acts in the first run only, one of 6 to 10 in the
-  // retest only.
+  // cell stuck at 1, so the row must never go back to it. A read sees the
+  // count of writes of its row before it. The power-on sweep writes each row
+  // once and March C- five times per run, so the first run reads at counts 2
+  // to 6 and its retest at 7 to 11. A window of 0 to 5 acts in the first run
+  // only, one of 7 to 11 in the retest only.
   static function void plant(input spare_trial_t t);
     int spare_row;
     spare_row = DAT_ROWS;
     void'(cnm_fault_pkg::add_stuck_at(t.id, t.row, 7, 1));
     case (t.kind)
       SPARE_TWO_BITS: begin
-        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 40, 1, 0, 5));
-        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 90, 1, 6, 11));
+        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 40, 1, 0, 6));
+        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 90, 1, 7, 12));
       end
       SPARE_SAME_CELL: void'(cnm_fault_pkg::add_stuck_at(t.id, spare_row, 40, 1));
-      SPARE_FIRST_ONLY: void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 40, 1, 0, 5));
+      SPARE_FIRST_ONLY: void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 40, 1, 0, 6));
       default: begin
-        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 90, 1, 6, 11));
+        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, spare_row, 90, 1, 7, 12));
         // a one-off fail elsewhere makes the first run ask for a retest
-        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, 200, 3, 1, 0, 5));
+        void'(cnm_fault_pkg::add_windowed_stuck_at(t.id, 200, 3, 1, 0, 6));
       end
     endcase
   endfunction
@@ -153,7 +173,7 @@ class release_tests;
     trials.push_back(t);
   endfunction
 
-  // A fused spare row fails under the power-on March: at one bit in the
+  // A fused spare row fails under a March C- run: at one bit in the
   // first run and another in the kept run, at the same cell in both, in the
   // kept run only or in the first run only. The result, the candidates, the
   // records that FUSE_PROG appends and a power-on without BIST from them are
@@ -171,10 +191,11 @@ class release_tests;
     int count;
     int first_slot;
 
-    add_trial(SPARE_TWO_BITS, "two bits", dat_id(0, 9), 100);
-    add_trial(SPARE_SAME_CELL, "same cell", dat_id(1, 10), 77);
-    add_trial(SPARE_KEPT_ONLY, "kept run only", dat_id(2, 11), 300);
-    add_trial(SPARE_FIRST_ONLY, "first run only", dat_id(3, 12), 411);
+    // ways 0 to 3 of bank 0 make one session and one retest
+    add_trial(SPARE_TWO_BITS, "two bits", dat_id(0, 0), 100);
+    add_trial(SPARE_SAME_CELL, "same cell", dat_id(0, 1), 77);
+    add_trial(SPARE_KEPT_ONLY, "kept run only", dat_id(0, 2), 300);
+    add_trial(SPARE_FIRST_ONLY, "first run only", dat_id(0, 3), 411);
 
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
@@ -186,7 +207,8 @@ class release_tests;
     @(negedge u_h.clk);
     @(negedge u_h.clk);
 
-    power_on(1'b1, "power-on with BIST");
+    power_on("power-on");
+    run(trials[0].id, trials[$].id, status);
     for (int id = 0; id < NUM_ARRAYS; id++) entries[id] = img_start[id];
     foreach (trials[i]) begin
       int id;
@@ -219,9 +241,8 @@ class release_tests;
                      images[id]));
       entries[id] = images[id];
     end
-    reg_read(REG_STATUS, status);
     if (!status[ST_TRANSIENT] || status[ST_UNREPAIRABLE] || status[ST_CHAIN_ERR])
-      fail($sformatf("STATUS %08h after the power-on", status));
+      fail($sformatf("STATUS %08h after the run", status));
     foreach (trials[i]) row_round_trip(trials[i].id, trials[i].row, trials[i].label);
 
     // fuse programming appends the candidates in array order
@@ -243,7 +264,7 @@ class release_tests;
       fail($sformatf("FUSE %08h, expected %0d slots used and none bad", data, first_slot + count));
 
     // The fuses alone must keep each row off its failing main row
-    power_on(1'b0, "power-on without BIST");
+    power_on("power-on from the new records");
     foreach (trials[i]) begin
       int id;
       id = trials[i].id;
