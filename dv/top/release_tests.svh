@@ -31,6 +31,21 @@ class release_tests;
     u_h.note(msg);
   endfunction
 
+  // The TAP model raises TRST at time 0, so it is pulled low after that
+  static task begin_test();
+    @(negedge u_h.clk);
+    u_h.u_tap.trst_assert();
+    repeat (5) @(negedge u_h.tck);
+    u_h.u_tap.trst_release();
+    u_h.tap_idle(1);
+    repeat (4) @(negedge u_h.clk);
+    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+      fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
+                     cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
+      u_h.finish_test();
+    end
+  endtask
+
   // Register access through the TAP
   static task reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
     u_h.tap_read(addr, data);
@@ -197,6 +212,7 @@ class release_tests;
     add_trial(SPARE_KEPT_ONLY, "kept run only", dat_id(0, 2), 300);
     add_trial(SPARE_FIRST_ONLY, "first run only", dat_id(0, 3), 411);
 
+    begin_test();
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
     foreach (trials[i]) begin
