@@ -185,8 +185,8 @@ class release_tests;
         void'(cnm_fault_pkg::add_stuck_at(id, DAT_ROWS + s, 10 + 7 * s, !data[10+7*s]));
   endtask
 
-  // A MATS+ slice over an array with a hard fault in `row`, checked against
-  // the model: the log entry, the image and every word of the way
+  // A MATS+ slice over an array with a hard fault in `row`, with its log
+  // entry and image entry checked against the model
   static task repair_slice(input int id, input int row, input bit repairable, input string label);
     slice_outcome_t want;
     img_entry_t prior;
