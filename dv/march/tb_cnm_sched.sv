@@ -133,6 +133,7 @@ module tb_cnm_sched;
   bit [N_ARRAYS-1:0] forced_ovf = '0;  // these overflow in sessions of forced_min or more
   int forced_min = 3;
   bit [N_ARRAYS-1:0] forced_rt = '0;  // these always ask for a retest
+  int fuse_cycles = 0;  // fuse load duration, when set
 
   task automatic fail(input string msg);
     errors++;
@@ -327,8 +328,10 @@ module tb_cnm_sched;
         res_cnt <= res_cnt - 1;
         if (res_cnt == 1) res_clear_done <= 1'b1;
       end
-      if (fuse_load) fuse_cnt <= realistic ? 128 * 4 + 176 : $urandom_range(1, 200);
-      else if (fuse_cnt > 0) begin
+      if (fuse_load) begin
+        if (fuse_cycles != 0) fuse_cnt <= fuse_cycles;
+        else fuse_cnt <= realistic ? 128 * 4 + 176 : $urandom_range(1, 200);
+      end else if (fuse_cnt > 0) begin
         fuse_cnt <= fuse_cnt - 1;
         if (fuse_cnt == 1) fuse_load_done <= 1'b1;
       end
@@ -870,6 +873,11 @@ module tb_cnm_sched;
         fail($sformatf("budget 16: %0d sessions, first %s", first_runs.size(), idlist(first_runs[0])));
       end
 
+      // A fuse load that outlasts the write sweep holds back the chain load
+      fuse_cycles = 5000;
+      poweron(1'b0, 16, "init power-on with a slow fuse load");
+      fuse_cycles = 0;
+
       // Retests of failing arrays at positions 0 and 33 (ids 0 and 5) follow
       // their own sessions
       p_ovf = 0;
@@ -970,6 +978,10 @@ module tb_cnm_sched;
       on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
       on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
       on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
+
+      // Budget fields of 0 and above 32 act as 1 and 32
+      on_demand(150, 175, 0, ALG_MATS_PLUS, 1'b0, 13'h1, "budget 0, tag and snoop filter");
+      on_demand(0, 127, 40, ALG_MATS_PLUS, 1'b0, 13'h1, "budget 40, data");
 
       // Ids 0 to 19 are four arrays on each of lanes 0 to 3 and one on each
       // of lanes 4 to 7, so they take four sessions
