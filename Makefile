@@ -35,11 +35,12 @@ OBJCACHE := $(shell command -v ccache)
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
 # Verilator for the test runner; the runner fills the braces. Every model
-# counts line, branch and cover-property hits, so the test runs give the
-# coverage data. The compile jobs take their slots from the runner.
+# counts line, branch and cover-property hits of the RTL, so the test runs
+# give the coverage data. The compile jobs take their slots from the runner.
+VLT_COVERAGE := dv/coverage/rtl_only.vlt
 export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-  --coverage-line --coverage-user \
+  --coverage-line --coverage-user $(VLT_COVERAGE) \
   -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
   -MAKEFLAGS "OPT_FAST={opt_fast} OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
@@ -96,6 +97,27 @@ test:
 # the Verilator runs of make test
 coverage:
 	python3 dv/coverage/coverage.py --build $(BUILD_DIR)/test --out $(BUILD_DIR)/coverage
+
+# CI runs its checks under one make, so that the test runner, the model
+# builds and the other checks share one jobserver of NPROC slots. Each check
+# leaves its log and exit status in the ci folder, and coverage waits for
+# the tests.
+CI_CHECKS := test mutants formal lint elab coverage
+CI_DIR := $(BUILD_DIR)/ci
+CI_ARGS_mutants := TEST_JOBS=2
+CI_ARGS_formal := FORMAL_JOBS=1
+
+.PHONY: ci $(addprefix ci-,$(CI_CHECKS))
+
+ci: $(addprefix ci-,$(CI_CHECKS))
+
+$(addprefix ci-,$(CI_CHECKS)): ci-%:
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* $(CI_ARGS_$*) > $(CI_DIR)/$*.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" > $(CI_DIR)/$*.status
+
+ci-coverage: ci-test
 
 # Measured targets: power-on cycles at budget 16 with two fault
 # populations, and the 10,000 seeded fault maps of the analysis
