@@ -400,9 +400,20 @@ same column     rows 31 to 35 also fail in   rows 40 to 44 also fail in   column
 Column 11 would also be a candidate in the last case without cell (30, 11),
 because each run counts it as failing in every row.
 
-If a fused spare row is found to fail in an included column, it is retired: the
-image marks it retired and a fuse candidate for a retire record, and its row is
-given another spare, which is a fuse candidate too.
+Fused spare rows follow one rule of their own. A fused spare row that the kept
+run finds failing in a column that the kept repair includes is retired, and its
+row is given another spare. The retire and the new spare of that row are both
+fuse candidates when the first run also counted the spare row as failing in a
+column that the kept repair includes, in any cells. Otherwise both are
+transient: the image holds the retire and the new spare, neither is a
+candidate, and the array is flagged transient. A fused spare row that the first
+run retired and the kept run keeps stays in use as it was, and the array is
+flagged transient. For example, row 100 is on fused spare 0, and spare row 0
+fails at bit 40 in the first run and at bit 90 in the kept run. Spare 0 is
+retired as a candidate and the spare that now holds row 100 is a candidate
+too, so a later power-on without BIST still finds row 100 on a good spare. Had
+spare row 0 failed at bit 90 in the kept run only, the fuses would keep row 100
+on spare 0.
 
 Fail lanes keep the analysis to one event per cycle. A lane drops the reports
 that cannot change its array's repair: every report once the array is
@@ -414,7 +425,8 @@ to be a must-repair column before the run ends, because that column's
 exclusion covers it. Any other report that finds no room overflows the lane.
 
 If the first run of an array is unrepairable, the array is retested too, and
-then every allocation of the kept result that is not fused counts as hard.
+then every allocation of the kept result that is not fused, and every retire of
+a fused spare row, counts as hard.
 A hard defect left out of the fuses costs more than a spare fused for a
 transient. Among valid repairs with the fewest spares, the analysis prefers no
 column repair, then the lowest column.

@@ -65,6 +65,7 @@ module cnm_ra_final
   ra_state_t first_run;
   logic first_lost_r;
   logic first_row_lost;
+  logic first_retire_lost;
   logic first_slot_kept;
   logic first_wide_lost;
   logic first_col_lost;
@@ -168,13 +169,16 @@ module cnm_ra_final
   logic [NUM_SPARE_ROWS-1:0] map_fused_r;
   logic [NUM_SPARE_ROWS-1:0] map_was_fused_r;
   logic [NUM_SPARE_ROWS-1:0] map_wide_r;
+  logic [NUM_SPARE_ROWS-1:0] map_move_hard_r;
   logic [NUM_SPARE_ROWS-1:0][ROW_W-1:0] map_row_r;
   logic [NUM_SPARE_ROWS-1:0] retire_r;
+  logic [NUM_SPARE_ROWS-1:0] retire_cand_r;
   logic map_error_r;
 
   logic item_valid;
   logic [ROW_W-1:0] item_row;
   logic item_fused;
+  logic item_retire_hard;
   logic [NUM_SPARE_ROWS-1:0] free_usable;
   logic [SPARE_W-1:0] free_spare;
 
@@ -196,6 +200,16 @@ module cnm_ra_final
     for (int i = NUM_SPARE_ROWS - 1; i >= 0; i--) begin
       if (free_usable[i]) free_spare = SPARE_W'(i);
     end
+  end
+
+  // A fused spare retired now is hard when the first run counted its row
+  // as failing in a column that the kept repair includes. The first run's
+  // summary misses fails in a column it had already excluded, but such a
+  // column is then a new one of the first run, which counts in every row.
+  always_comb begin
+    item_retire_hard = (first_run.excl_state == EXCL_UNREP) |
+                       ((first_run.excl_state == EXCL_SET) & (first_run.excl_col != excl)) |
+                       ~sum_usable(first_run.spare_cols[SPARE_W'(step_r-1'b1)], excl);
   end
 
   // Comparison with the first run
@@ -252,8 +266,13 @@ module cnm_ra_final
     end
     first_col_match = (first_run.excl_state == EXCL_SET) &
                       (kept_cell_hit ? (first_run.excl_col == kept_cell_col) : (first_run.excl_col != excl));
-    row_hard = map_was_fused_r[class_spare] | (first_run.excl_state == EXCL_UNREP) |
-               (first_slot_hit & ~first_cell_any) | first_cell_match | first_col_match;
+    // A row moved off a retired fused spare follows the retire
+    if (map_was_fused_r[class_spare]) begin
+      row_hard = map_move_hard_r[class_spare];
+    end else begin
+      row_hard = (first_run.excl_state == EXCL_UNREP) | (first_slot_hit & ~first_cell_any) |
+                 first_cell_match | first_col_match;
+    end
   end
 
   // A new column is hard when the first run failed anywhere in it. A row
@@ -312,7 +331,7 @@ module cnm_ra_final
       result.spio_used = ~unrep & (excl != spio);
       result.spare_bad = ~usable;
       result.spio_bad = spio_bad_r;
-      result.hard = i_second & ~unrep & ((|cand_r) | col_cand_r | (|retire_r));
+      result.hard = i_second & ~unrep & ((|cand_r) | col_cand_r | (|retire_cand_r));
     end
 
     image = '0;
@@ -322,7 +341,7 @@ module cnm_ra_final
       image.spare[i].valid = map_valid_r[i];
       image.spare[i].row = map_valid_r[i] ? map_row_r[i] : (retire_r[i] ? ws.slot[i].row : '0);
       image.spare[i].fused = map_fused_r[i];
-      image.spare[i].cand = cand_r[i] | retire_r[i];
+      image.spare[i].cand = cand_r[i] | retire_cand_r[i];
     end
     if (excl != spio) begin
       image.col.valid = 1'b1;
@@ -375,7 +394,9 @@ module cnm_ra_final
       map_fused_r <= '0;
       map_was_fused_r <= '0;
       map_wide_r <= '0;
+      map_move_hard_r <= '0;
       retire_r <= '0;
+      retire_cand_r <= '0;
       map_error_r <= 1'b0;
       cand_r <= '0;
       col_cand_r <= 1'b0;
@@ -458,16 +479,20 @@ module cnm_ra_final
               map_row_r[i] <= ws.slot[i].row;
               retire_r[i] <= ~unrep & ws.slot[i].valid & ws.slot[i].fused & ~usable[i];
             end
+            map_move_hard_r <= '0;
+            retire_cand_r <= '0;
             map_error_r <= 1'b0;
             cand_r <= '0;
             col_cand_r <= 1'b0;
             transient_r <= 1'b0;
             spio_bad_r <= spio_seen | i_spio_seen[lane_r];
           end else if (item_valid && !unrep) begin
+            if (item_fused) retire_cand_r[SPARE_W'(step_r-1'b1)] <= item_retire_hard;
             if (free_usable != '0) begin
               map_valid_r[free_spare] <= 1'b1;
               map_fused_r[free_spare] <= 1'b0;
               map_was_fused_r[free_spare] <= item_fused;
+              map_move_hard_r[free_spare] <= item_fused & item_retire_hard;
               map_wide_r[free_spare] <= (int'(step_r) <= NUM_SPARE_ROWS) & ~item_fused;
               map_row_r[free_spare] <= item_row;
             end else begin
@@ -533,9 +558,11 @@ module cnm_ra_final
 
   // First-run allocations the kept repair lacks
   // One first-run slot is checked per class step, so a cycle holds only four
-  // row compares. A moved fused row is looked for too, and is always found.
-  // The flag has its own flop because transient_r already ends the latest
-  // path of this module.
+  // row compares. A moved fused row is looked for too, and is always found,
+  // so a fused spare that only the first run retired is caught by its slot:
+  // the kept run keeps it, and the first run's copy has it empty. The flag
+  // has its own flop because transient_r already ends the latest path of
+  // this module.
   assign first_col_lost = i_second & ~unrep & (first_run.excl_state == EXCL_SET) &
                           (first_run.excl_col != excl);
 
@@ -547,6 +574,8 @@ module cnm_ra_final
     first_row_lost = i_second & ~unrep & (first_run.excl_state != EXCL_UNREP) &
                      first_run.slot[class_spare].valid & ~first_run.slot[class_spare].fused &
                      ~first_slot_kept;
+    first_retire_lost = i_second & map_fused_r[class_spare] & ~first_run.slot[class_spare].valid &
+                        (first_run.excl_state != EXCL_UNREP);
     first_wide_lost = first_run.slot[class_spare].valid &
                       (first_run.spare_cols[class_spare] == SUM_SEVERAL) & ~first_slot_kept;
   end
@@ -556,7 +585,7 @@ module cnm_ra_final
       first_lost_r <= 1'b0;
     end else if (fstate_r == F_MAP && step_r == '0) begin
       first_lost_r <= first_col_lost;
-    end else if (fstate_r == F_CLASS && first_row_lost) begin
+    end else if (fstate_r == F_CLASS && (first_row_lost || first_retire_lost)) begin
       first_lost_r <= 1'b1;
     end
   end
