@@ -320,12 +320,16 @@ Findings
        programmed, the next power-on without BIST maps row 100 to its main
        row, which the fuses had taken out because it fails.
      - medium
-     - Open. Proposed: one rule for fused spare rows. One that fails in an
-       included column in both runs, in any cells, is retired as a candidate
-       and the spare given to its row is always a candidate. One that fails in
-       the kept run only is retired and replaced in the image as a transient,
-       with no candidate.
-     - Not yet.
+     - One rule for fused spare rows. One that the kept run retires is
+       a candidate, and so is the spare given to its row, when the first run
+       also counted it as failing in a column the kept repair includes, in
+       any cells (the first run's new column counts in every row). Otherwise
+       both are transient, with no candidate. One that only the first run
+       retired stays in use, and the array is transient.
+     - ``ra_fused_retire`` (this case, the same bit twice, the kept run
+       only, the first run only, and a column only the first run excluded)
+       and ``ra_repeat`` (random maps whose spare rows, fused ones among
+       them, fail in one run or the other). No top-level test yet.
    * - R28
      - Row 7 of array 51 is on fused spare 1 and spare 0 holds row 3. A slice
        finds spare row 1 failing and soft-repairs row 7 onto spare 2, so the

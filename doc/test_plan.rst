@@ -30,6 +30,10 @@ ra_spare_row0      Column at the spare-row limit with spare row 0 failing in it 
                    the first run, in both runs or not at all, beside a column that
                    takes the spare I/O: the lane counts main rows only, so spare
                    row 0 is flagged bad when the array is unrepairable
+ra_fused_retire    Row 100 on fused spare 0, whose row fails in both runs (the
+                   same bit or different bits), in the kept run only, in the first
+                   run only, or in a column that only the first run excluded:
+                   candidates, moved row and transient flag of each
 tb_cnm_signature   Worked LFSR and MISR example, all 18 stuck-at faults, aliasing
                    at widths 4 and 8, fuse check against a software model
 tb_cnm_fuse_ctrl   Record loading and apply rules, programming with read-back,

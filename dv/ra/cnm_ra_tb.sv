@@ -873,7 +873,9 @@ module cnm_ra_tb;
     img_entry_t img;
     bit transient;
     bit spared[int];
+    bit retire_hard[NUM_SPARE_ROWS];
     l = lane_of(id);
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) retire_hard[i] = 0;
     first = kept_map(l, 0);
     kept = kept_map(l, 1);
     runs[0] = first;
@@ -891,7 +893,8 @@ module cnm_ra_tb;
       for (int c = 0; c <= spio; c++) begin
         bit covered;
         if (!hard[c] || (c == excl && excl == spio)) continue;
-        covered = (c == excl) && (img.col.fused || img.col.cand);
+        // A fused row stays on its fused spare at a power-on without BIST
+        covered = ((c == excl) && (img.col.fused || img.col.cand)) || fused_row(fused[id], r);
         for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
           if (img.spare[i].valid && int'(img.spare[i].row) == r) begin
             covered |= img.spare[i].fused || img.spare[i].cand;
@@ -914,6 +917,33 @@ module cnm_ra_tb;
     rr_excl[1] = img.col.valid ? excl : -1;
     rr_new[1] = img.col.valid && !img.col.fused;
 
+    // A fused spare row that the kept run retires is hard when the first
+    // run counts it as failing in a column the kept repair includes: a
+    // failing cell there, or the first run's new column. The spare that
+    // takes its row follows it. One that only the first run retires is a
+    // transient.
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      word_t first_out;
+      bit first_retired;
+      if (!fused[id].row_valid[i] || fused[id].retired[i]) continue;
+      first_out = rr_fails(first, rows + i);
+      first_out[excl] = 1'b0;
+      retire_hard[i] = (first_out != '0) || (rr_new[0] && rr_excl[0] != excl);
+      first_out = first.fails[rows+i];
+      first_out[first_col] = 1'b0;
+      first_retired = first_out != '0;
+      if (img.retired[i]) begin
+        if (img.spare[i].cand != retire_hard[i]) begin
+          $display("%s id %0d: retire of fused spare %0d candidate %0d, rule gives %0d", tag, id,
+                   i, img.spare[i].cand, retire_hard[i]);
+          return 0;
+        end
+        if (!retire_hard[i]) transient = 1;
+      end else if (first_retired) begin
+        transient = 1;
+      end
+    end
+
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       int r;
       bit hard_lo;
@@ -922,11 +952,15 @@ module cnm_ra_tb;
       r = int'(img.spare[i].row);
       spared[r] = 1;
       if (!img.spare[i].cand) transient = 1;
-      // A row moved off a retired fused spare stays a candidate
+      // A row moved off a retired fused spare is a candidate with the retire
       if (fused_row(fused[id], r)) begin
-        if (!img.spare[i].cand) begin
-          $display("%s id %0d: moved fused row %0d is no candidate", tag, id, r);
-          return 0;
+        for (int f = 0; f < NUM_SPARE_ROWS; f++) begin
+          if (fused[id].row_valid[f] && !fused[id].retired[f] && fused[id].row[f] == r &&
+              img.spare[i].cand != retire_hard[f]) begin
+            $display("%s id %0d: moved fused row %0d candidate %0d, its retire %0d", tag, id, r,
+                     img.spare[i].cand, retire_hard[f]);
+            return 0;
+          end
         end
         continue;
       end
@@ -1047,6 +1081,11 @@ module cnm_ra_tb;
         for (int t = $urandom_range(1, 3); t > 0; t--) begin
           add_cell(l, $urandom_range(0, DAT_ROWS - 1), $urandom_range(0, DAT_BITS), 1);
         end
+        // Spare rows, fused ones among them, fail in one run or the other
+        if ($urandom_range(0, 2) == 0)
+          add_cell(l, DAT_ROWS + $urandom_range(0, NUM_SPARE_ROWS - 1), $urandom_range(0, DAT_BITS), 1);
+        if ($urandom_range(0, 2) == 0)
+          add_cell(l, DAT_ROWS + $urandom_range(0, NUM_SPARE_ROWS - 1), $urandom_range(0, DAT_BITS), 2);
         image[id] = fused_image(fused[id]);
         result_writes[id] = 0;
       end
@@ -1411,6 +1450,68 @@ module cnm_ra_tb;
     exchange_case(16, 31, 40, 0, "same column, different rows", 1, 0, 0);
   endtask
 
+  // Row 100 is on fused spare 0, whose row fails in one column per run.
+  // Retired in both runs, in any cells, spare 0 and the spare that takes row
+  // 100 are candidates. Retired in the kept run only, neither is, and the
+  // array is transient. Retired in the first run only, spare 0 stays in use
+  // and the array is transient. A hard cell in row 200 or a column in rows
+  // 10 to 14 brings on the retest where spare 0 alone would not.
+  task automatic fused_retire_case(string tag, int first_col, int kept_col, bit hard_row,
+                                   bit first_column, bit expect_retired, bit expect_cand,
+                                   bit expect_transient);
+    int id;
+    int l;
+    bit moved;
+    id = 9;
+    l  = lane_of(id);
+    map_clear(l, ARR_DAT);
+    fused_clear(fused[id]);
+    fused[id].row_valid[0] = 1;
+    fused[id].row[0] = 100;
+    trans_run[l] = 1;
+    if (first_col >= 0 && first_col == kept_col) add_cell(l, DAT_ROWS + 0, first_col);
+    else begin
+      if (first_col >= 0) add_cell(l, DAT_ROWS + 0, first_col, 1);
+      if (kept_col >= 0) add_cell(l, DAT_ROWS + 0, kept_col, 2);
+    end
+    if (hard_row) add_cell(l, 200, 5);
+    if (first_column) for (int r = 10; r < 15; r++) add_cell(l, r, first_col, 1);
+    one_array(id, 1, tag);
+    if (result_writes[id] < 2) fail($sformatf("%s: no retest", tag));
+    if (!check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
+    if (image[id].retired[0] != expect_retired)
+      fail($sformatf("%s: spare 0 retired %0d", tag, image[id].retired[0]));
+    moved = 0;
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (image[id].spare[i].valid && image[id].spare[i].row == 100 && !image[id].retired[i]) begin
+        moved = (i != 0);
+        if (image[id].spare[i].fused == moved) fail($sformatf("%s: row 100 fused flag", tag));
+        if (moved && image[id].spare[i].cand != expect_cand)
+          fail($sformatf("%s: row 100 on spare %0d candidate %0d", tag, i, image[id].spare[i].cand));
+      end
+    end
+    if (moved != expect_retired) fail($sformatf("%s: row 100 not on the expected spare", tag));
+    if (expect_retired && image[id].spare[0].cand != expect_cand)
+      fail($sformatf("%s: retire candidate %0d", tag, image[id].spare[0].cand));
+    if (!expect_retired && (image[id].spare[0].cand || !image[id].spare[0].fused))
+      fail($sformatf("%s: fused spare 0 not kept as it was", tag));
+    if (hard_row && !has_row_cand(image[id], 200)) fail($sformatf("%s: row 200 no candidate", tag));
+    if (results[id].hard != (expect_cand || hard_row))
+      fail($sformatf("%s: hard flag %0d", tag, results[id].hard));
+    if (results[id].transient != expect_transient)
+      fail($sformatf("%s: transient flag %0d", tag, results[id].transient));
+  endtask
+
+  task automatic directed_fused_retire();
+    fused_retire_case("fused spare, different bits in both runs", 40, 90, 0, 0, 1, 1, 0);
+    fused_retire_case("fused spare, same bit in both runs", 40, 40, 0, 0, 1, 1, 0);
+    fused_retire_case("fused spare, kept run only", -1, 90, 1, 0, 1, 0, 1);
+    fused_retire_case("fused spare, first run only", 40, -1, 0, 0, 0, 0, 1);
+    // The first run excludes column 37 and so records nothing of spare row 0
+    // in it, but its new column counts in every row
+    fused_retire_case("fused spare under the first run's column", 37, 37, 0, 1, 1, 1, 1);
+  endtask
+
   task automatic directed_fused_no_retest();
     int id;
     int l;
@@ -1580,6 +1681,7 @@ module cnm_ra_tb;
       "ra_random": random_maps(maps);
       "ra_repeat": repeat_maps(maps);
       "ra_spare_row0": directed_spare_row0_count();
+      "ra_fused_retire": directed_fused_retire();
       "ra_directed": begin
         directed_unrepairable();
         directed_spare_after_alloc();
