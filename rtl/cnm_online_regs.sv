@@ -28,6 +28,7 @@ module cnm_online_regs
   localparam int unsigned LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int unsigned LOG_CNT_W = LOG_PTR_W + 1;
   localparam int unsigned MASK_WORDS = NUM_DAT_ARRAYS / 32;
+  localparam int unsigned MASK_SEL_W = $clog2(MASK_WORDS);
 
   // Settings
   logic enable_r;
@@ -68,6 +69,18 @@ module cnm_online_regs
   logic poweron_done_q;
   logic func_en_q;
 
+  // Register words of the mask and the initialized vector. The word index is
+  // as wide as the word count, so a read stays inside the vector.
+  logic [MASK_WORDS-1:0][31:0] mask_words;
+  logic [MASK_WORDS-1:0][31:0] init_words;
+  logic [MASK_SEL_W-1:0] mask_sel;
+  logic [MASK_SEL_W-1:0] init_sel;
+
+  assign mask_words = mask_r;
+  assign init_words = init_r;
+  assign mask_sel = MASK_SEL_W'(offset - ONL_MASK0);
+  assign init_sel = MASK_SEL_W'(offset - ONL_INIT0);
+
   assign take = i_reg_req.valid && !ack_r;
   assign take_write = take && i_reg_req.write;
   assign offset = i_reg_req.addr[UNIT_REG_W-1:0];
@@ -79,7 +92,7 @@ module cnm_online_regs
     case (offset)
       ONL_CTRL: rdata[2:0] = {alg_r, enable_r};
       ONL_MASK0, ONL_MASK0 + 5'd1, ONL_MASK0 + 5'd2, ONL_MASK0 + 5'd3:
-      rdata = mask_r[32*(offset-ONL_MASK0)+:32];
+      rdata = mask_words[mask_sel];
       ONL_INTERVAL: rdata[23:0] = interval_r;
       ONL_STARVE: rdata[7:0] = starve_r;
       ONL_RETRY: rdata[3:0] = retry_r;
@@ -97,7 +110,7 @@ module cnm_online_regs
         end
       end
       ONL_INIT0, ONL_INIT0 + 5'd1, ONL_INIT0 + 5'd2, ONL_INIT0 + 5'd3:
-      rdata = init_r[32*(offset-ONL_INIT0)+:32];
+      rdata = init_words[init_sel];
       default: known = 1'b0;
     endcase
   end

@@ -106,6 +106,7 @@ module cnm_online_seq
   logic cur_pol_r;
 
   telem_t tel;
+  march_op_e [2**$bits(opi_r)-1:0] tel_ops;
   march_op_e op;
   logic compact;
   logic pin_here;
@@ -135,7 +136,13 @@ module cnm_online_seq
   assign o_rdata = rd_q;
 
   assign tel = transparent_elem(i_alg, elem_r);
-  assign op = tel.ops[opi_r];
+  // Pad the op list to every value of the index, so that no read passes its end
+  always_comb begin
+    tel_ops = '{default: OP_R0};
+    tel_ops[MAX_OPS-1:0] = tel.ops;
+  end
+
+  assign op = tel_ops[opi_r];
   assign compact = i_main_run || (addr_r == i_retest_addr);
   assign pin_here = i_pin_valid && (i_pin_addr == addr_r);
   assign last_addr = tel.down ? (addr_r == '0) : (addr_r == LAST_WORD);
