@@ -118,7 +118,6 @@ module cnm_fail_lanes
   logic [NUM_LANES-1:0][OCC_W-1:0] occ_r, occ_nxt;
   entry_t [NUM_LANES-1:0][QUEUE_DEPTH-1:0] queue_r, queue_nxt;
   logic [NUM_LANES-1:0] pushed_here_r, pushed_here_nxt;
-  fail_rpt_t [NUM_LANES-1:0] last_r, last_nxt;
   logic [NUM_LANES-1:0] excl_valid_r, excl_valid_nxt;
   logic [NUM_LANES-1:0][COL_W-1:0] excl_col_r, excl_col_nxt;
   logic [NUM_LANES-1:0] unrep_r, unrep_nxt;
@@ -242,7 +241,6 @@ module cnm_fail_lanes
       occ_nxt[l] = occ_r[l];
       queue_nxt[l] = queue_r[l];
       pushed_here_nxt[l] = rpt_read ? pushed_here_r[l] & same_addr : pushed_here_r[l];
-      last_nxt[l] = last_r[l];
       excl_valid_nxt[l] = excl_valid_r[l];
       excl_col_nxt[l] = excl_col_r[l];
       unrep_nxt[l] = unrep_r[l];
@@ -274,7 +272,7 @@ module cnm_fail_lanes
 
       excluded = single & excl_valid_r[l] & (col == excl_col_r[l]);
       kept = failing & ~unrep_r[l] & ~excluded;
-      dup = pushed_here_r[l] & same_addr & (last_r[l] == rpt);
+      dup = pushed_here_r[l] & same_addr & (queue_r[l][1].rpt == rpt);
 
       // Must-repair column: more distinct main rows in one element with a
       // single fail in the column than there are spare rows
@@ -320,23 +318,21 @@ module cnm_fail_lanes
         col_conflict_nxt[l] = 1'b0;
       end
 
-      // Queue, oldest entry at index 0
+      // Queue, oldest entry at index 0. Every push also writes entry 1, and
+      // nothing else does, so entry 1 always holds the report queued last,
+      // even once it has been popped, and the repeat filter compares with it.
       pop = grant_r[l] & ~col_pend_r[l];
       room = (occ_r[l] < OCC_W'(QUEUE_DEPTH)) | pop;
       push = kept & ~dup & ~fire & room;
       arriving[l] = (kept & ~dup) | fire;
-      // The incoming report is written to every free slot whether it is
-      // kept or not, so the pop only selects between two ready words.
-      if (pop) begin
-        queue_nxt[l][0] = (occ_r[l] == OCC_W'(QUEUE_DEPTH)) ? queue_r[l][1] : incoming;
-        queue_nxt[l][1] = incoming;
-      end else begin
-        if (occ_r[l] == '0) queue_nxt[l][0] = incoming;
-        if (occ_r[l] < OCC_W'(QUEUE_DEPTH)) queue_nxt[l][1] = incoming;
+      if (pop && occ_r[l] == OCC_W'(QUEUE_DEPTH)) begin
+        queue_nxt[l][0] = queue_r[l][1];
+      end else if (push && (pop || occ_r[l] == '0)) begin
+        queue_nxt[l][0] = incoming;
       end
       if (push) begin
+        queue_nxt[l][1] = incoming;
         pushed_here_nxt[l] = 1'b1;
-        last_nxt[l] = rpt;
       end
       occ_nxt[l] = occ_r[l] + OCC_W'(push) - OCC_W'(pop);
 
@@ -412,7 +408,6 @@ module cnm_fail_lanes
 
   always_ff @(posedge i_clk) begin
     queue_r <= queue_nxt;
-    last_r <= last_nxt;
     excl_col_r <= excl_col_nxt;
     count_col_r <= count_col_nxt;
     col_pend_col_r <= col_pend_col_nxt;
