@@ -1,10 +1,10 @@
-// March engine. A start pulse latches the session type, the element table
-// (from the ROM or the programmed registers) and the background selection, and
-// the engine then issues one test operation per cycle on a registered
-// broadcast, once per selected background in increasing code order. The table
-// rotates by one entry at every element end, so the current element is always
-// entry 0 and the next one entry 1. Reads of words not yet written in the
-// current background pass go out with compare disabled.
+// March engine. A start pulse latches the session type, the algorithm and the
+// background selection, and the engine then issues one test operation per
+// cycle on a registered broadcast, once per selected background in increasing
+// code order. The current and next elements are read by index from the ROM or
+// from the programmed table, which the registers hold still for a whole run.
+// Reads of words not yet written in the current background pass go out with
+// compare disabled.
 module cnm_march
   import cnm_pkg::*;
 (
@@ -57,38 +57,12 @@ module cnm_march
     return n;
   endfunction
 
-  // Table at start
-  march_elem_t [MAX_ELEMS-1:0] rom_elems;
-  logic [4:0] rom_num_elems;
-  march_elem_t [MAX_ELEMS-1:0] load_elems;
-  logic [4:0] load_num;
-  logic [PHYS_ADDR_W-1:0] load_last_addr;
-  logic [NUM_BG-1:0] load_bg_sel;
-
-  cnm_march_rom u_rom (
-    .i_alg       (i_alg),
-    .o_elems     (rom_elems),
-    .o_num_elems (rom_num_elems)
-  );
-
-  always_comb begin
-    logic [4:0] num;
-    num = (i_alg == ALG_TABLE) ? i_num_elems : rom_num_elems;
-    load_num = (num > 5'(MAX_ELEMS)) ? 5'(MAX_ELEMS) : num;
-    for (int unsigned e = 0; e < MAX_ELEMS; e++) begin
-      load_elems[e] = normalize((i_alg == ALG_TABLE) ? i_elems[e] : rom_elems[e]);
-    end
-    load_last_addr = PHYS_ADDR_W'(phys_rows(i_type) - 1);
-    load_bg_sel = i_bg_mask & bg_valid_mask(i_type);
-    if (load_bg_sel == '0) load_bg_sel = NUM_BG'(1);
-  end
-
   // Run state
   logic run_q;
   logic fin_q;
   logic row_fast_q;
   logic [PHYS_ADDR_W-1:0] last_addr_q;
-  march_elem_t [MAX_ELEMS-1:0] elem_q;
+  march_alg_e alg_q;
   logic [ELEM_IDX_W-1:0] elem_idx_q;
   logic [ELEM_IDX_W-1:0] elem_last_q;
   logic [PHYS_ADDR_W-1:0] addr_q;
@@ -101,6 +75,55 @@ module cnm_march
   test_op_t op_q;
   logic elem_start_q;
   logic done_q;
+
+  // Elements of the run, from the latched algorithm
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The element count of the run's ROM copy, and all but element 0 of the
+  // start copy, are not needed
+  march_elem_t [MAX_ELEMS-1:0] rom_elems;
+  logic [4:0] rom_num_elems;
+  march_elem_t [MAX_ELEMS-1:0] start_rom_elems;
+  // The pause length of the current element is taken from the next one or
+  // the start element, and of those only direction and pause length count
+  march_elem_t cur_elem;
+  march_elem_t nxt_elem;
+  march_elem_t start_elem;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [4:0] start_rom_num;
+  logic [ELEM_IDX_W-1:0] nxt_idx;
+
+  cnm_march_rom u_rom (
+    .i_alg       (alg_q),
+    .o_elems     (rom_elems),
+    .o_num_elems (rom_num_elems)
+  );
+
+  assign nxt_idx = (elem_idx_q == elem_last_q) ? '0 : elem_idx_q + ELEM_IDX_W'(1);
+  assign cur_elem = normalize((alg_q == ALG_TABLE) ? i_elems[elem_idx_q] : rom_elems[elem_idx_q]);
+  assign nxt_elem = normalize((alg_q == ALG_TABLE) ? i_elems[nxt_idx] : rom_elems[nxt_idx]);
+
+  // Values taken at start. A ROM copy of its own keeps the start inputs off
+  // the paths of a run.
+  logic [4:0] load_num;
+  logic [PHYS_ADDR_W-1:0] load_last_addr;
+  logic [NUM_BG-1:0] load_bg_sel;
+
+  cnm_march_rom u_rom_start (
+    .i_alg       (i_alg),
+    .o_elems     (start_rom_elems),
+    .o_num_elems (start_rom_num)
+  );
+
+  assign start_elem = normalize((i_alg == ALG_TABLE) ? i_elems[0] : start_rom_elems[0]);
+
+  always_comb begin
+    logic [4:0] num;
+    num = (i_alg == ALG_TABLE) ? i_num_elems : start_rom_num;
+    load_num = (num > 5'(MAX_ELEMS)) ? 5'(MAX_ELEMS) : num;
+    load_last_addr = PHYS_ADDR_W'(phys_rows(i_type) - 1);
+    load_bg_sel = i_bg_mask & bg_valid_mask(i_type);
+    if (load_bg_sel == '0) load_bg_sel = NUM_BG'(1);
+  end
 
   // Current and next element
   march_op_e [MAX_OPS-1:0] cur_ops;
@@ -117,12 +140,12 @@ module cnm_march
   logic [PHYS_ADDR_W-1:0] addr_step;
   logic [PHYS_ADDR_W-1:0] nxt_start_addr;
 
-  assign cur_ops = elem_q[0].ops;
-  assign cur_num_ops = elem_q[0].num_ops;
-  assign cur_pause = elem_q[0].pause;
-  assign cur_down = (elem_q[0].dir == DIR_DOWN);
-  assign nxt_dir = (elem_last_q == '0) ? elem_q[0].dir : elem_q[1].dir;
-  assign nxt_pause_len = (elem_last_q == '0) ? elem_q[0].pause_len : elem_q[1].pause_len;
+  assign cur_ops = cur_elem.ops;
+  assign cur_num_ops = cur_elem.num_ops;
+  assign cur_pause = cur_elem.pause;
+  assign cur_down = (cur_elem.dir == DIR_DOWN);
+  assign nxt_dir = nxt_elem.dir;
+  assign nxt_pause_len = nxt_elem.pause_len;
   assign cur_op = (op_idx_q < OP_IDX_W'(MAX_OPS)) ? cur_ops[op_idx_q] : OP_R0;
   assign op_last = (op_idx_q == cur_num_ops - 3'd1);
   assign addr_end = cur_down ? (addr_q == '0) : (addr_q == last_addr_q);
@@ -173,7 +196,7 @@ module cnm_march
       fin_q <= 1'b0;
       row_fast_q <= 1'b0;
       last_addr_q <= '0;
-      elem_q <= '0;
+      alg_q <= ALG_MATS_PLUS;
       elem_idx_q <= '0;
       elem_last_q <= '0;
       addr_q <= '0;
@@ -198,12 +221,12 @@ module cnm_march
         fin_q <= (load_num == '0);
         row_fast_q <= i_row_fast && (i_type == ARR_DAT);
         last_addr_q <= load_last_addr;
-        elem_q <= load_elems;
+        alg_q <= i_alg;
         elem_idx_q <= '0;
         elem_last_q <= ELEM_IDX_W'(load_num - 5'd1);
-        addr_q <= (load_elems[0].dir == DIR_DOWN) ? load_last_addr : '0;
+        addr_q <= (start_elem.dir == DIR_DOWN) ? load_last_addr : '0;
         op_idx_q <= '0;
-        pause_q <= load_elems[0].pause_len;
+        pause_q <= start_elem.pause_len;
         bg_q <= lowest_code(load_bg_sel);
         bg_left_q <= load_bg_sel & (load_bg_sel - NUM_BG'(1));
         written_q <= 1'b0;
@@ -232,14 +255,7 @@ module cnm_march
 
       // Element, pass and run ends
       if (elem_end) begin
-        for (int unsigned e = 0; e < MAX_ELEMS; e++) begin
-          if (e == 32'(elem_last_q) || e == MAX_ELEMS - 1) begin
-            elem_q[e] <= elem_q[0];
-          end else begin
-            elem_q[e] <= elem_q[e+1];
-          end
-        end
-        elem_idx_q <= pass_end ? '0 : elem_idx_q + ELEM_IDX_W'(1);
+        elem_idx_q <= nxt_idx;
         addr_q <= nxt_start_addr;
         op_idx_q <= '0;
         pause_q <= nxt_pause_len;

@@ -268,8 +268,9 @@ module tb_cnm_march;
     recording = 1;
     @(negedge clk);
     start = 1'b0;
-    // Registers change after start, the engine must have latched them
-    elems = {MAX_ELEMS{$urandom()}};
+    // Registers change after start, the engine must have latched them. The
+    // element table is the exception: the registers refuse ELEM writes for
+    // the whole run, and the engine reads its elements from them.
     num_elems = 5'($urandom());
     alg = march_alg_e'(3'($urandom_range(4)));
     bg_mask = NUM_BG'($urandom());
