@@ -91,8 +91,7 @@ module cnm_online_regs
     rdata = '0;
     case (offset)
       ONL_CTRL: rdata[2:0] = {alg_r, enable_r};
-      ONL_MASK0, ONL_MASK0 + 5'd1, ONL_MASK0 + 5'd2, ONL_MASK0 + 5'd3:
-      rdata = mask_words[mask_sel];
+      ONL_MASK0, ONL_MASK0 + 5'd1, ONL_MASK0 + 5'd2, ONL_MASK0 + 5'd3: rdata = mask_words[mask_sel];
       ONL_INTERVAL: rdata[23:0] = interval_r;
       ONL_STARVE: rdata[7:0] = starve_r;
       ONL_RETRY: rdata[3:0] = retry_r;
@@ -109,8 +108,7 @@ module cnm_online_regs
           rdata[ROW_W-1:0] = log_mem_r[log_rd_r].addr;
         end
       end
-      ONL_INIT0, ONL_INIT0 + 5'd1, ONL_INIT0 + 5'd2, ONL_INIT0 + 5'd3:
-      rdata = init_words[init_sel];
+      ONL_INIT0, ONL_INIT0 + 5'd1, ONL_INIT0 + 5'd2, ONL_INIT0 + 5'd3: rdata = init_words[init_sel];
       default: known = 1'b0;
     endcase
   end
