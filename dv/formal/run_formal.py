@@ -102,21 +102,25 @@ def main():
         return 1
 
     # Proofs listed as known issues still run and are reported, but a
-    # failure among them does not fail the target
+    # failure among them does not fail the target. Each runs for at most its
+    # own time limit, so that an undecided proof does not take the budget.
     known = {}
+    limits = {}
     known_path = FORMAL_DIR / "known.tsv"
     if known_path.is_file():
         for line in known_path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                name, reason = line.split("\t", 1)
+                name, limit, reason = line.split("\t", 2)
                 known[name] = reason
+                limits[name] = min(args.timeout, int(limit))
 
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     known_lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = [pool.submit(run_proof, proof, build, args.timeout) for proof in proofs]
+        jobs = [pool.submit(run_proof, proof, build, limits.get(proof.stem, args.timeout))
+                for proof in proofs]
         for proof, job in zip(proofs, jobs):
             ok, line = job.result()
             if proof.stem in known:
