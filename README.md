@@ -142,14 +142,14 @@ against the plan's budget for the field build, in um2:
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,047 | 6,801 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,218 | 7,791 + 911 = 8,702 (over) |
-| Fail lanes | 2,300 | 2,361 | 2,358 (over) |
-| Redundancy analysis | 1,100 | 885 | 869 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,805 | 1,844 (over) |
-| Online engine | 1,700 | | 1,494 |
-| Recorder | 1,300 | | 898 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
+| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,072 | 6,802 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,187 | 7,778 + 912 = 8,690 (over) |
+| Fail lanes | 2,300 | 2,110 | 2,135 |
+| Redundancy analysis | 1,100 | 893 | 892 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,496 | 1,533 |
+| Online engine | 1,700 | | 1,516 |
+| Recorder | 1,300 | | 920 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -255,12 +255,13 @@ it has ended. Writes, grants, time-outs and compare results are free.
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
-- In the field build, which meets its 5% in all, four units are over their
+- In the field build, which meets its 5% in all, two units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,801 against 6,700), the bank ports with the online state
-  (8,702 against 8,000), the fail lanes (2,358 against 2,300) and the
-  central units (1,844 against 1,700). This release made one more area
-  attempt, on the fail lanes and the analysis.
+  the entry load (6,802 against 6,700) and the bank ports with the online
+  state (8,690 against 8,000). Both had two area attempts in earlier
+  releases. The fail lanes and the central units meet their lines after this
+  release's attempt (the repeat filter reads the fail queue, and the March
+  engine reads its elements by index instead of holding a rotating copy).
 - The synthesis run notes that the field build's worst path (a data port
   request to a collar macro's chip enable, +87 ps with ideal wires) may miss
   the clock by about 33 ps once wires, clock tree and port buffers are in.
@@ -276,10 +277,6 @@ it has ended. Writes, grants, time-outs and compare results are free.
 - The analysis reads lane state straight from its register file's read
   ports and relies on the register file holding its read data while it is
   not read, as the simulation model does.
-- Review finding R27 is open: when a fused spare row fails in different
-  bits in the two runs, its replacement spare has no hard cell and is not a
-  fuse candidate, so if only the retire record is programmed, a later
-  power-on without BIST uses the failing main row.
 - `online_clean_all` (a slice on every data array) is left out of CI and
   run by `make online-all`, in the simulator only. CI runs
   `online_clean_banks`, one array per bank covering every value of way
@@ -383,6 +380,3 @@ it has ended. Writes, grants, time-outs and compare results are free.
 - The stock layout flow bars the integrated clock-gate cells. The layout
   config marks the repair registers' gate instances untouchable, and every
   one survives, but the flow never sizes them either.
-- The elaboration check warns that the online register block's mask and
-  initialized reads and the sequencer's element-table read can index past
-  the end of their arrays, where simulation gives X and a netlist any value.
