@@ -241,8 +241,10 @@ Findings
        RTL already did this (the scheduler latches the settings on
        acceptance and the register block holds the element count).
      - ``top_elem_table`` (ALGO and its element count written while BUSY,
-       the run and its retests checked against the model). No test yet
-       writes BGSEL, RANGE or BUDGET during a run that waits for a slice.
+       the run and its retests checked against the model) and
+       ``release_settings_wait`` (ALGO, BGSEL, RANGE and BUDGET written while
+       a RUN waits for a slice, sessions checked at the macros, and the next
+       RUN taking the new values).
    * - R23
      - A slice of bank 2 way 7 holds the way lock after its retries, and its
        retest finds a hard fault. A FUSE_PROG with 20 candidates reached the
@@ -276,8 +278,8 @@ Findings
        8 both appear in *w* + 2, while an error entry sets bit 9 in the cycle
        after it is written. The log and the interrupt agree, so the RTL is
        kept.
-     - Not yet. The online unit tests count the repair events but check no
-       cycle, and no top-level test times ``o_irq`` against the entry.
+     - ``release_irq_log`` (``o_irq`` timed against the ``REPAIRED``
+       entry at the top level).
    * - R25
      - Row 7 of array 51 is not on a spare, and spares 1 and 3 fail their test,
        so the collar is put back to main row 7 before ``UNREPAIRABLE``. A
@@ -291,8 +293,10 @@ Findings
        the image, as the RTL does, and the pinned word is the only word a
        RELOAD can change.
      - ``online_unit_all_spares_fail`` and ``online_bank_all_spares_fail``
-       check the put-back load and the image. No test yet runs a RELOAD
-       after an ``UNREPAIRABLE`` slice.
+       check the put-back load and the image, and
+       ``release_reload_unrepairable`` runs a RELOAD after two
+       ``UNREPAIRABLE`` slices (a row with no spare left, a failing fused
+       spare).
    * - R26
      - ONL_INTERVAL expires in cycle *t* and the engine takes array 37 (or
        skips it with ``NOT_INIT``), and a RUN is accepted in the same cycle.
@@ -329,7 +333,9 @@ Findings
      - ``ra_fused_retire`` (this case, the same bit twice, the kept run
        only, the first run only, and a column only the first run excluded)
        and ``ra_repeat`` (random maps whose spare rows, fused ones among
-       them, fail in one run or the other). No top-level test yet.
+       them, fail in one run or the other), and at the top level
+       ``release_fused_spare_retire`` (four variants in one run, then
+       FUSE_PROG and a power-on without BIST, rows read back).
    * - R28
      - Row 7 of array 51 is on fused spare 1 and spare 0 holds row 3. A slice
        finds spare row 1 failing and soft-repairs row 7 onto spare 2, so the
@@ -349,4 +355,6 @@ Findings
        and a retire then only blocks a spare that no longer holds a row.
      - ``tb_cnm_fuse_ctrl`` (reset after the row map of this case is
        sealed, power-on load checked against the testbench's model, then the
-       retire programmed and loaded again) and ``fuse_soft_repair``.
+       retire programmed and loaded again), ``fuse_soft_repair``, and at the
+       top level ``release_fuse_map_retire`` (a row map failing in both
+       slots, then FUSE_FULL between a map and its retire).
