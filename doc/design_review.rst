@@ -7,7 +7,7 @@ they could show. A second review of the plan added R12 to R17, and a review of
 the shared compare slots and gated repair registers added R18 to R20. A review
 of three later changes (failing cells in the repeat-run rule, offline commands
 during an online slice, and soft repair next to fuse programming) added R21 to
-R28. Each row gives
+R28. The proof of the online slice bound raised R29. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -346,3 +346,22 @@ Findings
      - ``tb_cnm_fuse_ctrl`` (reset after the row map of this case is
        sealed, power-on load checked against the testbench's model, then the
        retire programmed and loaded again) and ``fuse_soft_repair``.
+   * - R29
+     - ``ONL_RETRY``, ``ONL_TIMEOUT`` and ``ONL_STARVE`` act at once, also in
+       the middle of a slice, and the specification did not say what a
+       lowered limit does there. With ``ONL_RETRY`` at 4 and two aborts
+       counted, a write of 1 made the retry-bound assertion fire although the
+       engine went on correctly. A timeout lowered below the time already
+       waited and an interval lowered below the wait of the pending
+       operation fired the lock-wait and starvation assertions in the same
+       way, and the slice bound shrank under a slice already running.
+     - low
+     - The register section of the specification now states the effect of
+       each limit written during a slice, with no change of logic. The
+       assertions allow the cycle in which a lowered timeout or interval
+       takes effect, and the retry and slice bounds use the largest value of
+       each limit since the slice started.
+     - ``online_unit_mid_retry``, ``online_unit_mid_timeout`` and
+       ``online_unit_mid_starve`` (each limit lowered and raised in
+       mid-slice). The slice bound proof holds the settings fixed, so this
+       case is checked in simulation only.

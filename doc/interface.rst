@@ -1520,6 +1520,34 @@ interval, 2 run start, 3 waiting for the lock, 4 prediction pass, 5 test pass,
 6 restore, 7 signature check, 8 pinned word write-back, 9 soft repair, 10 slice
 end and 11 lock release.
 
+The three limits are not sampled at the start of a slice. A new value is in
+force from the cycle in which its write is acknowledged, also in the middle
+of a slice, and a limit lowered below what has already been counted does not
+undo anything:
+
+=============== ===============================================================
+Register        Write during a slice
+=============== ===============================================================
+``ONL_RETRY``   The running attempt goes on. The value is compared with the
+                aborts counted when the engine decides how the next attempt
+                starts, which is at a write hit in a prediction pass and at the
+                end of the restore after a write hit in a test pass. If the
+                count has reached the value, that attempt waits for the lock.
+                A raised value lets further attempts run without the lock.
+``ONL_TIMEOUT`` A request that has already waited the new value drops ``req``
+                in the cycle after the acknowledgement and logs
+                ``LOCK_TIMEOUT``. Otherwise ``req`` drops in cycle *r* + the
+                new value, as in `Way lock`_. A granted slice is not affected.
+``ONL_STARVE``  An operation that has already waited the new interval takes
+                the cycle after the acknowledgement. Otherwise it waits the
+                new interval from its first wanted cycle.
+=============== ===============================================================
+
+For example, with ``ONL_RETRY`` at 4 and two aborts counted, a write of 1
+lets the running attempt finish. If a third write hit aborts it, the next
+attempt waits for the lock. A slice therefore never sees more aborts without
+the lock than the largest ``ONL_RETRY`` written during it.
+
 Rules at the data port
 ~~~~~~~~~~~~~~~~~~~~~~
 

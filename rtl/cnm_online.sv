@@ -527,11 +527,6 @@ module cnm_online
   assign status = {2'b00, pin_valid_r, locked, in_slice, bank_r, way_r, state_r};
 
   // Assertions
-  a_retry_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
-    in_slice && !locked |-> attempts_r <= cfg.retry)
-  else $error("online: more aborted attempts than the retry limit without the lock");
-
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
     op_r.valid && !done |=> !op_r.valid || $stable(
@@ -564,6 +559,26 @@ module cnm_online
   else $error("online: a word is pinned outside a slice");
 
 `ifndef SYNTHESIS
+  // Largest limits of the slice. ONL_RETRY and ONL_TIMEOUT act at once, so
+  // the bounds take the largest value either had since the slice started.
+  logic [3:0] retry_max;
+  logic [23:0] timeout_max;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !in_slice) begin
+      retry_max <= cfg.retry;
+      timeout_max <= cfg.timeout;
+    end else begin
+      if (cfg.retry > retry_max) retry_max <= cfg.retry;
+      if (cfg.timeout > timeout_max) timeout_max <= cfg.timeout;
+    end
+  end
+
+  a_retry_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    in_slice && !locked |-> attempts_r <= retry_max)
+  else $error("online: more aborted attempts than the retry limit without the lock");
+
   // A slice ends within its retry bound. Each of the four runs of a slice is
   // aborted at most ONL_RETRY times in all before the lock, and a locked run
   // is never aborted. An attempt is at most its prediction and test passes,
@@ -577,8 +592,8 @@ module cnm_online
   longint slice_cycles;
   longint slice_bound;
 
-  assign slice_bound = (longint'(cfg.retry) + 4) * (ATTEMPT_CYCLES + RESTORE_CYCLES) +
-      2 * longint'(cfg.timeout) + REPAIR_CYCLES + 2 * OP_CYCLES;
+  assign slice_bound = (longint'(retry_max) + 4) * (ATTEMPT_CYCLES + RESTORE_CYCLES) +
+      2 * longint'(timeout_max) + REPAIR_CYCLES + 2 * OP_CYCLES;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !in_slice) begin

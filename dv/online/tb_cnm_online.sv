@@ -1786,6 +1786,207 @@ module tb_cnm_online
     registers_checked = 1'b1;
   endtask
 
+  // ---------------------------------------------------------------------
+  // Limits written during a slice, and a stop while the engine waits for
+  // the lock with a pinned word
+  // ---------------------------------------------------------------------
+
+  int unsigned abort_count;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.abort_pulse_r) abort_count++;
+  end
+
+  task automatic wait_pass();
+    wait (u_dut.state_r == ONL_PRED || u_dut.state_r == ONL_TEST);
+    repeat (8) @(posedge clk);
+  endtask
+
+  // One directed write hit on the way under test during a pass
+  task automatic hit_pass(int bank, int way);
+    int unsigned aborts_before;
+    dat_req_t req;
+    aborts_before = abort_count;
+    wait_pass();
+    req = '{
+        valid: 1'b1,
+        write: 1'b1,
+        way: WAY_W'(way),
+        addr: ROW_W'($urandom_range(DEPTH - 1)),
+        wdata: {$urandom, $urandom, $urandom, $urandom}
+    };
+    directed[bank].push_back(req);
+    wait (abort_count != aborts_before);
+  endtask
+
+  task automatic check_lock_requests(int expected, string when);
+    if (lock_requests != expected) begin
+      fail($sformatf("%0d lock requests %s, expected %0d", lock_requests, when, expected));
+    end
+  endtask
+
+  // ONL_RETRY lowered below the aborts already counted, then raised. The
+  // attempt after the next abort waits for the lock in the first slice, and
+  // in the second the lock waits for the raised count.
+  task automatic mid_retry_case();
+    int id = 32 + 3;
+    int ids[$] = '{id};
+    int bank = id / NUM_WAYS;
+    int way = id % NUM_WAYS;
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+    start_engine(ids, 2, 4, 4, 200, 100000);
+
+    hit_pass(bank, way);
+    hit_pass(bank, way);
+    wait_pass();
+    reg_write(ONL_RETRY, 1);
+    check_lock_requests(0, "after the retry limit was lowered");
+    hit_pass(bank, way);
+    wait (lock_req[bank].req);
+    if (abort_count != 3) fail($sformatf("lock requested after %0d aborts, expected 3", abort_count));
+    wait_slices(1);
+    check_aborts(3);
+    check_lock_requests(1, "in the first slice");
+
+    wait_pass();
+    reg_write(ONL_RETRY, 3);
+    hit_pass(bank, way);
+    hit_pass(bank, way);
+    wait_pass();
+    check_lock_requests(1, "after two aborts under the raised limit");
+    hit_pass(bank, way);
+    wait (lock_req[bank].req);
+    if (abort_count != 6) fail($sformatf("lock requested after %0d aborts, expected 6", abort_count));
+    wait_slices(2);
+    check_aborts(6);
+    check_lock_requests(2, "in the second slice");
+    stop_engine();
+    check_log();
+    check_memory(ids);
+  endtask
+
+  // ONL_TIMEOUT written while the engine waits for the lock: lowered below
+  // the time already waited, raised, and lowered to a value still ahead
+  task automatic mid_timeout_case();
+    int id = 32 + 6;
+    int ids[$] = '{id};
+    longint unsigned rise;
+    longint unsigned ack;
+    traffic_on[2] = 1'b1;
+    target_way[2] = 6;
+    grant_on[2] = 1'b0;
+    start_engine(ids, 2, 0, 4, 2000, 1000);
+
+    wait (lock_req[2].req);
+    rise = cyc;
+    repeat (200) @(posedge clk);
+    reg_write(ONL_TIMEOUT, 50);
+    ack = cyc;
+    wait (!lock_req[2].req);
+    if (cyc - ack > 3) begin
+      fail($sformatf("request dropped %0d cycles after the timeout was lowered", cyc - ack));
+    end
+    if (cyc - rise > 260) fail($sformatf("request held %0d cycles", cyc - rise));
+    wait_slices(1);
+
+    wait (lock_req[2].req);
+    repeat (10) @(posedge clk);
+    reg_write(ONL_TIMEOUT, 300);
+    wait_slices(2);
+
+    wait (lock_req[2].req);
+    repeat (20) @(posedge clk);
+    reg_write(ONL_TIMEOUT, 120);
+    wait_slices(3);
+
+    if (req_cycles.size() != 3 || req_cycles[1] != 300 || req_cycles[2] != 120) begin
+      fail($sformatf("lock request lengths %p, expected 300 and 120 after the first", req_cycles));
+    end
+    grant_on[2] = 1'b1;
+    stop_engine();
+    repeat (3) expect_log(LOG_LOCK_TIMEOUT, id, 0);
+    check_log();
+    check_memory(ids);
+  endtask
+
+  // ONL_STARVE lowered and raised in mid-slice under reads in every cycle,
+  // so the engine gets only stolen cycles. Each operation must wait the
+  // interval in force while it waits.
+  longint unsigned op_start;
+  longint unsigned op_starts[$];
+  longint unsigned op_ends[$];
+  bit op_active;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd.op_valid && cmd.bank == 2) begin
+      if (!op_active) op_start = cyc;
+      op_active = 1'b1;
+      if (port_rsp[2].done) begin
+        op_starts.push_back(op_start);
+        op_ends.push_back(cyc);
+        op_active = 1'b0;
+      end
+    end else begin
+      op_active = 1'b0;
+    end
+  end
+
+  task automatic check_op_waits(string phase, longint unsigned from, longint unsigned upto,
+                                int low, int high);
+    int count;
+    longint unsigned wait_cycles;
+    count = 0;
+    foreach (op_starts[i]) begin
+      if (op_starts[i] < from || op_starts[i] > upto) continue;
+      wait_cycles = op_ends[i] - op_starts[i];
+      count++;
+      if (wait_cycles < low || wait_cycles > high) begin
+        fail($sformatf("%s: operation at %0d took %0d cycles, expected %0d to %0d", phase,
+                       op_starts[i], wait_cycles, low, high));
+      end
+    end
+    if (count < 10) fail($sformatf("%s: only %0d operations", phase, count));
+  endtask
+
+  task automatic mid_starve_case();
+    int id = 32 + 4;
+    int ids[$] = '{id};
+    longint unsigned lowered;
+    longint unsigned raised;
+    longint unsigned last_start;
+    longint unsigned last_end;
+    pct_read = 100;
+    traffic_on[2] = 1'b1;
+    target_way[2] = 4;
+    start_engine(ids, 2, 3, 40, 100000, 1000);
+
+    wait (op_ends.size() == 20);
+    repeat (15) @(posedge clk);
+    reg_write(ONL_STARVE, 4);
+    lowered = cyc;
+    wait (op_ends.size() == 80);
+    reg_write(ONL_STARVE, 30);
+    raised = cyc;
+    wait (op_ends.size() == 110);
+    stop_engine();
+    traffic_on[2] = 1'b0;
+
+    check_op_waits("interval 40", 0, lowered - 50, 40, 43);
+    check_op_waits("lowered to 4", lowered + 2, raised - 10, 4, 7);
+    check_op_waits("raised to 30", raised + 2, op_starts[op_starts.size()-1], 30, 33);
+
+    // The operation waiting when the interval was lowered goes at once
+    foreach (op_starts[i]) begin
+      if (op_starts[i] < lowered && op_ends[i] >= lowered && op_ends[i] > lowered + 3) begin
+        fail($sformatf("operation waiting since %0d ended %0d cycles after the interval was lowered",
+                       op_starts[i], op_ends[i] - lowered));
+      end
+    end
+    check_log();
+    check_memory(ids);
+  endtask
+
   initial begin
     int ids[$];
     logic [31:0] word;
@@ -1847,6 +2048,9 @@ module tb_cnm_online
       "offline_lock": offline_case(OFF_LOCK);
       "offline_accept": offline_accept_case();
       "regs": regs_case();
+      "mid_retry": mid_retry_case();
+      "mid_timeout": mid_timeout_case();
+      "mid_starve": mid_starve_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
         $finish;
