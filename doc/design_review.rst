@@ -7,7 +7,7 @@ they could show. A second review of the plan added R12 to R17, and a review of
 the shared compare slots and gated repair registers added R18 to R20. A review
 of three later changes (failing cells in the repeat-run rule, offline commands
 during an online slice, and soft repair next to fuse programming) added R21 to
-R28. The proof of the online slice bound raised R29. Each row gives
+R28. The proof of the online slice bound raised R29 and R30. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -365,3 +365,19 @@ Findings
        ``online_unit_mid_starve`` (each limit lowered and raised in
        mid-slice). The slice bound proof holds the settings fixed, so this
        case is checked in simulation only.
+   * - R30
+     - A RELOAD accepted while the engine waits for the way lock before an
+       attempt, with a word pinned by a failed read-back. The engine left the
+       wait at once but kept ``req`` high through the slice end and the
+       pinned write-back until the release, while the specification says the
+       request is withdrawn at once. Under reads in every cycle the write-back
+       waits a whole starvation interval, so ``req`` stayed up past
+       ``ONL_TIMEOUT`` and the lock-wait assertion fired. A controller could
+       also grant the way during the write-back.
+     - medium
+     - The engine now releases the lock request in the cycle it abandons the
+       wait, and assertion ``a_lock_req_waits`` checks that a request
+       without the grant is held only while the engine waits for the lock.
+     - ``online_unit_offline_lock_pin`` (``req`` must fall in the cycle
+       after the stop, the pinned word written back, no log entry) and
+       ``online_unit_offline_lock``.

@@ -217,7 +217,8 @@ module cnm_online
       .i_bank    (bank_r),
       .i_way     (way_r),
       .i_wait    (state_r == ONL_LOCK && !lock_abandon),
-      .i_release (state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop)),
+      .i_release (state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop) ||
+                  (state_r == ONL_LOCK && lock_abandon)),
       .i_timeout (cfg.timeout),
       .o_req     (lock_req),
       .o_locked  (locked),
@@ -527,6 +528,11 @@ module cnm_online
   assign status = {2'b00, pin_valid_r, locked, in_slice, bank_r, way_r, state_r};
 
   // Assertions
+  a_lock_req_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    lock_req && !locked |-> state_r == ONL_LOCK)
+  else $error("online: lock request held outside the wait for the lock");
+
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
     op_r.valid && !done |=> !op_r.valid || $stable(

@@ -1987,6 +1987,61 @@ module tb_cnm_online
     check_memory(ids);
   endtask
 
+  // RELOAD accepted while the engine waits for the lock with a pinned word.
+  // The request must fall at once, not after the write-back of the word.
+  // The request is sampled with the stop, so one cycle of overlap is the
+  // register delay of the engine.
+  int unsigned req_under_stop;
+
+  always @(posedge clk) begin
+    if (rst_n && onl_stop && lock_req[1].req) req_under_stop++;
+  end
+
+  task automatic offline_lock_pin_case();
+    int id = 16 + 5;
+    int ids[$] = '{id};
+    int bank = 1;
+    int way = 5;
+    int unsigned stop_cycles;
+    logic [31:0] word;
+    logic [DAT_BITS-1:0] data;
+    data = shadow[key_of(bank, way, 7)];
+    add_fault(F_STUCK, bank, way, 7, 17, data[17]);
+    grant_on[bank] = 1'b0;
+    traffic_on[bank] = 1'b1;
+    target_way[bank] = way;
+    start_engine(ids, 2, 1, 255, 3000, 60);
+
+    wait (u_dut.pin_valid_r && u_dut.run_r != 2'd0 && u_dut.run_r != 2'd1);
+    hit_pass(bank, way);
+    wait (lock_req[bank].req);
+    if (!u_dut.pin_valid_r) fail("no pinned word while the engine waits for the lock");
+    repeat (20) @(posedge clk);
+
+    // Reads in every cycle stretch the write-back of the pinned word to the
+    // starvation interval, well past the lock timeout
+    pct_read = 100;
+    offline_command(1'b1, bank, stop_cycles);
+    pct_read = 35;
+    $display("slice ended %0d cycles after the command", stop_cycles);
+    if (req_under_stop > 1) begin
+      fail($sformatf("lock request high for %0d cycles of the stop", req_under_stop));
+    end
+    check_log();
+    reg_read(ONL_SLICES, word);
+    if (word[15:0] != 1) fail($sformatf("%0d slices ended, expected 1", word[15:0]));
+    check_aborts(1);
+    check_memory(ids);
+
+    traffic_on[bank] = 1'b0;
+    grant_on[bank] = 1'b1;
+    repeat (4) @(posedge clk);
+    func_en <= 1'b1;
+    repeat (4) @(posedge clk);
+    stop_engine();
+    check_memory(ids);
+  endtask
+
   initial begin
     int ids[$];
     logic [31:0] word;
@@ -2051,6 +2106,7 @@ module tb_cnm_online
       "mid_retry": mid_retry_case();
       "mid_timeout": mid_timeout_case();
       "mid_starve": mid_starve_case();
+      "offline_lock_pin": offline_lock_pin_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
         $finish;
