@@ -138,6 +138,7 @@ module cnm_online
   logic main_run;
   logic retry_locked;
   logic lock_abandon;
+  logic lock_release;
 
   assign rsp = i_rsp[bank_r];
   assign done = op_r.valid && rsp.done;
@@ -148,6 +149,8 @@ module cnm_online
 
   // A stop withdraws a lock request unless a soft repair waits for the lock
   assign lock_abandon = i_stop && (lock_return_r != ONL_REPAIR);
+  assign lock_release = state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop) ||
+      (state_r == ONL_LOCK && lock_abandon);
 
   // March sequencing of the passes and the restore
   logic seq_pcmd_set;
@@ -217,8 +220,7 @@ module cnm_online
       .i_bank    (bank_r),
       .i_way     (way_r),
       .i_wait    (state_r == ONL_LOCK && !lock_abandon),
-      .i_release (state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop) ||
-                  (state_r == ONL_LOCK && lock_abandon)),
+      .i_release (lock_release),
       .i_timeout (cfg.timeout),
       .o_req     (lock_req),
       .o_locked  (locked),
@@ -567,12 +569,12 @@ module cnm_online
 `ifndef SYNTHESIS
   // Largest limits of the slice. ONL_RETRY and ONL_TIMEOUT act at once, so
   // the bounds take the largest value either had since the slice started.
-  logic [3:0] retry_max;
+  logic [ 3:0] retry_max;
   logic [23:0] timeout_max;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !in_slice) begin
-      retry_max <= cfg.retry;
+      retry_max   <= cfg.retry;
       timeout_max <= cfg.timeout;
     end else begin
       if (cfg.retry > retry_max) retry_max <= cfg.retry;

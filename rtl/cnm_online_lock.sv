@@ -93,11 +93,13 @@ module cnm_online_lock
   end
 
 `ifndef SYNTHESIS
-  // Assertions. A timeout lowered below the time already waited ends the
-  // wait in the cycle after the write, so that cycle is allowed past it.
+  // Assertions. A timeout lowered below the time already waited drops the
+  // request one cycle later, so the count may pass it in the cycle of the change.
   a_lock_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
-    req_r && !locked_r |-> cnt_r < i_timeout || $changed(i_timeout))
+    req_r && !locked_r |-> cnt_r < i_timeout || $changed(
+      i_timeout
+  ))
   else $error("online: lock request held past the timeout");
 
   a_lock_quiet :

@@ -264,12 +264,16 @@ module cnm_online_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_ready && !o_dat_ready |-> steal_r)
   else $error("online port %0d: ready low outside a stolen cycle", BANK);
 
-  // An interval lowered below the wait already counted steals the cycle
-  // after next, so the two cycles after the change are allowed past it.
+  // An interval lowered below the wait already counted steals the next
+  // cycle, so the wait may stand above it in the cycle of the change and one more.
   a_engine_waits_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     eng_pending && i_bp_ready && i_cmd.starve != 0 |->
-      wait_r <= i_cmd.starve || $changed(i_cmd.starve) || $past($changed(i_cmd.starve)))
+      wait_r <= i_cmd.starve || $changed(
+      i_cmd.starve
+  ) || $past(
+      $changed(i_cmd.starve)
+  ))
   else $error("online port %0d: engine operation starved past the interval", BANK);
 
   a_one_request :

@@ -1844,7 +1844,8 @@ module tb_cnm_online
     check_lock_requests(0, "after the retry limit was lowered");
     hit_pass(bank, way);
     wait (lock_req[bank].req);
-    if (abort_count != 3) fail($sformatf("lock requested after %0d aborts, expected 3", abort_count));
+    if (abort_count != 3)
+      fail($sformatf("lock requested after %0d aborts, expected 3", abort_count));
     wait_slices(1);
     check_aborts(3);
     check_lock_requests(1, "in the first slice");
@@ -1857,7 +1858,8 @@ module tb_cnm_online
     check_lock_requests(1, "after two aborts under the raised limit");
     hit_pass(bank, way);
     wait (lock_req[bank].req);
-    if (abort_count != 6) fail($sformatf("lock requested after %0d aborts, expected 6", abort_count));
+    if (abort_count != 6)
+      fail($sformatf("lock requested after %0d aborts, expected 6", abort_count));
     wait_slices(2);
     check_aborts(6);
     check_lock_requests(2, "in the second slice");
@@ -1875,7 +1877,7 @@ module tb_cnm_online
     longint unsigned ack;
     traffic_on[2] = 1'b1;
     target_way[2] = 6;
-    grant_on[2] = 1'b0;
+    grant_on[2]   = 1'b0;
     start_engine(ids, 2, 0, 4, 2000, 1000);
 
     wait (lock_req[2].req);
@@ -1932,8 +1934,8 @@ module tb_cnm_online
     end
   end
 
-  task automatic check_op_waits(string phase, longint unsigned from, longint unsigned upto,
-                                int low, int high);
+  task automatic check_op_waits(string phase, longint unsigned from, longint unsigned upto, int low,
+                                int high);
     int count;
     longint unsigned wait_cycles;
     count = 0;
@@ -1942,8 +1944,14 @@ module tb_cnm_online
       wait_cycles = op_ends[i] - op_starts[i];
       count++;
       if (wait_cycles < low || wait_cycles > high) begin
-        fail($sformatf("%s: operation at %0d took %0d cycles, expected %0d to %0d", phase,
-                       op_starts[i], wait_cycles, low, high));
+        fail($sformatf(
+             "%s: operation at %0d took %0d cycles, expected %0d to %0d",
+             phase,
+             op_starts[i],
+             wait_cycles,
+             low,
+             high
+             ));
       end
     end
     if (count < 10) fail($sformatf("%s: only %0d operations", phase, count));
@@ -1979,8 +1987,11 @@ module tb_cnm_online
     // The operation waiting when the interval was lowered goes at once
     foreach (op_starts[i]) begin
       if (op_starts[i] < lowered && op_ends[i] >= lowered && op_ends[i] > lowered + 3) begin
-        fail($sformatf("operation waiting since %0d ended %0d cycles after the interval was lowered",
-                       op_starts[i], op_ends[i] - lowered));
+        fail($sformatf(
+             "operation waiting since %0d ended %0d cycles after the interval was lowered",
+             op_starts[i],
+             op_ends[i] - lowered
+             ));
       end
     end
     check_log();
@@ -2007,7 +2018,7 @@ module tb_cnm_online
     logic [DAT_BITS-1:0] data;
     data = shadow[key_of(bank, way, 7)];
     add_fault(F_STUCK, bank, way, 7, 17, data[17]);
-    grant_on[bank] = 1'b0;
+    grant_on[bank]   = 1'b0;
     traffic_on[bank] = 1'b1;
     target_way[bank] = way;
     start_engine(ids, 2, 1, 255, 3000, 60);
@@ -2034,7 +2045,7 @@ module tb_cnm_online
     check_memory(ids);
 
     traffic_on[bank] = 1'b0;
-    grant_on[bank] = 1'b1;
+    grant_on[bank]   = 1'b1;
     repeat (4) @(posedge clk);
     func_en <= 1'b1;
     repeat (4) @(posedge clk);
