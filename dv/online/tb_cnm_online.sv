@@ -1945,7 +1945,7 @@ module tb_cnm_online
       wait_slices(3);
 
       if (req_cycles.size() != 3 || req_cycles[1] != 300 || req_cycles[2] != 120) begin
-        fail($sformatf("lock request lengths %p, expected 300 and 120 after the first", req_cycles));
+        fail($sformatf("lock request lengths %p, expected 300 and 120", req_cycles));
       end
       grant_on[2] = 1'b1;
       stop_engine();
@@ -1958,7 +1958,7 @@ module tb_cnm_online
     // so the engine gets only stolen cycles. Each operation must wait the
     // interval in force while it waits.
     static task check_op_waits(string phase, longint unsigned from, longint unsigned upto, int low,
-                                  int high);
+                               int high);
       int count;
       longint unsigned wait_cycles;
       count = 0;
