@@ -273,7 +273,7 @@ gls: gls-factory gls-field
 gls-factory:
 	$(MAKE) --no-print-directory synth BUILD=factory SYNTH_THREADS=$(PNR_THREADS)
 	@mkdir -p $(PNR_DIR)/gls
-	@if $(call GLS_CMD,dv/gls/factory.f,$(BUILD_DIR)/synth/netlist.v,tb_top,+TEST=top_main_short +SHORT +SEED=1,$(PNR_DIR)/gls/factory.log) \
+	@if $(call GLS_CMD,dv/gls/factory.f,$(BUILD_DIR)/synth/netlist.v,tb_factory,+TEST=top_main_short +SHORT +SEED=1,$(PNR_DIR)/gls/factory.log) \
 	  && grep -q '^PASS top_main_short' $(PNR_DIR)/gls/factory.log; then \
 	  echo "PASS gate-level factory top_main_short"; \
 	else \

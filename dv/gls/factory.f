@@ -7,4 +7,7 @@ dv/ref/cnm_ref_pkg.sv
 dv/bfm/cnm_cache_bfm.sv
 dv/gls/cnm_gls_known.sv
 dv/gls/bind_factory.sv
-dv/top/tb_top.sv
++incdir+dv/top
++define+CNM_NETLIST
+dv/top/cnm_factory_harness.sv
+dv/top/tb_factory.sv

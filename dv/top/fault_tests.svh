@@ -1,23 +1,9 @@
-`timescale 1ns / 1ps
-// ROM algorithms against the fault classes they must detect, on every array type
-module tb_faults;
+// ROM algorithms of the factory build against the fault classes they must detect
+class fault_tests;
 
-  import cnm_pkg::*;
-  import cnm_fault_pkg::*;
-  import cnm_march_sim_pkg::*;
-
-  // Test name for the result line, from +name=
-  string test_name = "tb_faults";
-
-  initial begin
-    void'($value$plusargs("name=%s", test_name));
-  end
-
-  localparam realtime CLK_PERIOD = 2.5ns;
   localparam int unsigned RESET_CYCLES = 16;
   localparam longint unsigned POWERON_TIMEOUT = 600_000;
   localparam longint unsigned RUN_TIMEOUT = 400_000;
-  localparam longint unsigned WATCHDOG_CYCLES = 6_000_000;
 
   // Arrays under test: data arrays of bank 7, every tag and snoop-filter
   // array. The retention arrays sit at the low end so that a short range
@@ -31,110 +17,8 @@ module tb_faults;
   // Results are read for the faulty arrays and these fault-free ones
   localparam int unsigned CONTROL_IDS[3] = '{147, 159, 175};
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       tck;
-  logic                       trst_n;
-  logic                       tms;
-  logic                       tdi;
-  logic                       tdo;
-  logic                       tdo_oe;
-  logic                       bist_on_reset;
-  logic                       func_ready;
-
-  dat_req_t   [NUM_BANKS-1:0] dat_req;
-  logic       [NUM_BANKS-1:0] dat_ready;
-  dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
-  tag_req_t   [NUM_BANKS-1:0] tag_req;
-  logic       [NUM_BANKS-1:0] tag_ready;
-  tag_rdata_t [NUM_BANKS-1:0] tag_rdata;
-  sf_req_t    [NUM_BANKS-1:0] sf_req;
-  logic       [NUM_BANKS-1:0] sf_ready;
-  sf_rdata_t  [NUM_BANKS-1:0] sf_rdata;
-
-  efuse_req_t                 efuse_req;
-  efuse_rsp_t                 efuse_rsp;
-
-  cnm_mbist_factory u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_tck          (tck),
-      .i_trst_n       (trst_n),
-      .i_tms          (tms),
-      .i_tdi          (tdi),
-      .o_tdo          (tdo),
-      .o_tdo_oe       (tdo_oe),
-      .i_bist_on_reset(bist_on_reset),
-      .o_func_ready   (func_ready),
-      .i_dat_req      (dat_req),
-      .o_dat_ready    (dat_ready),
-      .o_dat_rdata    (dat_rdata),
-      .i_tag_req      (tag_req),
-      .o_tag_ready    (tag_ready),
-      .o_tag_rdata    (tag_rdata),
-      .i_sf_req       (sf_req),
-      .o_sf_ready     (sf_ready),
-      .o_sf_rdata     (sf_rdata),
-      .o_efuse        (efuse_req),
-      .i_efuse        (efuse_rsp)
-  );
-
-  cnm_tap_bfm u_tap (
-      .o_tck   (tck),
-      .o_trst_n(trst_n),
-      .o_tms   (tms),
-      .o_tdi   (tdi),
-      .i_tdo   (tdo),
-      .i_tdo_oe(tdo_oe)
-  );
-
-  cnm_efuse_model u_efuse (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_req  (efuse_req),
-      .o_rsp  (efuse_rsp)
-  );
-
-  // The ports stay idle; the BFM checks that none is ready in reset
-  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] write_busy;
-
-  cnm_cache_bfm u_bfm (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .o_dat_req   (dat_req),
-      .i_dat_ready (dat_ready),
-      .i_dat_rdata (dat_rdata),
-      .o_tag_req   (tag_req),
-      .i_tag_ready (tag_ready),
-      .i_tag_rdata (tag_rdata),
-      .o_sf_req    (sf_req),
-      .i_sf_ready  (sf_ready),
-      .i_sf_rdata  (sf_rdata),
-      .i_write_hold('0),
-      .o_write_busy(write_busy)
-  );
-
-  // Clock and watchdog
-  longint unsigned cycle;
-  int unsigned errors;
-
-  initial clk = 1'b0;
-  always #(CLK_PERIOD / 2) clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
-      $error("watchdog");
-      $finish;
-    end
-  end
-
-  // Errors are counted and reported at the end, because some simulators
-  // stop at the first $error
-  function automatic void fail(input string what);
-    errors++;
-    if (errors <= 40) $display("ERROR cycle %0d: %s", cycle, what);
+  static function void fail(input string msg);
+    u_h.fail(msg);
   endfunction
 
   // Fault cases, one per array. Level is the first ROM algorithm whose
@@ -165,10 +49,10 @@ module tb_faults;
 
   localparam int unsigned LEVEL_RETENTION = 4;
 
-  int unsigned level_of[int unsigned];
-  case_e case_of[int unsigned];
+  static int unsigned level_of[int unsigned];
+  static case_e case_of[int unsigned];
 
-  function automatic int unsigned case_level(input case_e c);
+  static function int unsigned case_level(input case_e c);
     case (c)
       C_SA0, C_SA1, C_AF_MAP, C_AF_MULTI: return 0;
       C_TF_UP, C_TF_DOWN, C_CFIN_UP, C_CFIN_DOWN: return 1;
@@ -180,46 +64,46 @@ module tb_faults;
 
   // Coordinates spread over the macros of an array: spare rows, the spare
   // I/O, both data halves
-  function automatic void place(input int unsigned id, input case_e c);
+  static function void place(input int unsigned id, input case_e c);
     arr_type_e kind = array_type(ARRAY_ID_W'(id));
     int unsigned n = phys_rows(kind);
     int unsigned w = phys_bits(kind);
     bit data = (kind == ARR_DAT);
     int unsigned upper = data ? 300 : 100;
-    fault_t first;
-    fault_t second;
+    cnm_fault_pkg::fault_t first;
+    cnm_fault_pkg::fault_t second;
     bit ok;
     case (c)
-      C_SA0: ok = add_stuck_at(id, n - 2, w - 1, 1'b0);
-      C_SA1: ok = add_stuck_at(id, upper, 5, 1'b1);
-      C_AF_MAP: ok = add_af_map(id, 77, n - 1);
-      C_AF_MULTI: ok = add_af_multi(id, n - 3, 20);
-      C_TF_UP: ok = add_transition(id, data ? 200 : 60, w - 1, 1'b1);
-      C_TF_DOWN: ok = add_transition(id, n - 3, data ? 64 : 30, 1'b0);
-      C_CFIN_UP: ok = add_cf_inv(id, 10, 3, 1'b1, n - 1, w - 1);
-      C_CFIN_DOWN: ok = add_cf_inv(id, n - 2, 0, 1'b0, data ? 260 : 70, data ? 100 : 50);
-      C_CFID_UP0: ok = add_cf_id(id, 30, 1, 1'b1, data ? 350 : 90, 2, 1'b0);
-      C_CFID_UP1: ok = add_cf_id(id, n - 1, 7, 1'b1, 45, 7, 1'b1);
-      C_CFID_DOWN0: ok = add_cf_id(id, 5, w - 1, 1'b0, n - 4, 9, 1'b0);
-      C_CFID_DOWN1: ok = add_cf_id(id, data ? 400 : 110, 11, 1'b0, 12, 12, 1'b1);
-      C_CFST_00: ok = add_cf_st(id, 60, 4, 1'b0, 61, 4, 1'b0);
-      C_CFST_01: ok = add_cf_st(id, n - 1, 0, 1'b0, 3, 0, 1'b1);
-      C_CFST_10: ok = add_cf_st(id, 50, w - 1, 1'b1, n - 3, w - 1, 1'b0);
-      C_CFST_11: ok = add_cf_st(id, data ? 250 : 120, 8, 1'b1, 6, 8, 1'b1);
+      C_SA0: ok = cnm_fault_pkg::add_stuck_at(id, n - 2, w - 1, 1'b0);
+      C_SA1: ok = cnm_fault_pkg::add_stuck_at(id, upper, 5, 1'b1);
+      C_AF_MAP: ok = cnm_fault_pkg::add_af_map(id, 77, n - 1);
+      C_AF_MULTI: ok = cnm_fault_pkg::add_af_multi(id, n - 3, 20);
+      C_TF_UP: ok = cnm_fault_pkg::add_transition(id, data ? 200 : 60, w - 1, 1'b1);
+      C_TF_DOWN: ok = cnm_fault_pkg::add_transition(id, n - 3, data ? 64 : 30, 1'b0);
+      C_CFIN_UP: ok = cnm_fault_pkg::add_cf_inv(id, 10, 3, 1'b1, n - 1, w - 1);
+      C_CFIN_DOWN: ok = cnm_fault_pkg::add_cf_inv(id, n - 2, 0, 1'b0, data ? 260 : 70, data ? 100 : 50);
+      C_CFID_UP0: ok = cnm_fault_pkg::add_cf_id(id, 30, 1, 1'b1, data ? 350 : 90, 2, 1'b0);
+      C_CFID_UP1: ok = cnm_fault_pkg::add_cf_id(id, n - 1, 7, 1'b1, 45, 7, 1'b1);
+      C_CFID_DOWN0: ok = cnm_fault_pkg::add_cf_id(id, 5, w - 1, 1'b0, n - 4, 9, 1'b0);
+      C_CFID_DOWN1: ok = cnm_fault_pkg::add_cf_id(id, data ? 400 : 110, 11, 1'b0, 12, 12, 1'b1);
+      C_CFST_00: ok = cnm_fault_pkg::add_cf_st(id, 60, 4, 1'b0, 61, 4, 1'b0);
+      C_CFST_01: ok = cnm_fault_pkg::add_cf_st(id, n - 1, 0, 1'b0, 3, 0, 1'b1);
+      C_CFST_10: ok = cnm_fault_pkg::add_cf_st(id, 50, w - 1, 1'b1, n - 3, w - 1, 1'b0);
+      C_CFST_11: ok = cnm_fault_pkg::add_cf_st(id, data ? 250 : 120, 8, 1'b1, 6, 8, 1'b1);
       C_LINKED: begin
-        first = coupling(FLT_CF_ID, 20, 0, 1'b1, upper, 0, 1'b1);
-        second = coupling(FLT_CF_ID, 21, 0, 1'b1, upper, 0, 1'b0);
-        ok = add_linked(id, first, second);
+        first = cnm_fault_pkg::coupling(cnm_fault_pkg::FLT_CF_ID, 20, 0, 1'b1, upper, 0, 1'b1);
+        second = cnm_fault_pkg::coupling(cnm_fault_pkg::FLT_CF_ID, 21, 0, 1'b1, upper, 0, 1'b0);
+        ok = cnm_fault_pkg::add_linked(id, first, second);
       end
-      C_DRF0: ok = add_retention(id, data ? 150 : 70, data ? 33 : 20, 1'b0, data ? 5000 : 2000);
-      default: ok = add_retention(id, data ? 150 : 70, data ? 33 : 20, 1'b1, data ? 5000 : 2000);
+      C_DRF0: ok = cnm_fault_pkg::add_retention(id, data ? 150 : 70, data ? 33 : 20, 1'b0, data ? 5000 : 2000);
+      default: ok = cnm_fault_pkg::add_retention(id, data ? 150 : 70, data ? 33 : 20, 1'b1, data ? 5000 : 2000);
     endcase
     if (!ok) fail($sformatf("array %0d could not take case %s", id, c.name()));
     level_of[id] = case_level(c);
     case_of[id]  = c;
   endfunction
 
-  function automatic void place_all();
+  static function void place_all();
     case_e data_cases[$] = '{
         C_SA0,
         C_SA1,
@@ -255,7 +139,7 @@ module tb_faults;
         C_CFST_11,
         C_LINKED
     };
-    clear_all_faults();
+    cnm_fault_pkg::clear_all_faults();
     foreach (data_cases[i]) place(FIRST_ID + i, data_cases[i]);
     place(TAG_ID_BASE, C_DRF1);
     place(TAG_ID_BASE + 1, C_DRF0);
@@ -266,38 +150,38 @@ module tb_faults;
   // Every faulty array back to all zeros, with its retention counts
   // restarted, so that each run starts from the state the prediction
   // assumes
-  function automatic void zero_faulty_arrays();
-    commit();
+  static function void zero_faulty_arrays();
+    cnm_fault_pkg::commit();
     for (int unsigned id = 0; id < NUM_ARRAYS; id++) begin
-      if (faults[id].size() == 0) continue;
-      foreach (cells[id][r]) cells[id][r] = '0;
-      restamp(faults[id], last_cycle);
+      if (cnm_fault_pkg::faults[id].size() == 0) continue;
+      foreach (cnm_fault_pkg::cells[id][r]) cnm_fault_pkg::cells[id][r] = '0;
+      cnm_fault_pkg::restamp(cnm_fault_pkg::faults[id], cnm_fault_pkg::last_cycle);
     end
   endfunction
 
   // Prediction: the run and, when it fails, the retest run from where the
   // first left the array. The kept result is the retest's.
-  function automatic bit predict_fail(input int unsigned id, input table_t elems);
+  static function bit predict_fail(input int unsigned id, input cnm_march_sim_pkg::table_t elems);
     arr_type_e kind = array_type(ARRAY_ID_W'(id));
-    word_t mem[];
-    fault_q_t flist;
-    cell_t fails[$];
+    cnm_fault_pkg::word_t mem[];
+    cnm_fault_pkg::fault_q_t flist;
+    cnm_march_sim_pkg::cell_t fails[$];
     longint unsigned model_cycle = 0;
     bit failed;
-    if (faults[id].size() == 0) return 1'b0;
+    if (cnm_fault_pkg::faults[id].size() == 0) return 1'b0;
     mem = new[phys_rows(kind)];
     foreach (mem[r]) mem[r] = '0;
-    flist = get_faults(id);
-    restamp(flist, 0);
-    failed = run_table(mem, flist, elems, kind, '0, 1'b0, model_cycle, fails) != 0;
-    if (failed) failed = run_table(mem, flist, elems, kind, '0, 1'b0, model_cycle, fails) != 0;
+    flist = cnm_fault_pkg::get_faults(id);
+    cnm_fault_pkg::restamp(flist, 0);
+    failed = cnm_march_sim_pkg::run_table(mem, flist, elems, kind, '0, 1'b0, model_cycle, fails) != 0;
+    if (failed) failed = cnm_march_sim_pkg::run_table(mem, flist, elems, kind, '0, 1'b0, model_cycle, fails) != 0;
     return failed;
   endfunction
 
   // Register access through the TAP, pipelined: each scan carries the next
   // request and collects the previous one's result
-  task automatic reg_stream(input bit writes[$], input logic [REG_ADDR_W-1:0] addrs[$],
-                            input logic [31:0] wdata[$], output logic [31:0] rdata[$]);
+  static task reg_stream(input bit writes[$], input logic [REG_ADDR_W-1:0] addrs[$],
+                         input logic [31:0] wdata[$], output logic [31:0] rdata[$]);
     logic [TAP_STATUS_W-1:0] status;
     logic [31:0] captured;
     int issued;
@@ -305,13 +189,10 @@ module tb_faults;
     issued = -1;
     next   = 0;
     rdata.delete();
-    u_tap.select_ir(IR_REGACC);
     foreach (addrs[i]) rdata.push_back('0);
     while (next <= addrs.size()) begin
-      if (next < addrs.size())
-        u_tap.regacc_scan(writes[next], addrs[next], wdata[next], status, captured);
-      else u_tap.regacc_scan(1'b0, REG_ID, '0, status, captured);
-      u_tap.idle(u_tap.IDLE_TCKS);
+      if (next < addrs.size()) u_h.tap_scan(writes[next], addrs[next], wdata[next], status, captured);
+      else u_h.tap_scan(1'b0, REG_ID, '0, status, captured);
       if (status[TAP_ST_BUSY] === 1'b1) continue;
       if (issued >= 0) begin
         if (status !== 3'b001)
@@ -323,7 +204,7 @@ module tb_faults;
     end
   endtask
 
-  task automatic read_results(input int unsigned ids[$], output result_t results[int unsigned]);
+  static task read_results(input int unsigned ids[$], output result_t results[int unsigned]);
     bit writes[$];
     logic [REG_ADDR_W-1:0] addrs[$];
     logic [31:0] wdata[$];
@@ -341,8 +222,8 @@ module tb_faults;
   endtask
 
   // One on-demand run, solid background, column-fast order
-  task automatic run(input march_alg_e alg, input table_t elems, input int unsigned first,
-                     input int unsigned last, input string label);
+  static task run(input march_alg_e alg, input cnm_march_sim_pkg::table_t elems, input int unsigned first,
+                  input int unsigned last, input string label);
     bit writes[$];
     logic [REG_ADDR_W-1:0] addrs[$];
     logic [31:0] wdata[$];
@@ -368,30 +249,32 @@ module tb_faults;
     addrs.push_back(REG_CTRL);
     wdata.push_back(32'(1 << CTRL_RUN));
     while (writes.size() < addrs.size()) writes.push_back(1'b1);
+    u_h.offline_active = 1'b1;
     reg_stream(writes, addrs, wdata, rdata);
 
-    start = cycle;
+    start = u_h.cycle;
     do begin
-      u_tap.reg_read(REG_STATUS, status);
-    end while (!status[ST_RUN_DONE] && cycle - start < RUN_TIMEOUT);
+      u_h.tap_read(REG_STATUS, status);
+    end while (!status[ST_RUN_DONE] && u_h.cycle - start < RUN_TIMEOUT);
     if (!status[ST_RUN_DONE] || status[ST_CMD_ERR]) begin
       fail($sformatf("%s: run did not complete, STATUS %08h", label, status));
     end
-    $display("%s: run took %0d cycles", label, cycle - start);
+    u_h.offline_active = 1'b0;
+    $display("%s: run took %0d cycles", label, u_h.cycle - start);
   endtask
 
   // Runs a table over a range and compares the failed flag of each faulty
   // array and each control with the prediction
-  task automatic check_run(input march_alg_e alg, input table_t elems, input int unsigned first,
-                           input int unsigned last, input string label,
-                           output bit predicted[int unsigned]);
+  static task check_run(input march_alg_e alg, input cnm_march_sim_pkg::table_t elems, input int unsigned first,
+                        input int unsigned last, input string label,
+                        output bit predicted[int unsigned]);
     result_t results[int unsigned];
     int unsigned ids[$];
     int unsigned failing = 0;
     zero_faulty_arrays();
     predicted.delete();
     for (int unsigned id = first; id <= last; id++) begin
-      if (faults[id].size() != 0 || id inside {CONTROL_IDS}) begin
+      if (cnm_fault_pkg::faults[id].size() != 0 || id inside {CONTROL_IDS}) begin
         ids.push_back(id);
         predicted[id] = predict_fail(id, elems);
       end
@@ -419,48 +302,47 @@ module tb_faults;
   endtask
 
   // Sequence
-  initial begin
+
+  static task run_test();
     march_alg_e algs[4] = '{ALG_MATS_PLUS, ALG_MARCH_X, ALG_MARCH_CM, ALG_MARCH_B};
     bit predicted[int unsigned];
-    table_t with_pause;
-    table_t without_pause;
+    cnm_march_sim_pkg::table_t with_pause;
+    cnm_march_sim_pkg::table_t without_pause;
     longint unsigned start;
     logic [31:0] id_value;
 
-    errors = 0;
-    cycle = 0;
-    bist_on_reset = 1'b0;
+    u_h.bist_on_reset = 1'b0;
 
     // Power-on with the initialization sweep, then the faults
-    rst_n = 1'b0;
+    u_h.rst_n = 1'b0;
 
     // TAP reset with TCK stopped. TRST is raised first so that its fall is
     // an event even when the simulator starts it low.
-    u_tap.tck_stop();
-    u_tap.trst_release();
+    u_h.u_tap.tck_stop();
+    u_h.u_tap.trst_release();
     #1ns;
-    u_tap.trst_assert();
-    repeat (4) @(negedge clk);
-    u_tap.trst_release();
-    u_tap.tck_start();
-    u_tap.idle(1);
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
-    start = cycle;
-    while (func_ready !== 1'b1 && cycle - start < POWERON_TIMEOUT) @(posedge clk);
-    if (func_ready !== 1'b1) fail("func_ready not raised");
-    if (arrays_registered() != NUM_ARRAYS) begin
-      fail($sformatf("%0d of %0d arrays found by the SRAM models", arrays_registered(), NUM_ARRAYS
+    u_h.u_tap.trst_assert();
+    repeat (4) @(negedge u_h.clk);
+    u_h.u_tap.trst_release();
+    u_h.u_tap.tck_start();
+    u_h.tap_idle(1);
+    repeat (RESET_CYCLES) @(negedge u_h.clk);
+    u_h.rst_n = 1'b1;
+    start = u_h.cycle;
+    while (u_h.func_ready !== 1'b1 && u_h.cycle - start < POWERON_TIMEOUT) @(posedge u_h.clk);
+    if (u_h.func_ready !== 1'b1) fail("func_ready not raised");
+    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+      fail($sformatf("%0d of %0d arrays found by the SRAM models", cnm_fault_pkg::arrays_registered(), NUM_ARRAYS
            ));
     end
-    u_tap.reg_read(REG_ID, id_value);
+    u_h.tap_read(REG_ID, id_value);
     if (id_value !== REG_ID_VALUE) fail($sformatf("ID register reads %08h", id_value));
     place_all();
-    repeat (2) @(negedge clk);
+    repeat (2) @(negedge u_h.clk);
 
     // Each ROM algorithm over every array type
     foreach (algs[a]) begin
-      check_run(algs[a], rom_table(algs[a]), FIRST_ID, LAST_ID, algs[a].name(), predicted);
+      check_run(algs[a], cnm_march_sim_pkg::rom_table(algs[a]), FIRST_ID, LAST_ID, algs[a].name(), predicted);
       foreach (level_of[id]) begin
         if (level_of[id] <= a && !predicted[id]) begin
           fail($sformatf(
@@ -475,8 +357,8 @@ module tb_faults;
 
     // Retention: found with pause elements, not without
     with_pause =
-        parse_table($sformatf("E(w0) P(%0d) E(r0,w1) P(%0d) E(r1)", PAUSE_CYCLES, PAUSE_CYCLES));
-    without_pause = parse_table("E(w0) E(r0,w1) E(r1)");
+        cnm_march_sim_pkg::parse_table($sformatf("E(w0) P(%0d) E(r0,w1) P(%0d) E(r1)", PAUSE_CYCLES, PAUSE_CYCLES));
+    without_pause = cnm_march_sim_pkg::parse_table("E(w0) E(r0,w1) E(r1)");
     check_run(ALG_TABLE, without_pause, RETENTION_FIRST, RETENTION_LAST, "table without pause",
               predicted);
     foreach (predicted[id])
@@ -485,14 +367,6 @@ module tb_faults;
               predicted);
     foreach (predicted[id])
     if (!predicted[id]) fail($sformatf("table with pause misses array %0d", id));
+  endtask
 
-    errors += u_tap.error_count + u_bfm.violations;
-    if (errors == 0) $display("PASS %s", test_name);
-    else begin
-      $display("FAIL %s: %0d errors", test_name, errors);
-      $error("tb_faults failed");
-    end
-    $finish;
-  end
-
-endmodule
+endclass

@@ -1,484 +1,104 @@
-`timescale 1ns / 1ps
-// Top-level testbench of the factory build, test chosen by +TEST=<name>
-module tb_top;
-  import cnm_pkg::*;
-  import cnm_ref_pkg::*;
-  import cnm_cache_bfm_pkg::*;
+// Power-on, repair and fuse tests of the factory build against the reference model
+class top_tests;
 
-  localparam realtime CLK_PERIOD = 2.5ns;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned POWERON_LIMIT = 150_000;
   localparam int unsigned POWERON_TIMEOUT = 600_000;
-  localparam longint unsigned DEFAULT_WATCHDOG = 40_000_000;
 
-  // Clocks, resets and straps
-  logic clk;
-  logic rst_n;
-  logic tck;
-  logic trst_n;
-  logic tms;
-  logic tdi;
-  logic tdo;
-  logic tdo_oe;
-  logic bist_on_reset;
-  logic func_ready;
+  static int unsigned seed;
+  static bit short_run;
 
-  // Bank ports
-  dat_req_t   [NUM_BANKS-1:0] dat_req;
-  logic       [NUM_BANKS-1:0] dat_ready;
-  dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
-  tag_req_t   [NUM_BANKS-1:0] tag_req;
-  logic       [NUM_BANKS-1:0] tag_ready;
-  tag_rdata_t [NUM_BANKS-1:0] tag_rdata;
-  sf_req_t    [NUM_BANKS-1:0] sf_req;
-  logic       [NUM_BANKS-1:0] sf_ready;
-  sf_rdata_t  [NUM_BANKS-1:0] sf_rdata;
-
-  efuse_req_t efuse_req;
-  efuse_rsp_t efuse_rsp;
-
-  initial clk = 1'b0;
-  always #(CLK_PERIOD / 2) clk = ~clk;
-
-  cnm_mbist_factory u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_tck          (tck),
-    .i_trst_n       (trst_n),
-    .i_tms          (tms),
-    .i_tdi          (tdi),
-    .o_tdo          (tdo),
-    .o_tdo_oe       (tdo_oe),
-    .i_bist_on_reset(bist_on_reset),
-    .o_func_ready   (func_ready),
-    .i_dat_req      (dat_req),
-    .o_dat_ready    (dat_ready),
-    .o_dat_rdata    (dat_rdata),
-    .i_tag_req      (tag_req),
-    .o_tag_ready    (tag_ready),
-    .o_tag_rdata    (tag_rdata),
-    .i_sf_req       (sf_req),
-    .o_sf_ready     (sf_ready),
-    .o_sf_rdata     (sf_rdata),
-    .o_efuse        (efuse_req),
-    .i_efuse        (efuse_rsp)
-  );
-
-  cnm_tap_bfm u_tap (
-    .o_tck   (tck),
-    .o_trst_n(trst_n),
-    .o_tms   (tms),
-    .o_tdi   (tdi),
-    .i_tdo   (tdo),
-    .i_tdo_oe(tdo_oe)
-  );
-
-  cnm_efuse_model u_efuse (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_req  (efuse_req),
-    .o_rsp  (efuse_rsp)
-  );
-
-  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] write_busy;
-
-  cnm_cache_bfm u_bfm (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .o_dat_req   (dat_req),
-    .i_dat_ready (dat_ready),
-    .i_dat_rdata (dat_rdata),
-    .o_tag_req   (tag_req),
-    .i_tag_ready (tag_ready),
-    .i_tag_rdata (tag_rdata),
-    .o_sf_req    (sf_req),
-    .i_sf_ready  (sf_ready),
-    .i_sf_rdata  (sf_rdata),
-    .i_write_hold('0),
-    .o_write_busy(write_busy)
-  );
-
-  // Test bookkeeping
-  string test_name;
-  int unsigned errors;
-  longint unsigned cycle;
-  longint unsigned watchdog_limit;
-  bit short_run;
-  int unsigned seed;
-
-  function automatic void fail(input string msg);
-    errors++;
-    $error("%s: %s", test_name, msg);
+  static function void fail(input string msg);
+    u_h.fail(msg);
   endfunction
-
-  task automatic finish_test();
-    errors += u_tap.error_count + u_bfm.violations;
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-    end else begin
-      $error("FAIL %s: %0d errors", test_name, errors);
-      $display("FAIL %s: %0d errors", test_name, errors);
-    end
-    $finish;
-  endtask
-
-  bit progress;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (progress && cycle % 20000 == 0) $display("cycle %0d", cycle);
-    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
-      $error("FAIL %s: watchdog after %0d cycles", test_name, cycle);
-      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
-      $finish;
-    end
-  end
 
   // Port traffic
   // Every functional access is a request of the cache controller model,
   // which holds it on its port until it is taken.
-  function automatic void post_access(input port_e port, input int bank, input bit write,
-                                      input int target, input int row,
-                                      input logic [DAT_BITS-1:0] data);
-    void'(u_bfm.post(u_bfm.new_txn(port, bank, write, target, row, write ? data : '0)));
+  static function void post_access(input port_e port, input int bank, input bit write,
+                                   input int target, input int row,
+                                   input logic [DAT_BITS-1:0] data);
+    void'(u_h.u_bfm.post(u_h.u_bfm.new_txn(port, bank, write, target, row, write ? data : '0)));
   endfunction
 
-  function automatic void post_raw_strobe(input port_e port, input int bank,
-                                          input logic [TAGS_PER_BANK-1:0] strobe, input int set,
-                                          input logic [DAT_BITS-1:0] data);
+  static function void post_raw_strobe(input port_e port, input int bank,
+                                       input logic [TAGS_PER_BANK-1:0] strobe, input int set,
+                                       input logic [DAT_BITS-1:0] data);
     txn_t txn;
-    txn = u_bfm.new_txn(port, bank, strobe != '0, 0, set, data);
+    txn = u_h.u_bfm.new_txn(port, bank, strobe != '0, 0, set, data);
     txn.raw_strobe = 1'b1;
     txn.strobe = strobe;
-    void'(u_bfm.post(txn));
+    void'(u_h.u_bfm.post(txn));
   endfunction
 
-  task automatic drain_ports();
-    u_bfm.wait_idle();
-    repeat (4) @(posedge clk);
-  endtask
-
-  // Port scoreboard
-  // A request is judged in the cycle it is taken: a write updates the
-  // reference memory, and a read records the expected word, which the read
-  // data must show in the next cycle.
-  typedef struct {
-    bit pending;
-    bit known;
-    int id;
-    int row;
-    logic [DAT_BITS-1:0] data;
-  } expect_t;
-
-  expect_t dat_expect[NUM_BANKS];
-  expect_t tag_expect[NUM_BANKS][TAGS_PER_BANK];
-  expect_t sf_expect[NUM_BANKS][SFS_PER_BANK];
-  bit traffic_checked[NUM_ARRAYS];  // reads of arrays with an escaped fault are not judged
-  int unsigned reads_checked;
-  int unsigned reads_unknown;
-  int unsigned writes_taken;
-  int unsigned port_errors_sent;
-  int unsigned read_errors;
-  bit offline_active;  // a register command may hold the ports
-
-  function automatic logic [DAT_BITS-1:0] width_cut(input int id, input logic [DAT_BITS-1:0] data);
-    logic [DAT_BITS-1:0] mask;
-    mask = '0;
-    for (int j = 0; j < main_bits(id); j++) mask[j] = 1'b1;
-    return data & mask;
-  endfunction
-
-  function automatic void judge(input expect_t e, input logic [DAT_BITS-1:0] got,
-                                input string port);
-    if (!e.pending) return;
-    if (!e.known || !traffic_checked[e.id] || escaped_row[e.id][e.row]) begin
-      reads_unknown++;
-      return;
-    end
-    reads_checked++;
-    if (got !== width_cut(e.id, e.data)) begin
-      read_errors++;
-      if (read_errors <= 20)
-        fail($sformatf("%s read of array %0d row %0d returned %h, expected %h", port, e.id, e.row,
-                       got, width_cut(e.id, e.data)));
-      else errors++;
-    end
-  endfunction
-
-  function automatic expect_t expect_read(input int id, input int row);
-    expect_t e;
-    e.pending = 1;
-    e.id = id;
-    e.row = row;
-    e.known = func_read(id, row, e.data);
-    return e;
-  endfunction
-
-  always @(posedge clk) begin
-    // read data of the requests taken in the previous cycle
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (rst_n) begin
-        judge(dat_expect[b], dat_rdata[b], $sformatf("data port %0d", b));
-        for (int t = 0; t < TAGS_PER_BANK; t++)
-          judge(tag_expect[b][t], DAT_BITS'(tag_rdata[b][t]), $sformatf("tag port %0d", b));
-        for (int s = 0; s < SFS_PER_BANK; s++)
-          judge(sf_expect[b][s], DAT_BITS'(sf_rdata[b][s]), $sformatf("sf port %0d", b));
-      end
-      dat_expect[b].pending = 0;
-      for (int t = 0; t < TAGS_PER_BANK; t++) tag_expect[b][t].pending = 0;
-      for (int s = 0; s < SFS_PER_BANK; s++) sf_expect[b][s].pending = 0;
-    end
-
-    // requests taken in this cycle
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (dat_req[b].valid === 1'b1 && dat_ready[b] === 1'b1) begin
-        if (dat_req[b].write) begin
-          func_write(dat_id(b, dat_req[b].way), dat_req[b].addr, dat_req[b].wdata);
-          writes_taken++;
-        end else begin
-          dat_expect[b] = expect_read(dat_id(b, dat_req[b].way), dat_req[b].addr);
-        end
-      end
-      if (tag_req[b].valid === 1'b1 && tag_ready[b] === 1'b1) begin
-        if ($countones(tag_req[b].wstrb) > 1) begin
-          port_errors_sent++;
-        end else if (tag_req[b].wstrb != '0) begin
-          for (int t = 0; t < TAGS_PER_BANK; t++)
-            if (tag_req[b].wstrb[t]) func_write(tag_id(b, t), tag_req[b].set, DAT_BITS'(tag_req[b].wdata));
-          writes_taken++;
-        end else begin
-          for (int t = 0; t < TAGS_PER_BANK; t++)
-            tag_expect[b][t] = expect_read(tag_id(b, t), tag_req[b].set);
-        end
-      end
-      if (sf_req[b].valid === 1'b1 && sf_ready[b] === 1'b1) begin
-        if ($countones(sf_req[b].wstrb) > 1) begin
-          port_errors_sent++;
-        end else if (sf_req[b].wstrb != '0) begin
-          for (int s = 0; s < SFS_PER_BANK; s++)
-            if (sf_req[b].wstrb[s]) func_write(sf_id(b, s), sf_req[b].set, DAT_BITS'(sf_req[b].wdata));
-          writes_taken++;
-        end else begin
-          for (int s = 0; s < SFS_PER_BANK; s++)
-            sf_expect[b][s] = expect_read(sf_id(b, s), sf_req[b].set);
-        end
-      end
-    end
-  end
-
-  // Power-on bookkeeping
-  longint unsigned reset_release_cycle;
-  longint unsigned ready_cycle;
-  longint unsigned first_take_cycle;
-  bit counting;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      counting <= 1'b1;
-      reset_release_cycle <= cycle + 1;
-      ready_cycle <= 0;
-      first_take_cycle <= 0;
-    end else begin
-      if (counting && func_ready === 1'b1) begin
-        counting <= 1'b0;
-        ready_cycle <= cycle;
-      end
-      if (first_take_cycle == 0 && ((dat_req[0].valid && dat_ready[0]) === 1'b1))
-        first_take_cycle <= cycle;
-    end
-  end
-
-  // Driver processes
-  // The TAP tasks, the heavier reference model calls and the stimulus run in
-  // the three server processes below, and the test posts a request and waits
-  // for it. Verilator inlines every task and function into its caller, and
-  // called from each test step they made the build too large to compile.
-  typedef enum int {
-    TAP_READ, TAP_WRITE, TAP_WRITE_CUT, TAP_REGACC, TAP_IDLE, TAP_DR,
-    DRV_PREDICT, DRV_JUDGE, DRV_UNREPAIRABLE, DRV_SESSIONS, DRV_PREDICT_RUN, DRV_TRANSIENT,
-    DRV_SEED, DRV_RANDOM_TRAFFIC, DRV_DIRECTED_TRAFFIC, DRV_FAULT_ROWS, DRV_STUCK_AT,
-    DRV_STUCK_COLUMN, DRV_TRANSITION, DRV_CF_INV, DRV_WINDOWED, DRV_POPULATE, DRV_POPULATE_COLUMN,
-    DRV_PRESET
-  } drv_op_e;
-
-  drv_op_e drv_op;
-  logic tap_write;
-  logic [REG_ADDR_W-1:0] tap_addr;
-  logic [31:0] tap_wdata;
-  bit tap_expect_err;
-  int unsigned tap_count;
-  logic [TAP_STATUS_W-1:0] tap_status;
-  logic [31:0] tap_rdata;
-  logic [63:0] tap_scan_out;
-  bit drv_bist;
-  int drv_first;
-  int drv_last;
-  string drv_label;
-  result_t drv_results[NUM_ARRAYS];
-  img_entry_t drv_images[NUM_ARRAYS];
-  bit drv_answer;
-  int drv_arg[6];
-  int drv_ids[$];
-  int unsigned drv_req = 0;
-  int unsigned drv_ack = 0;
-
-  // TAP
-  initial begin
-    forever begin
-      wait (drv_req != drv_ack && drv_op < DRV_PREDICT);
-      case (drv_op)
-        TAP_READ: u_tap.reg_read(tap_addr, tap_rdata, tap_expect_err);
-        TAP_WRITE: u_tap.reg_write(tap_addr, tap_wdata, tap_expect_err);
-        // write cut short after a number of TCK cycles
-        TAP_WRITE_CUT: begin
-          fork
-            u_tap.reg_write(tap_addr, tap_wdata);
-            repeat (tap_count) @(posedge tck);
-          join_any
-          disable fork;
-        end
-        TAP_REGACC: begin
-          u_tap.regacc_scan(tap_write, tap_addr, tap_wdata, tap_status, tap_rdata);
-          u_tap.idle(u_tap.IDLE_TCKS);
-        end
-        TAP_IDLE: u_tap.idle(tap_count);
-        default: u_tap.dr_scan(tap_count, 64'(tap_wdata), tap_scan_out);
-      endcase
-      drv_ack = drv_req;
-    end
-  end
-
-  // Reference model
-  initial begin
-    forever begin
-      wait (drv_req != drv_ack && drv_op inside {[DRV_PREDICT:DRV_TRANSIENT]});
-      case (drv_op)
-        DRV_PREDICT: model_power_on(drv_bist);
-        DRV_JUDGE: judge_arrays(drv_first, drv_last, drv_label, drv_results, drv_images);
-        DRV_UNREPAIRABLE: drv_answer = any_unrepairable();
-        DRV_SESSIONS: check_session_log(drv_label);
-        DRV_PREDICT_RUN: model_run();
-        default: drv_answer = may_be_transient();
-      endcase
-      drv_ack = drv_req;
-    end
-  end
-
-  // Faults, fuses and traffic
-  initial begin
-    forever begin
-      wait (drv_req != drv_ack && drv_op > DRV_TRANSIENT);
-      case (drv_op)
-        DRV_SEED: void'($urandom(seed));
-        DRV_RANDOM_TRAFFIC: random_traffic(drv_arg[0]);
-        DRV_DIRECTED_TRAFFIC: directed_traffic();
-        DRV_FAULT_ROWS: queue_fault_rows(drv_ids);
-        DRV_STUCK_AT:
-          void'(cnm_fault_pkg::add_stuck_at(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3]));
-        DRV_STUCK_COLUMN: void'(cnm_fault_pkg::add_stuck_column(drv_arg[0], drv_arg[1], drv_arg[2]));
-        DRV_TRANSITION:
-          void'(cnm_fault_pkg::add_transition(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3]));
-        DRV_CF_INV:
-          void'(cnm_fault_pkg::add_cf_inv(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3], drv_arg[4],
-                                          drv_arg[5]));
-        DRV_WINDOWED:
-          void'(cnm_fault_pkg::add_windowed_stuck_at(drv_arg[0], drv_arg[1], drv_arg[2], drv_arg[3],
-                                                     drv_arg[4], drv_arg[5]));
-        DRV_POPULATE: void'(cnm_fault_pkg::populate(seed, 4));
-        DRV_POPULATE_COLUMN: void'(cnm_fault_pkg::populate_column_heavy(seed, 4, 2, 3));
-        default:
-          u_efuse.preset(drv_arg[0], fuse_record(drv_arg[1], drv_arg[2], drv_arg[3], drv_arg[4]));
-      endcase
-      drv_ack = drv_req;
-    end
-  end
-
-  task automatic driver_call(input drv_op_e op);
-    drv_op = op;
-    drv_req++;
-    wait (drv_ack == drv_req);
-  endtask
-
-  task automatic tap_call(input drv_op_e op, input logic write, input logic [REG_ADDR_W-1:0] addr,
-                          input logic [31:0] wdata, input bit expect_err, input int unsigned count);
-    tap_write = write;
-    tap_addr = addr;
-    tap_wdata = wdata;
-    tap_expect_err = expect_err;
-    tap_count = count;
-    driver_call(op);
-  endtask
-
-  task automatic driver_args(input drv_op_e op, input int a0, input int a1 = 0, input int a2 = 0,
-                             input int a3 = 0, input int a4 = 0, input int a5 = 0);
-    drv_arg = '{a0, a1, a2, a3, a4, a5};
-    driver_call(op);
+  static task drain_ports();
+    u_h.u_bfm.wait_idle();
+    repeat (4) @(posedge u_h.clk);
   endtask
 
   // Fault injection
-  task automatic stuck_at(input int id, input int row, input int bit_index, input int value);
-    driver_args(DRV_STUCK_AT, id, row, bit_index, value);
+  static task stuck_at(input int id, input int row, input int bit_index, input int value);
+    void'(cnm_fault_pkg::add_stuck_at(id, row, bit_index, value));
   endtask
 
-  task automatic stuck_column(input int id, input int column, input int value);
-    driver_args(DRV_STUCK_COLUMN, id, column, value);
+  static task stuck_column(input int id, input int column, input int value);
+    void'(cnm_fault_pkg::add_stuck_column(id, column, value));
   endtask
 
-  task automatic transition(input int id, input int row, input int bit_index, input int value);
-    driver_args(DRV_TRANSITION, id, row, bit_index, value);
+  static task transition(input int id, input int row, input int bit_index, input int value);
+    void'(cnm_fault_pkg::add_transition(id, row, bit_index, value));
   endtask
 
-  task automatic cf_inv(input int id, input int row, input int bit_index, input int value,
-                        input int aggr_row, input int aggr_bit);
-    driver_args(DRV_CF_INV, id, row, bit_index, value, aggr_row, aggr_bit);
+  static task cf_inv(input int id, input int row, input int bit_index, input int value,
+                     input int aggr_row, input int aggr_bit);
+    void'(cnm_fault_pkg::add_cf_inv(id, row, bit_index, value, aggr_row, aggr_bit));
   endtask
 
   // Stuck-at that acts while its row has taken from `live_from` to
   // `live_until` - 1 writes, so that it shows in one run only
-  task automatic windowed(input int id, input int row, input int bit_index, input int value,
-                          input int live_from, input int live_until);
-    driver_args(DRV_WINDOWED, id, row, bit_index, value, live_from, live_until);
+  static task windowed(input int id, input int row, input int bit_index, input int value,
+                       input int live_from, input int live_until);
+    void'(cnm_fault_pkg::add_windowed_stuck_at(id, row, bit_index, value, live_from, live_until));
   endtask
 
-  task automatic populate(input bit column_heavy);
-    driver_call(column_heavy ? DRV_POPULATE_COLUMN : DRV_POPULATE);
+  static task populate(input bit column_heavy);
+    if (column_heavy) void'(cnm_fault_pkg::populate_column_heavy(seed, 4, 2, 3));
+    else void'(cnm_fault_pkg::populate(seed, 4));
   endtask
 
-  task automatic preset_record(input int slot, input int kind, input int id, input int spare,
-                               input int addr);
-    driver_args(DRV_PRESET, slot, kind, id, spare, addr);
+  static task preset_record(input int slot, input int kind, input int id, input int spare,
+                            input int addr);
+    u_h.u_efuse.preset(slot, fuse_record(kind, id, spare, addr));
   endtask
 
   // TAP access
-  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
-    tap_call(TAP_READ, 1'b0, addr, '0, 1'b0, 0);
-    data = tap_rdata;
+  static task reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    u_h.tap_read(addr, data);
     if ($isunknown(data)) fail($sformatf("register 0x%03h read %08h", addr, data));
   endtask
 
   // read that the design must refuse
-  task automatic reg_read_refused(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
-    tap_call(TAP_READ, 1'b0, addr, '0, 1'b1, 0);
-    data = tap_rdata;
+  static task reg_read_refused(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    u_h.tap_read(addr, data, 1'b1);
   endtask
 
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
-    tap_call(TAP_WRITE, 1'b1, addr, data, 1'b0, 0);
+  static task reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    u_h.tap_write(addr, data);
   endtask
 
   // write that the design must refuse
-  task automatic reg_write_refused(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
-    tap_call(TAP_WRITE, 1'b1, addr, data, 1'b1, 0);
+  static task reg_write_refused(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    u_h.tap_write(addr, data, 1'b1);
   endtask
 
-  task automatic tap_idle(input int unsigned cycles);
-    tap_call(TAP_IDLE, 1'b0, '0, '0, 1'b0, cycles);
+  static task tap_idle(input int unsigned cycles);
+    u_h.tap_idle(cycles);
   endtask
 
   // Accesses without side effects, one scan each: a scan collects the result
   // of the access before it and starts its own
-  task automatic reg_stream(input bit writes[$], input logic [REG_ADDR_W-1:0] addrs[$],
-                            input logic [31:0] wdata[$], output logic [31:0] rdata[$]);
+  static task reg_stream(input bit writes[$], input logic [REG_ADDR_W-1:0] addrs[$],
+                         input logic [31:0] wdata[$], output logic [31:0] rdata[$]);
     logic [TAP_STATUS_W-1:0] status;
     logic [31:0] captured;
     int issued;
@@ -488,10 +108,8 @@ module tb_top;
     rdata.delete();
     foreach (addrs[i]) rdata.push_back('0);
     while (next <= addrs.size()) begin
-      if (next < addrs.size()) tap_call(TAP_REGACC, writes[next], addrs[next], wdata[next], 1'b0, 0);
-      else tap_call(TAP_REGACC, 1'b0, REG_ID, '0, 1'b0, 0);
-      status = tap_status;
-      captured = tap_rdata;
+      if (next < addrs.size()) u_h.tap_scan(writes[next], addrs[next], wdata[next], status, captured);
+      else u_h.tap_scan(1'b0, REG_ID, '0, status, captured);
       if (status[TAP_ST_BUSY] === 1'b1) continue;
       if (issued >= 0) begin
         if (status !== 3'b001)
@@ -506,8 +124,8 @@ module tb_top;
   endtask
 
   // Every array's result and image entry
-  task automatic read_arrays(input int first, input int last, output result_t results[NUM_ARRAYS],
-                             output img_entry_t images[NUM_ARRAYS]);
+  static task read_arrays(input int first, input int last, output result_t results[NUM_ARRAYS],
+                          output img_entry_t images[NUM_ARRAYS]);
     bit writes[$];
     logic [REG_ADDR_W-1:0] addrs[$];
     logic [31:0] wdata[$];
@@ -534,8 +152,8 @@ module tb_top;
   endtask
 
   // Entries of a list of arrays; the others keep the model's fused image
-  task automatic read_array_list(input int ids[$], output result_t results[NUM_ARRAYS],
-                                 output img_entry_t images[NUM_ARRAYS]);
+  static task read_array_list(input int ids[$], output result_t results[NUM_ARRAYS],
+                              output img_entry_t images[NUM_ARRAYS]);
     result_t one_result[NUM_ARRAYS];
     img_entry_t one_image[NUM_ARRAYS];
     for (int id = 0; id < NUM_ARRAYS; id++) begin
@@ -549,17 +167,16 @@ module tb_top;
     end
   endtask
 
-  task automatic check_arrays(input int first, input int last, input string label);
-    read_arrays(first, last, drv_results, drv_images);
-    drv_first = first;
-    drv_last = last;
-    drv_label = label;
-    driver_call(DRV_JUDGE);
+  static task check_arrays(input int first, input int last, input string label);
+    result_t results[NUM_ARRAYS];
+    img_entry_t images[NUM_ARRAYS];
+    read_arrays(first, last, results, images);
+    judge_arrays(first, last, label, results, images);
   endtask
 
-  function automatic void judge_arrays(input int first, input int last, input string label,
-                                       input result_t results[NUM_ARRAYS],
-                                       input img_entry_t images[NUM_ARRAYS]);
+  static function void judge_arrays(input int first, input int last, input string label,
+                                    input result_t results[NUM_ARRAYS],
+                                    input img_entry_t images[NUM_ARRAYS]);
     string msg;
     int bad;
     bad = 0;
@@ -575,7 +192,7 @@ module tb_top;
     $display("%s: %0d arrays checked, %0d wrong", label, last - first + 1, bad);
   endfunction
 
-  task automatic check_array_list(input int ids[$], input string label);
+  static task check_array_list(input int ids[$], input string label);
     foreach (ids[i]) check_arrays(ids[i], ids[i], label);
   endtask
 
@@ -583,32 +200,31 @@ module tb_top;
   // The model is given the fuse content and the physical cells as they stand
   // while the clk domain is in reset, then the reset is released and the
   // cycles to func_ready are counted.
-  int unsigned poweron_cycles;
+  static int unsigned poweron_cycles;
 
-  task automatic predict_power_on(input bit bist);
-    drv_bist = bist;
-    driver_call(DRV_PREDICT);
+  static task predict_power_on(input bit bist);
+    model_power_on(bist);
     cnm_fault_pkg::activity_start();
   endtask
 
   // Sessions of the last flow or run, as the model plans them
-  int sess_first;
-  int sess_last;
-  int sess_budget;
-  int sess_alg;
-  bit [NUM_BG-1:0] sess_bgsel;
-  bit sess_row_fast;
-  march_elem_t sess_table[MAX_ELEMS];
-  int sess_table_len;
-  id_set_t model_needs;
-  id_set_t seen_overflow;
-  id_set_t seen_pair_overflow;
+  static int sess_first;
+  static int sess_last;
+  static int sess_budget;
+  static int sess_alg;
+  static bit [NUM_BG-1:0] sess_bgsel;
+  static bit sess_row_fast;
+  static march_elem_t sess_table[MAX_ELEMS];
+  static int sess_table_len;
+  static id_set_t model_needs;
+  static id_set_t seen_overflow;
+  static id_set_t seen_pair_overflow;
 
-  function automatic void set_session_params(input int first, input int last, input int budget,
-                                             input int alg, input bit [NUM_BG-1:0] bgsel,
-                                             input bit row_fast,
-                                             input march_elem_t table_elems[MAX_ELEMS],
-                                             input int table_len);
+  static function void set_session_params(input int first, input int last, input int budget,
+                                          input int alg, input bit [NUM_BG-1:0] bgsel,
+                                          input bit row_fast,
+                                          input march_elem_t table_elems[MAX_ELEMS],
+                                          input int table_len);
     sess_first = first;
     sess_last = last;
     sess_budget = budget;
@@ -621,7 +237,7 @@ module tb_top;
 
   // The sessions seen at the macros against the plan. Arrays that ran once
   // more than the plan without overflow allows are taken as overflow reruns.
-  function automatic void check_session_log(input string label);
+  static function void check_session_log(input string label);
     string msg;
     seen_overflow = overflowed_arrays(cnm_fault_pkg::activity, sess_alg, sess_bgsel, sess_table,
                                       sess_table_len, model_needs);
@@ -644,10 +260,10 @@ module tb_top;
   endfunction
 
   // On-demand run of the arrays first to last
-  int run_first;
-  int run_last;
+  static int run_first;
+  static int run_last;
 
-  task automatic model_run();
+  static task model_run();
     cnm_fault_pkg::word_t mem[];
     cnm_fault_pkg::commit();
     func_forget(run_first, run_last);
@@ -663,11 +279,11 @@ module tb_top;
     end
   endtask
 
-  task automatic model_power_on(input bit bist);
+  static task model_power_on(input bit bist);
     logic [31:0] slots[NUM_FUSE_RECORDS];
     march_elem_t none[MAX_ELEMS];
     cnm_fault_pkg::word_t mem[];
-    for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_efuse.peek(s);
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_h.u_efuse.peek(s);
     for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
     fuse_load(slots);
     clear_results();
@@ -694,38 +310,36 @@ module tb_top;
     end
   endtask
 
-  task automatic power_on(input bit bist, input string label);
-    @(negedge clk);
-    rst_n = 1'b0;
-    bist_on_reset = bist;
-    repeat (RESET_CYCLES) @(negedge clk);
+  static task power_on(input bit bist, input string label);
+    @(negedge u_h.clk);
+    u_h.rst_n = 1'b0;
+    u_h.bist_on_reset = bist;
+    repeat (RESET_CYCLES) @(negedge u_h.clk);
     predict_power_on(bist);
-    rst_n = 1'b1;
+    u_h.rst_n = 1'b1;
     wait_ready(label);
   endtask
 
-  task automatic wait_ready(input string label);
+  static task wait_ready(input string label);
     longint unsigned start;
-    start = cycle;
-    while (func_ready !== 1'b1 && cycle - start < POWERON_TIMEOUT) @(posedge clk);
+    start = u_h.cycle;
+    while (u_h.func_ready !== 1'b1 && u_h.cycle - start < POWERON_TIMEOUT) @(posedge u_h.clk);
     cnm_fault_pkg::activity_stop($realtime);
-    if (func_ready !== 1'b1) begin
+    if (u_h.func_ready !== 1'b1) begin
       fail($sformatf("%s: func_ready not raised within %0d cycles", label, POWERON_TIMEOUT));
-      finish_test();
+      u_h.finish_test();
     end
-    @(negedge clk);
+    @(negedge u_h.clk);
     poweron_cycles = int'(ready_cycle - reset_release_cycle + 1);
     $display("%s: func_ready after %0d cycles", label, poweron_cycles);
-    drv_label = label;
-    driver_call(DRV_SESSIONS);
+    check_session_log(label);
   endtask
 
-  task automatic mask_transient(inout logic [31:0] data);
-    driver_call(DRV_TRANSIENT);
-    if (drv_answer) data[ST_TRANSIENT] = 1'b0;
+  static task mask_transient(inout logic [31:0] data);
+    if (may_be_transient()) data[ST_TRANSIENT] = 1'b0;
   endtask
 
-  function automatic bit may_be_transient();
+  static function bit may_be_transient();
     for (int id = 0; id < NUM_ARRAYS; id++)
       if (tested[id] && retested[id])
         for (int r = 0; r < array_rows(id); r++)
@@ -733,14 +347,14 @@ module tb_top;
     return 0;
   endfunction
 
-  function automatic bit any_unrepairable();
+  static function bit any_unrepairable();
     for (int id = 0; id < NUM_ARRAYS; id++)
       if (tested[id] && ra_min_cost(id, img_start[id]) < 0) return 1;
     return 0;
   endfunction
 
   // Status registers after a power-on flow
-  task automatic check_status_after_power_on(input bit bist, input string label);
+  static task check_status_after_power_on(input bit bist, input string label);
     logic [31:0] data;
     logic [31:0] expected;
     bit unrepairable;
@@ -749,8 +363,7 @@ module tb_top;
     reg_read(REG_POWERON, data);
     if (data > poweron_cycles + 2 || data + 2 < poweron_cycles)
       fail($sformatf("%s: POWERON %0d, testbench counted %0d", label, data, poweron_cycles));
-    driver_call(DRV_UNREPAIRABLE);
-    unrepairable = drv_answer;
+    unrepairable = any_unrepairable();
     expected = '0;
     expected[ST_FUNC_READY] = 1'b1;
     expected[ST_POWERON_DONE] = 1'b1;
@@ -765,12 +378,12 @@ module tb_top;
   endtask
 
   // Traffic
-  function automatic logic [DAT_BITS-1:0] random_word();
+  static function logic [DAT_BITS-1:0] random_word();
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
   // Writes then reads every row that a fault touches, in every faulty array
-  task automatic directed_traffic();
+  static task directed_traffic();
     cnm_fault_pkg::fault_q_t flist;
     int rows[$];
     int id;
@@ -795,8 +408,8 @@ module tb_top;
     end
   endtask
 
-  task automatic access_array(input int id, input bit write, input int row,
-                              input logic [DAT_BITS-1:0] data);
+  static task access_array(input int id, input bit write, input int row,
+                           input logic [DAT_BITS-1:0] data);
     case (array_type(ARRAY_ID_W'(id)))
       ARR_DAT: post_access(PORT_DAT, id / NUM_WAYS, write, id % NUM_WAYS, row, data);
       ARR_TAG:
@@ -810,23 +423,23 @@ module tb_top;
 
   // Random reads and writes on every port, with idle cycles and same-word
   // read-after-write, biased to a few rows so reads hit written words
-  task automatic random_traffic(input int ops_per_port);
+  static task random_traffic(input int ops_per_port);
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int n = 0; n < ops_per_port; n++) begin
         int row;
         int sel;
         row = ($urandom_range(0, 3) == 0) ? $urandom_range(0, DAT_ROWS - 1) : $urandom_range(0, 15);
-        if ($urandom_range(0, 7) == 0) void'(u_bfm.post_gap(PORT_DAT, b));
+        if ($urandom_range(0, 7) == 0) void'(u_h.u_bfm.post_gap(PORT_DAT, b));
         post_access(PORT_DAT, b, 1'($urandom_range(0, 1)), $urandom_range(0, NUM_WAYS - 1), row,
                     random_word());
 
         sel = $urandom_range(0, 9);
-        if ($urandom_range(0, 7) == 0) void'(u_bfm.post_gap(PORT_TAG, b));
+        if ($urandom_range(0, 7) == 0) void'(u_h.u_bfm.post_gap(PORT_TAG, b));
         post_access(PORT_TAG, b, sel < 4, sel % TAGS_PER_BANK, row % TAG_ROWS,
                     DAT_BITS'(TAG_BITS'(random_word())));
 
         sel = $urandom_range(0, 4);
-        if ($urandom_range(0, 7) == 0) void'(u_bfm.post_gap(PORT_SF, b));
+        if ($urandom_range(0, 7) == 0) void'(u_h.u_bfm.post_gap(PORT_SF, b));
         post_access(PORT_SF, b, sel < 2, sel % SFS_PER_BANK, row % SF_ROWS,
                     DAT_BITS'(SF_BITS'(random_word())));
       end
@@ -834,7 +447,7 @@ module tb_top;
   endtask
 
   // Reads every word of every array through all ports at once
-  task automatic read_everything();
+  static task read_everything();
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int w = 0; w < NUM_WAYS; w++)
         for (int r = 0; r < DAT_ROWS; r++) post_access(PORT_DAT, b, 1'b0, w, r, '0);
@@ -845,7 +458,7 @@ module tb_top;
   endtask
 
   // Fault populations
-  function automatic void show_population(input string name);
+  static function void show_population(input string name);
     int count;
     count = 0;
     for (int id = 0; id < NUM_ARRAYS; id++) begin
@@ -856,7 +469,7 @@ module tb_top;
     $display("population %s: %0d faulty arrays", name, count);
   endfunction
 
-  function automatic void faulty_ids(output int ids[$]);
+  static function void faulty_ids(output int ids[$]);
     ids.delete();
     for (int id = 0; id < NUM_ARRAYS; id++) if (cnm_fault_pkg::faults[id].size() != 0) ids.push_back(id);
   endfunction
@@ -864,8 +477,8 @@ module tb_top;
   // Tests
 
   // Register command and status helpers
-  task automatic wait_status(input int bit_index, input bit value, input int max_reads,
-                             input string label);
+  static task wait_status(input int bit_index, input bit value, input int max_reads,
+                          input string label);
     logic [31:0] data;
     for (int n = 0; n < max_reads; n++) begin
       reg_read(REG_STATUS, data);
@@ -875,13 +488,12 @@ module tb_top;
   endtask
 
   // Traffic on the arrays of a list: every row a fault touches, written and read back
-  task automatic traffic_on(input int ids[$]);
-    drv_ids = ids;
-    driver_call(DRV_FAULT_ROWS);
+  static task traffic_on(input int ids[$]);
+    queue_fault_rows(ids);
     drain_ports();
   endtask
 
-  task automatic queue_fault_rows(input int ids[$]);
+  static task queue_fault_rows(input int ids[$]);
     cnm_fault_pkg::fault_q_t flist;
     foreach (ids[i]) begin
       flist = cnm_fault_pkg::get_faults(ids[i]);
@@ -899,14 +511,14 @@ module tb_top;
     end
   endtask
 
-  function automatic void report_traffic(input string label);
+  static function void report_traffic(input string label);
     $display("%s: %0d reads checked, %0d not judged, %0d writes, %0d read errors", label,
              reads_checked, reads_unknown, writes_taken, read_errors);
   endfunction
 
   // Power-on with faults, register and result checks, traffic, resets of
   // each domain alone, and a power-on without BIST
-  task automatic test_main();
+  static task test_main();
     int ids[$];
     int ops;
     logic [31:0] data;
@@ -918,14 +530,14 @@ module tb_top;
     populate(1'b0);
     show_population("stated");
     faulty_ids(ids);
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
 
     // a read and a write wait on bank 0 for the first ready cycle
     post_access(PORT_DAT, 0, 1'b0, 0, 3, '0);
     post_access(PORT_DAT, 0, 1'b1, 0, 3, '1);
     post_access(PORT_DAT, 0, 1'b0, 0, 3, '0);
     power_on(1'b1, "power-on with BIST");
-    repeat (8) @(posedge clk);
+    repeat (8) @(posedge u_h.clk);
     if (first_take_cycle != ready_cycle)
       fail($sformatf("first request taken in cycle %0d, func_ready in cycle %0d", first_take_cycle,
                      ready_cycle));
@@ -938,8 +550,8 @@ module tb_top;
       check_arrays(0, NUM_ARRAYS - 1, "power-on with BIST");
     end
 
-    driver_call(DRV_DIRECTED_TRAFFIC);
-    driver_args(DRV_RANDOM_TRAFFIC, ops);
+    directed_traffic();
+    random_traffic(ops);
     drain_ports();
     report_traffic("traffic");
     check_register_errors();
@@ -947,21 +559,20 @@ module tb_top;
     // TAP reset alone in mid-access, TCK stopped while it is held
     reg_write(REG_SEL, 32'd5);
     old_sel = 32'd5;
-    driver_args(DRV_RANDOM_TRAFFIC, ops / 2);
+    random_traffic(ops / 2);
     ready_dropped = 0;
-    tap_call(TAP_WRITE_CUT, 1'b1, REG_SEL, 32'd77, 1'b0, $urandom_range(10, 160));
-    u_tap.tck_stop();
-    u_tap.trst_assert();
+    u_h.tap_write_cut(REG_SEL, 32'd77, $urandom_range(10, 160));
+    u_h.u_tap.tck_stop();
+    u_h.u_tap.trst_assert();
     for (int n = 0; n < 100; n++) begin
-      @(posedge clk);
-      if (func_ready !== 1'b1) ready_dropped = 1;
+      @(posedge u_h.clk);
+      if (u_h.func_ready !== 1'b1) ready_dropped = 1;
     end
-    u_tap.trst_release();
-    u_tap.tck_start();
+    u_h.u_tap.trst_release();
+    u_h.u_tap.tck_start();
     // Test-Logic-Reset holds IDCODE, so a DR scan straight away returns it
     tap_idle(1);
-    tap_call(TAP_DR, 1'b0, '0, '0, 1'b0, 32);
-    scan_out = tap_scan_out;
+    u_h.tap_dr(32, '0, scan_out);
     if (scan_out[31:0] !== TAP_IDCODE) fail($sformatf("IDCODE after TAP reset %08h", scan_out[31:0]));
     reg_read(REG_SEL, data);
     if (data != old_sel && data != 32'd77) fail($sformatf("SEL %0d after TAP reset", data));
@@ -974,15 +585,15 @@ module tb_top;
     // clk reset alone in mid-traffic, then a power-on without BIST: TAP
     // refused during the reset and served right after it, every word 0 and
     // no results afterwards. The faults go first, as no analysis will run.
-    driver_args(DRV_RANDOM_TRAFFIC, ops);
-    repeat (200) @(negedge clk);
+    random_traffic(ops);
+    repeat (200) @(negedge u_h.clk);
     cnm_fault_pkg::clear_all_faults();
-    rst_n = 1'b0;
-    bist_on_reset = 1'b0;
+    u_h.rst_n = 1'b0;
+    u_h.bist_on_reset = 1'b0;
     reg_read_refused(REG_ID, data);
     predict_power_on(1'b0);
-    @(negedge clk);
-    rst_n = 1'b1;
+    @(negedge u_h.clk);
+    u_h.rst_n = 1'b1;
     reg_read(REG_ID, data);
     if (data !== REG_ID_VALUE) fail($sformatf("first TAP access after clk reset read ID %08h", data));
     wait_ready("power-on without BIST after clk reset");
@@ -999,7 +610,7 @@ module tb_top;
   endtask
 
   // Refused accesses and commands, clamped fields, port strobe errors
-  task automatic check_register_errors();
+  static task check_register_errors();
     logic [31:0] data;
     logic [31:0] expected;
 
@@ -1038,14 +649,14 @@ module tb_top;
   endtask
 
   // Cycles of the power-on flow with a stated population
-  task automatic test_poweron_cycles();
+  static task test_poweron_cycles();
     string population;
     int ids[$];
     if (!$value$plusargs("POP=%s", population)) population = "stated";
     populate(population == "column");
     show_population(population);
     faulty_ids(ids);
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     power_on(1'b1, "power-on");
     $display("POWERON cycles=%0d population=%s", poweron_cycles, population);
     if (poweron_cycles > POWERON_LIMIT)
@@ -1057,13 +668,13 @@ module tb_top;
   endtask
 
   // Arrays repaired from fuses: no retest and no new fuse record
-  task automatic test_fused_no_refuse();
+  static task test_fused_no_refuse();
     int ids[$];
     int clean_cycles;
     logic [31:0] data;
     logic [31:0] slots[NUM_FUSE_RECORDS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     preset_record(0, FREC_ROW, 37, 1, 200);
     preset_record(1, FREC_COL, 37, 0, 17);
     preset_record(2, FREC_ROW, 140, 0, 5);
@@ -1090,7 +701,7 @@ module tb_top;
       if (poweron_cycles > clean_cycles + 1000)
         fail($sformatf("%s took %0d cycles, %0d without faults: a retest ran", label,
                        poweron_cycles, clean_cycles));
-      for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_efuse.peek(s);
+      for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_h.u_efuse.peek(s);
       reg_write(REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
       wait_status(ST_FUSE_DONE, 1'b1, 200, label);
       reg_read(REG_STATUS, data);
@@ -1100,19 +711,19 @@ module tb_top;
       reg_read(REG_FUSE, data);
       if (data[7:0] != 8'd4) fail($sformatf("%s: FUSE slots used %0d after FUSE_PROG", label, data[7:0]));
       for (int s = 0; s < NUM_FUSE_RECORDS; s++)
-        if (u_efuse.peek(s) !== slots[s]) fail($sformatf("%s: fuse slot %0d changed", label, s));
+        if (u_h.u_efuse.peek(s) !== slots[s]) fail($sformatf("%s: fuse slot %0d changed", label, s));
       traffic_on(ids);
     end
     report_traffic("traffic");
   endtask
 
   // A later row map for a row that another spare holds clears the older entry
-  task automatic test_row_map_override();
+  static task test_row_map_override();
     int ids[$];
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     preset_record(0, FREC_ROW, 21, 0, 300);
     preset_record(1, FREC_ROW, 21, 1, 300);
     ids = '{21};
@@ -1139,7 +750,7 @@ module tb_top;
   endtask
 
   // Fuse programming, then a power-on without BIST that uses the fused repair
-  task automatic test_fuse_program();
+  static task test_fuse_program();
     int ids[$];
     int others[$];
     int count;
@@ -1149,7 +760,7 @@ module tb_top;
     img_entry_t images[NUM_ARRAYS];
     img_entry_t after[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     stuck_at(10, 40, 3, 1'b1);
     stuck_at(10, 41, 100, 1'b0);
     stuck_column(10, 77, 1'b1);
@@ -1181,9 +792,9 @@ module tb_top;
     reg_read(REG_FUSE, data);
     if (int'(data[7:0]) != count || data[15:8] != 0) fail($sformatf("FUSE %08h after programming", data));
     for (int s = 0; s < NUM_FUSE_RECORDS; s++) begin
-      if (s < count && !record_matches(u_efuse.peek(s), expected[s]))
-        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_efuse.peek(s), expected[s]));
-      if (s >= count && u_efuse.peek(s) != '0) fail($sformatf("fuse slot %0d written", s));
+      if (s < count && !record_matches(u_h.u_efuse.peek(s), expected[s]))
+        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_h.u_efuse.peek(s), expected[s]));
+      if (s >= count && u_h.u_efuse.peek(s) != '0) fail($sformatf("fuse slot %0d written", s));
     end
     read_array_list(ids, results, after);
     for (int id = 0; id < NUM_ARRAYS; id++) begin
@@ -1217,11 +828,11 @@ module tb_top;
   endtask
 
   // Two arrays of lane 3 (bank 0 ways 3 and 7), three single-cell fails each
-  task automatic test_shared_lane();
+  static task test_shared_lane();
     int ids[$];
     int others[$];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     stuck_at(3, 10, 20, 1'b1);
     stuck_at(3, 100, 40, 1'b0);
     stuck_at(3, 200, 60, 1'b1);
@@ -1243,7 +854,7 @@ module tb_top;
   // Faults that change between the first run and the retest. March C-
   // writes every row five times a run, so a window of [0, 6) row writes is
   // the first run and [6, 11) the retest.
-  task automatic test_transient();
+  static task test_transient();
     int ids[$];
     int count;
     logic [31:0] data;
@@ -1251,7 +862,7 @@ module tb_top;
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     windowed(40, 100, 5, 1, 0, 6);
     windowed(41, 10, 7, 0, 0, 6);
     windowed(41, 20, 9, 1, 6, 11);
@@ -1300,8 +911,8 @@ module tb_top;
     reg_read(REG_FUSE, data);
     if (int'(data[7:0]) != count || data[15:8] != 0) fail($sformatf("FUSE %08h after programming", data));
     for (int s = 0; s < count; s++)
-      if (!record_matches(u_efuse.peek(s), expected[s]))
-        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_efuse.peek(s), expected[s]));
+      if (!record_matches(u_h.u_efuse.peek(s), expected[s]))
+        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_h.u_efuse.peek(s), expected[s]));
 
     power_on(1'b0, "transient fuses without BIST");
     check_status_after_power_on(1'b0, "transient fuses without BIST");
@@ -1314,7 +925,7 @@ module tb_top;
   // retest. Row 30 of array 44 fails in both runs and rows 31 to 35 of the
   // same column in the first run only, so the first run needs the column and
   // the retest one spare row, which covers a hard cell.
-  task automatic test_transient_column();
+  static task test_transient_column();
     int ids[$];
     int count;
     logic [31:0] data;
@@ -1322,7 +933,7 @@ module tb_top;
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     stuck_at(44, 30, 11, 1'b1);
     for (int row = 31; row <= 35; row++) windowed(44, row, 11, 1, 0, 6);
     ids = '{44};
@@ -1348,8 +959,8 @@ module tb_top;
     reg_read(REG_FUSE, data);
     if (int'(data[7:0]) != count || data[15:8] != 0) fail($sformatf("FUSE %08h after programming", data));
     for (int s = 0; s < count; s++)
-      if (!record_matches(u_efuse.peek(s), expected[s]))
-        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_efuse.peek(s), expected[s]));
+      if (!record_matches(u_h.u_efuse.peek(s), expected[s]))
+        fail($sformatf("fuse slot %0d holds %08h, expected %08h", s, u_h.u_efuse.peek(s), expected[s]));
 
     power_on(1'b0, "column transient fuses without BIST");
     check_status_after_power_on(1'b0, "column transient fuses without BIST");
@@ -1360,7 +971,7 @@ module tb_top;
 
   // Fuse programming of the candidates that the model expects from the
   // image entries, then a power-on without BIST and traffic on the fault rows
-  task automatic program_and_restart(input int ids[$], input int want_count, input string label);
+  static task program_and_restart(input int ids[$], input int want_count, input string label);
     int count;
     logic [31:0] data;
     logic [31:0] expected[NUM_FUSE_RECORDS];
@@ -1376,10 +987,10 @@ module tb_top;
     if (int'(data[7:0]) != count || data[15:8] != 0)
       fail($sformatf("%s: FUSE %08h after programming", label, data));
     for (int s = 0; s < NUM_FUSE_RECORDS; s++) begin
-      if (s < count && !record_matches(u_efuse.peek(s), expected[s]))
-        fail($sformatf("%s: fuse slot %0d holds %08h, expected %08h", label, s, u_efuse.peek(s),
+      if (s < count && !record_matches(u_h.u_efuse.peek(s), expected[s]))
+        fail($sformatf("%s: fuse slot %0d holds %08h, expected %08h", label, s, u_h.u_efuse.peek(s),
                        expected[s]));
-      if (s >= count && u_efuse.peek(s) != '0)
+      if (s >= count && u_h.u_efuse.peek(s) != '0)
         fail($sformatf("%s: fuse slot %0d written", label, s));
     end
 
@@ -1395,13 +1006,13 @@ module tb_top;
   // 35 of the same column fail in the retest only, which then needs the
   // column. The kept column covers the hard cell and is the fuse candidate,
   // and the dropped spare row makes the array transient.
-  task automatic test_transient_row_column();
+  static task test_transient_row_column();
     int ids[$];
     logic [31:0] data;
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     stuck_at(46, 30, 11, 1'b1);
     for (int row = 31; row <= 35; row++) windowed(46, row, 11, 1, 6, 11);
     ids = '{46};
@@ -1428,13 +1039,13 @@ module tb_top;
   // that fails in both runs and in array 62 without one. Row 50 of array 63
   // fails in two columns in each run, other ones each time, so both runs
   // count the whole row and its spare is hard.
-  task automatic test_transient_same_column();
+  static task test_transient_same_column();
     int ids[$];
     logic [31:0] data;
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     stuck_at(47, 30, 11, 1'b1);
     for (int row = 31; row <= 35; row++) windowed(47, row, 11, 1, 0, 6);
     for (int row = 40; row <= 44; row++) windowed(47, row, 11, 1, 6, 11);
@@ -1471,12 +1082,12 @@ module tb_top;
 
   // Retests at budget 16 of the arrays at session positions 0 and 33
   // (bank 0 ways 0 and 5, lanes 0 and 1), each right after its own session
-  task automatic test_r19_retest();
+  static task test_r19_retest();
     int ids[$];
     result_t results[NUM_ARRAYS];
     img_entry_t images[NUM_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     stuck_at(0, 77, 8, 1'b1);
     stuck_at(0, 77, 100, 1'b0);
     stuck_at(5, 300, 90, 1'b0);
@@ -1500,11 +1111,11 @@ module tb_top;
   // positions of their sessions in two rows, more reports than the analysis
   // takes at once. The two must rerun in separate sessions. Four rows in
   // every array make the rerun pairs overflow too (top_overflow_pairs).
-  task automatic test_r19_overflow();
+  static task test_r19_overflow();
     int ids[$];
     int id;
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     for (int base = 0; base <= 64; base += 64) begin
       for (int p = base; p < base + 8; p++) begin
         id = array_at(ARR_DAT, p);
@@ -1529,11 +1140,11 @@ module tb_top;
   // Positions 0 to 3 fail with two bits in four consecutive rows, so they
   // overflow in their first run and again in their rerun pairs, and each
   // then runs alone, the earlier one first, before the next pair
-  task automatic test_overflow_pairs();
+  static task test_overflow_pairs();
     int ids[$];
     int id;
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     for (int p = 0; p < 4; p++) begin
       id = array_at(ARR_DAT, p);
       ids.push_back(id);
@@ -1553,7 +1164,7 @@ module tb_top;
   // ELEM writes while a RUN is busy are refused and change nothing, and an
   // ALGO write is stored but not used, so the retests of the run use the
   // table and element count it started with
-  task automatic test_elem_table();
+  static task test_elem_table();
     march_elem_t elems[MAX_ELEMS];
     march_elem_t other;
     logic [31:0] data;
@@ -1568,7 +1179,7 @@ module tb_top;
     elems[5] = elem(1, DIR_EITHER, OP_R0);
     other = elem(1, DIR_UP, OP_W1);
     cnm_fault_pkg::clear_all_faults();
-    u_efuse.erase_all();
+    u_h.u_efuse.erase_all();
     power_on(1'b0, "element table power-on");
     stuck_at(20, 33, 44, 1'b1);
     stuck_at(20, 34, 45, 1'b0);
@@ -1583,10 +1194,10 @@ module tb_top;
     run_first = 0;
     run_last = 31;
     set_session_params(0, 31, 16, ALG_TABLE, NUM_BG'(1), 1'b0, elems, 6);
-    driver_call(DRV_PREDICT_RUN);
+    model_run();
 
     cnm_fault_pkg::activity_start();
-    offline_active = 1;
+    u_h.offline_active = 1;
     reg_write(REG_CTRL, 32'h1 << CTRL_RUN);
     reg_read(REG_STATUS, data);
     if (!data[ST_BUSY]) fail($sformatf("STATUS %08h right after RUN", data));
@@ -1606,11 +1217,10 @@ module tb_top;
       polls++;
     end while (!data[ST_RUN_DONE] && polls < 400);
     if (!data[ST_RUN_DONE]) fail("RUN_DONE not set");
-    repeat (4) @(posedge clk);
+    repeat (4) @(posedge u_h.clk);
     cnm_fault_pkg::activity_stop($realtime);
-    offline_active = 0;
-    drv_label = "element table run";
-    driver_call(DRV_SESSIONS);
+    u_h.offline_active = 0;
+    check_session_log("element table run");
     foreach (ids[i]) if (!retested[ids[i]]) fail($sformatf("model: array %0d needs no retest", ids[i]));
     check_arrays(0, 31, "element table run");
     reg_write(REG_STATUS, 32'h1 << ST_RUN_DONE | 32'h1 << ST_UNREPAIRABLE | 32'h1 << ST_TRANSIENT);
@@ -1623,47 +1233,26 @@ module tb_top;
     report_traffic("traffic");
   endtask
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    counting = 0;
-    offline_active = 0;
-    rst_n = 1'b0;
-    bist_on_reset = 1'b1;
-    u_bfm.log_completed = 1'b0;
-    reads_checked = 0;
-    reads_unknown = 0;
-    writes_taken = 0;
-    port_errors_sent = 0;
-    read_errors = 0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      dat_expect[b].pending = 0;
-      for (int t = 0; t < TAGS_PER_BANK; t++) tag_expect[b][t].pending = 0;
-      for (int s = 0; s < SFS_PER_BANK; s++) sf_expect[b][s].pending = 0;
-    end
-    for (int id = 0; id < NUM_ARRAYS; id++) traffic_checked[id] = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_main";
+  static task run(input string name);
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = DEFAULT_WATCHDOG;
     short_run = $test$plusargs("SHORT");
-    progress = $test$plusargs("PROGRESS");
+    u_h.u_bfm.log_completed = 1'b0;
+    port_checks = 1'b1;
     void'($urandom(seed));
-    // the stimulus process draws from its own random state
-    driver_call(DRV_SEED);
     if (!signature_selftest()) fail("reference signature unit fails the worked example");
 
-    u_tap.trst_assert();
-    repeat (5) @(negedge tck);
-    u_tap.trst_release();
-    tap_idle(1);
-    repeat (4) @(negedge clk);
+    u_h.u_tap.trst_assert();
+    repeat (5) @(negedge u_h.tck);
+    u_h.u_tap.trst_release();
+    u_h.tap_idle(1);
+    repeat (4) @(negedge u_h.clk);
     if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
       fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
                      cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
-      finish_test();
+      u_h.finish_test();
     end
 
-    case (test_name)
+    case (name)
       "top_main", "top_main_short": test_main();
       "top_poweron_cycles", "top_poweron_cycles_column": test_poweron_cycles();
       "top_fused_no_refuse": test_fused_no_refuse();
@@ -1678,39 +1267,9 @@ module tb_top;
       "top_r19_overflow": test_r19_overflow();
       "top_overflow_pairs": test_overflow_pairs();
       "top_elem_table": test_elem_table();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: fail($sformatf("unknown test %s", name));
     endcase
     if (read_errors > 0) fail($sformatf("%0d read errors", read_errors));
-    finish_test();
-  end
+  endtask
 
-  // Assertions
-  // No port takes a transfer while the clk domain is in reset or before the
-  // power-on flow has finished
-  property p_not_ready_in_reset;
-    @(posedge clk) !rst_n |-> (dat_ready == '0 && tag_ready == '0 && sf_ready == '0);
-  endproperty
-  a_not_ready_in_reset: assert property (p_not_ready_in_reset)
-  else fail("a port is ready during reset");
-
-  property p_ready_needs_func_ready;
-    @(posedge clk) disable iff (!rst_n)
-      (dat_ready != '0 || tag_ready != '0 || sf_ready != '0) |-> func_ready;
-  endproperty
-  a_ready_needs_func_ready: assert property (p_ready_needs_func_ready)
-  else fail("a port is ready without func_ready");
-
-  property p_func_ready_all_ready;
-    @(posedge clk) disable iff (!rst_n || offline_active)
-      func_ready |-> (dat_ready == '1 && tag_ready == '1 && sf_ready == '1);
-  endproperty
-  a_func_ready_all_ready: assert property (p_func_ready_all_ready)
-  else fail("a port is not ready while func_ready is high");
-
-  property p_known_outputs;
-    @(posedge clk) rst_n |-> !$isunknown({func_ready, dat_ready, tag_ready, sf_ready, efuse_req.req});
-  endproperty
-  a_known_outputs: assert property (p_known_outputs)
-  else fail("control output unknown out of reset");
-
-endmodule
+endclass
