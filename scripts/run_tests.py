@@ -103,10 +103,12 @@ def instances(body):
 def random_state_scope(root, test):
     """Scope of the random start state: the design under test in the top.
 
-    That is the instance named u_dut or dut, else the first instance of a
-    module from rtl/, else the whole testbench."""
+    That is the instance named u_dut or dut, in the top or in a harness
+    that the top instantiates, else the first instance of a module from rtl/,
+    else the whole testbench."""
     sources = filelist_sources(root, test.filelist)
     design_modules = set()
+    bodies = {}
     top_body = None
     module_re = re.compile(r"^\s*module\s+(\w+)", re.M)
     for source in sources:
@@ -119,15 +121,19 @@ def random_state_scope(root, test):
         for match in module_re.finditer(text):
             if os.path.relpath(source, root).startswith("rtl" + os.sep):
                 design_modules.add(match.group(1))
-            if match.group(1) == test.top and top_body is None:
-                end = text.find("endmodule", match.end())
-                top_body = text[match.end():end if end >= 0 else len(text)]
+            end = text.find("endmodule", match.end())
+            bodies.setdefault(match.group(1), text[match.end():end if end >= 0 else len(text)])
+    top_body = bodies.get(test.top)
     if top_body is None:
         return test.top
     pairs = instances(top_body)
     for module, name in pairs:
         if name in ("u_dut", "dut"):
             return f"{test.top}.{name}"
+    for module, name in pairs:
+        for _, inner in instances(bodies.get(module, "")):
+            if inner in ("u_dut", "dut"):
+                return f"{test.top}.{name}.{inner}"
     for module, name in pairs:
         if module in design_modules:
             return f"{test.top}.{name}"
