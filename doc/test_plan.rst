@@ -85,8 +85,9 @@ Top-level tests
 
 The top-level tests drive ``cnm_mbist_factory`` through the TAP BFM, the cache
 controller BFM, the eFuse model and the fault-injecting SRAM models, and check
-every result against the reference model. They are listed in
-``dv/top/tests.txt``, ``dv/topmarch/tests.txt`` and ``dv/vinfra/tests.txt``.
+every result against the reference model. They all run in one testbench,
+``tb_factory``, which includes a class of tests for each group below and picks
+the test from ``+TEST=``. They are listed in ``dv/top/tests.txt``.
 
 Field build
 ~~~~~~~~~~~
