@@ -1241,6 +1241,8 @@ class top_tests;
     void'($urandom(seed));
     if (!signature_selftest()) fail("reference signature unit fails the worked example");
 
+    // The TAP model raises TRST at time 0, so it is pulled low after that
+    @(negedge u_h.clk);
     u_h.u_tap.trst_assert();
     repeat (5) @(negedge u_h.tck);
     u_h.u_tap.trst_release();
