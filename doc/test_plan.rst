@@ -194,9 +194,10 @@ vinfra_*                  Self-tests of the SRAM fault models against their sema
 Online test
 ~~~~~~~~~~~
 
-The online tests in ``dv/field/tb_field_online.sv`` run the field build with
-its own way-lock responder (``dv/bfm/cnm_lock_bfm.sv``). On a request it holds
-new writes and fills to the way in the cache controller model, grants once no
+The online tests (``dv/field/online_tests.svh`` in the field testbench
+``tb_field``) run the field build with its own way-lock responder
+(``dv/bfm/cnm_lock_bfm.sv``). On a request it holds new writes and fills to
+the way in the cache controller model, grants once no
 write to the way is left on the port, and releases when the request drops. It
 can also delay the grant, never grant, or grant in an exact cycle, and it
 flags any write taken by a locked way and any request that breaks the
@@ -274,8 +275,8 @@ online_snoop_latency     Snoops of the way under test and of another way, during
 ======================== ==============================================================
 
 The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and
-``field_reload_mid_slice`` run in ``dv/field/tb_field_repair.sv`` on the same
-harness. They read one internal signal, the repair register of each data
+``field_reload_mid_slice`` (``dv/field/repair_tests.svh``) run in the same
+testbench. They read one internal signal, the repair register of each data
 collar, to compare it with the image entry, and they watch the writes of one
 row at the macro models to time a command against the engine. Cycle *p* of a
 FUSE_PROG is taken from the APB transfer.

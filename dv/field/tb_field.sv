@@ -2,15 +2,29 @@
 // Top-level tests of the field build, chosen by +TEST=<name>
 module tb_field;
   import cnm_pkg::*;
+  import cnm_online_pkg::ONL_CTRL;
+  import cnm_online_pkg::ONL_MASK0;
+  import cnm_online_pkg::ONL_INTERVAL;
+  import cnm_online_pkg::ONL_STARVE;
+  import cnm_online_pkg::ONL_RETRY;
+  import cnm_online_pkg::ONL_TIMEOUT;
+  import cnm_online_pkg::ONL_STATUS;
+  import cnm_online_pkg::ONL_SLICES;
+  import cnm_online_pkg::ONL_COUNTS;
+  import cnm_online_pkg::ONL_LOG_STATUS;
+  import cnm_online_pkg::ONL_LOG;
+  import cnm_online_pkg::ONL_INIT0;
   import cnm_ref_pkg::*;
   import cnm_ref_field_pkg::*;
+  import cnm_ref_online_pkg::*;
   import cnm_cache_bfm_pkg::*;
   import cnm_apb_bfm_pkg::*;
 
-  cnm_field_harness u_harness ();
+  cnm_field_harness u_h ();
 
   string test_name;
   int unsigned seed;
+
 
   // Recorder actions. A write to the recorder goes over the APB and is kept
   // with the cycles of its transfer. The recorder takes it in some cycle of
@@ -40,1159 +54,298 @@ module tb_field;
 
   function automatic void rec_clear();
     rec_actions.delete();
-    u_harness.u_evt.log.delete();
+    u_h.u_evt.log.delete();
   endfunction
 
-  // Test steps and tests, as static methods of a class so that Verilator
-  // builds each body once instead of inlining it at every call
-  class field_tests;
+  // Online register fields
+  localparam int CTRL_ENABLE_BIT = 0;
+  localparam int CTRL_ALG_LSB = 1;
+  localparam int STATUS_STATE_LSB = 0;
+  localparam int STATUS_STATE_W = 4;
+  localparam int STATE_IDLE = 0;
+  localparam int STATE_TEST = 5;
+  localparam int STATE_RESTORE = 6;
+  localparam int LOG_COUNT_W = 4;
+  localparam int LOG_ADDR_LSB = 0;
+  localparam int LOG_ID_LSB = 16;
+  localparam int LOG_KIND_LSB = 24;
+  localparam int STATUS_IN_SLICE = 11;
+  localparam int HOLD_INTERVAL = 24'hFF_FFFF;
 
-    static function void fail(input string msg);
-      u_harness.fail(msg);
+  localparam int POLL_GAP = 32;
+  localparam int SNOOP_LIMIT = 8;
+
+  int current_alg = ALG_MARCH_CM;
+
+  // Test data
+  int unsigned rng = 32'h2545_F491;
+  int unsigned repair_rng = 32'h6A09_E667;
+
+  // Log entries by kind, kept by the test and checked against ONL_COUNTS
+  int counted[4] = '{default: 0};
+
+  // Every data request goes through the cache model and the scoreboard
+  function automatic void post_write(input int bank, input int way, input int row,
+                                     input logic [DAT_BITS-1:0] data);
+    void'(u_h.u_cache.post(u_h.u_cache.new_txn(PORT_DAT, bank, 1'b1, way, row, data)));
+  endfunction
+
+  function automatic void post_read(input int bank, input int way, input int row);
+    void'(u_h.u_cache.post(u_h.u_cache.new_txn(PORT_DAT, bank, 1'b0, way, row, '0)));
+  endfunction
+
+  // Background traffic of one bank: reads of read_ways and writes of
+  // write_ways at random rows, about `rate` percent of the cycles
+  bit traffic_on[NUM_BANKS] = '{default: 1'b0};
+  logic [NUM_WAYS-1:0] traffic_reads[NUM_BANKS];
+  logic [NUM_WAYS-1:0] traffic_writes[NUM_BANKS];
+  int traffic_rate[NUM_BANKS] = '{default: 50};
+  int traffic_rows = DAT_ROWS;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_traffic
+    int unsigned state = 32'h1357_9BDF + b;
+
+    function automatic int unsigned pick(input int unsigned limit);
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return (limit == 0) ? 0 : state % limit;
     endfunction
 
-    static function void note(input string msg);
-      u_harness.note(msg);
-    endfunction
-
-    static task cycles(input int unsigned count);
-      repeat (count) @(posedge u_harness.clk);
-    endtask
-
-    // Register access through either port
-    static task reg_write(input bit tap, input logic [REG_ADDR_W-1:0] addr,
-                             input logic [31:0] data, input bit expect_err = 1'b0);
-      if (tap) u_harness.tap_write(addr, data, expect_err);
-      else u_harness.apb_write(addr, data, expect_err);
-    endtask
-
-    static task reg_read(input bit tap, input logic [REG_ADDR_W-1:0] addr,
-                            output logic [31:0] data, input bit expect_err = 1'b0);
-      if (tap) u_harness.tap_read(addr, data, expect_err);
-      else u_harness.apb_read(addr, data, expect_err);
-    endtask
-
-    static function string port_name(input bit tap);
-      return tap ? "TAP" : "APB";
-    endfunction
-
-    // Registers written through one port and read through the other
-    static task test_regs();
-      logic [REG_ADDR_W-1:0] addrs[$];
-      logic [31:0] data;
-      logic [31:0] value;
-      logic [31:0] want;
-
-      u_harness.power_on(1'b0, "power-on");
-      addrs = '{REG_BUDGET, REG_ALGO, REG_BGSEL, REG_RANGE, REG_SEL, REG_IRQ_ENABLE};
-      for (int e = 0; e < MAX_ELEMS; e++) addrs.push_back(REG_ELEM0 + REG_ADDR_W'(e));
-
-      // reset values through both ports
-      reg_read(1'b0, REG_ID, data);
-      if (data !== REG_ID_VALUE) fail($sformatf("APB read of ID %08h", data));
-      reg_read(1'b1, REG_ID, data);
-      if (data !== REG_ID_VALUE) fail($sformatf("TAP read of ID %08h", data));
-      foreach (addrs[i]) begin
-        reg_read(addrs[i] % 2 == 0, addrs[i], data);
-        if (data !== core_reset_value(addrs[i]))
-          fail($sformatf(
-               "0x%03h reads %08h after reset, expected %08h",
-               addrs[i],
-               data,
-               core_reset_value(
-                   addrs[i]
-               )
-               ));
-      end
-
-      // one port writes, the other reads
-      for (int round = 0; round < 2; round++) begin
-        foreach (addrs[i]) begin
-          value = $urandom;
-          if (addrs[i] == REG_RANGE) value = 32'h0000_AF00;
-          // the element count is given for 1 to 16 only
-          if (addrs[i] == REG_ALGO) value[8:4] = 5'($urandom_range(1, 16));
-          reg_write(round == 0, addrs[i], value);
-          reg_read(round != 0, addrs[i], data);
-          want = core_readback(addrs[i], value);
-          if (data !== want)
-            fail($sformatf(
-                 "0x%03h written %08h by %s reads %08h by %s, expected %08h",
-                 addrs[i],
-                 value,
-                 port_name(
-                     round == 0
-                 ),
-                 data,
-                 port_name(
-                     round != 0
-                 ),
-                 want
-                 ));
+    initial begin
+      int way;
+      logic [DAT_BITS-1:0] word;
+      forever begin
+        @(posedge u_h.clk);
+        if (!traffic_on[b] || u_h.u_cache.queued(PORT_DAT, b) >= 2) continue;
+        if (pick(100) >= traffic_rate[b]) continue;
+        way = pick(NUM_WAYS);
+        if (pick(2) == 0 && traffic_writes[b] != '0) begin
+          while (!traffic_writes[b][way]) way = (way + 1) % NUM_WAYS;
+          for (int i = 0; i < DAT_BITS; i += 32) word[i+:32] = pick(0) ^ state;
+          post_write(b, way, pick(traffic_rows), word);
+        end else if (traffic_reads[b] != '0) begin
+          while (!traffic_reads[b][way]) way = (way + 1) % NUM_WAYS;
+          post_read(b, way, pick(traffic_rows));
         end
       end
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'h0);
-
-      // a direct register answers after exactly three wait states with the TAP idle
-      for (int n = 0; n < 4; n++) begin
-        apb_txn_t txn;
-        u_harness.u_apb.transfer(n % 2, {REG_SEL, 2'b00}, 32'(n), 4'hF, 3'b001, txn);
-        if (txn.err !== 1'b0 || txn.waits != 3)
-          fail($sformatf(
-               "%s of SEL: %0d wait states, pslverr %b", n % 2 ? "write" : "read", txn.waits, txn.err
-               ));
-      end
-
-      // both ports at once, on their own registers and on a shared one
-      test_concurrent();
-    endtask
-
-    // The APB streams over ELEM0 to ELEM7 and the TAP over ELEM8 to ELEM15
-    // while both write BUDGET. Each access is atomic, so every read shows a
-    // value that one of the two wrote.
-    static task test_concurrent();
-      logic [31:0] shadow[MAX_ELEMS];
-      logic [31:0] budget_values[$];
-      logic [31:0] data;
-      int unsigned apb_done;
-      for (int e = 0; e < MAX_ELEMS; e++) begin
-        shadow[e] = $urandom;
-        reg_write(e >= 8, REG_ELEM0 + REG_ADDR_W'(e), shadow[e]);
-      end
-      budget_values = '{32'd16};
-      apb_done = 0;
-      fork
-        begin
-          for (int n = 0; n < 300; n++) begin
-            int e;
-            e = n % 8;
-            if (n % 3 == 0) begin
-              shadow[e] = $urandom;
-              u_harness.apb_write(REG_ELEM0 + REG_ADDR_W'(e), shadow[e]);
-            end else if (n % 7 == 0) begin
-              budget_values.push_back(32'(1 + n % 32));
-              u_harness.apb_write(REG_BUDGET, 32'(1 + n % 32));
-            end else begin
-              u_harness.apb_read(REG_ELEM0 + REG_ADDR_W'(e), data);
-              if (data !== shadow[e])
-                fail($sformatf("APB read ELEM%0d %08h, expected %08h", e, data, shadow[e]));
-            end
-            apb_done++;
-          end
-        end
-        begin
-          for (int n = 0; n < 24; n++) begin
-            int e;
-            e = 8 + n % 8;
-            if (n % 2 == 0) begin
-              shadow[e] = $urandom;
-              u_harness.tap_write(REG_ELEM0 + REG_ADDR_W'(e), shadow[e]);
-            end else if (n % 5 == 0) begin
-              u_harness.tap_read(REG_BUDGET, data);
-              if (!(data inside {budget_values}))
-                fail($sformatf("TAP read BUDGET %0d, never written", data));
-            end else begin
-              u_harness.tap_read(REG_ELEM0 + REG_ADDR_W'(e), data);
-              if (data !== shadow[e])
-                fail($sformatf("TAP read ELEM%0d %08h, expected %08h", e, data, shadow[e]));
-            end
-          end
-        end
-      join
-      for (int e = 0; e < MAX_ELEMS; e++) begin
-        reg_read(e < 8, REG_ELEM0 + REG_ADDR_W'(e), data);
-        if (data !== shadow[e])
-          fail($sformatf("ELEM%0d %08h after both streams, expected %08h", e, data, shadow[e]));
-      end
-      note($sformatf("%0d APB accesses ran beside 24 TAP accesses", apb_done));
-    endtask
-
-    // A transfer that the slave must refuse: PSLVERR, PRDATA 0 and, for those
-    // checked in the setup phase, no wait state
-    static task refused(input bit write, input logic [APB_ADDR_W-1:0] paddr,
-                           input logic [3:0] strb, input logic [2:0] prot, input bit at_setup,
-                           input string label);
-      apb_txn_t txn;
-      u_harness.u_apb.transfer(write, paddr, $urandom, strb, prot, txn);
-      if (txn.err !== 1'b1) fail($sformatf("%s: pslverr %b", label, txn.err));
-      if (txn.rdata !== 32'h0) fail($sformatf("%s: prdata %08h", label, txn.rdata));
-      if (at_setup && txn.waits != 0) fail($sformatf("%s: %0d wait states", label, txn.waits));
-    endtask
-
-    static task expect_value(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] want,
-                                input string label);
-      logic [31:0] data;
-      u_harness.apb_read(addr, data);
-      if (data !== want)
-        fail($sformatf("%s: 0x%03h reads %08h, expected %08h", label, addr, data, want));
-    endtask
-
-    // Every APB error of the specification
-    static task test_apb_errors();
-      logic [REG_ADDR_W-1:0] unknown[$];
-      logic [31:0] data;
-      apb_txn_t txn;
-
-      u_harness.power_on(1'b0, "power-on");
-      u_harness.apb_write(REG_SEL, 32'd33);
-      u_harness.apb_write(REG_ELEM0 + 3, 32'h1234_5678);
-
-      // misaligned addresses, reads and writes
-      for (int low = 1; low < 4; low++) begin
-        refused(1'b0, {REG_ID, 2'(low)}, 4'h0, 3'b001, 1'b1, $sformatf("read at ID + %0d", low));
-        refused(1'b1, {REG_SEL, 2'(low)}, 4'hF, 3'b001, 1'b1, $sformatf("write at SEL + %0d", low));
-      end
-      expect_value(REG_SEL, 32'd33, "after misaligned writes");
-
-      // every partial strobe, and unprivileged writes
-      for (int strb = 0; strb < 15; strb++)
-        refused(1'b1, {REG_SEL, 2'b00}, 4'(strb), 3'b001, 1'b1, $sformatf(
-                "write with PSTRB %04b", strb));
-      for (int prot = 0; prot < 8; prot += 2)
-        refused(1'b1, {REG_SEL, 2'b00}, 4'hF, 3'(prot), 1'b1, $sformatf("write with PPROT %03b", prot
-                ));
-      expect_value(REG_SEL, 32'd33, "after refused writes");
-
-      // reads at every PPROT and any PSTRB, writes at every privileged PPROT
-      for (int prot = 0; prot < 8; prot++) begin
-        u_harness.u_apb.transfer(1'b0, {REG_ID, 2'b00}, '0, 4'($urandom), 3'(prot), txn);
-        if (txn.err !== 1'b0 || txn.rdata !== REG_ID_VALUE)
-          fail($sformatf("read with PPROT %03b: pslverr %b data %08h", prot, txn.err, txn.rdata));
-        if (prot % 2 == 1) begin
-          u_harness.u_apb.transfer(1'b1, {REG_SEL, 2'b00}, 32'(prot), 4'hF, 3'(prot), txn);
-          if (txn.err !== 1'b0 || txn.rdata !== 32'h0)
-            fail($sformatf("write with PPROT %03b: pslverr %b prdata %08h", prot, txn.err, txn.rdata
-                 ));
-          expect_value(REG_SEL, 32'(prot), $sformatf("write with PPROT %03b", prot));
-        end
-      end
-
-      // unknown registers, over the APB and the TAP
-      unknown = '{12'h00D, 12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h080, 12'h100, 12'h7FF, 12'hFFF};
-      for (int a = REG_REC_BASE + REC_NUM_REGS; a < REG_REC_BASE + 32; a++)
-        unknown.push_back(REG_ADDR_W'(a));
-      foreach (unknown[i]) begin
-        refused(1'b0, {unknown[i], 2'b00}, 4'h0, 3'b001, 1'b0, $sformatf("read of 0x%03h", unknown[i]
-                ));
-        refused(1'b1, {unknown[i], 2'b00}, 4'hF, 3'b001, 1'b0, $sformatf("write of 0x%03h", unknown[i]
-                ));
-      end
-      u_harness.tap_read(12'h022, data, 1'b1);
-      u_harness.tap_write(12'h0FF, 32'h1, 1'b1);
-
-      // a unit refuses the window while the recorder records
-      refused(1'b0, {REG_REC_RD_LO, 2'b00}, 4'h0, 3'b001, 1'b0, "RD_LO while recording");
-      refused(1'b0, {REG_REC_RD_HI, 2'b00}, 4'h0, 3'b001, 1'b0, "RD_HI while recording");
-
-      // ELEM writes while BUSY, from the write of RUN on, through both ports
-      u_harness.apb_write(REG_RANGE, 32'h0000_1F00);
-      u_harness.apb_write(REG_ALGO, 32'(ALG_MARCH_CM));
-      u_harness.apb_write(REG_CTRL, 32'h1 << CTRL_RUN);
-      refused(1'b1, {REG_ELEM0 + REG_ADDR_W'(3), 2'b00}, 4'hF, 3'b001, 1'b0,
-              "ELEM3 write right after RUN");
-      u_harness.apb_read(REG_STATUS, data);
-      if (!data[ST_BUSY]) fail($sformatf("STATUS %08h right after RUN", data));
-      u_harness.tap_write(REG_ELEM0 + 3, 32'hDEAD_BEEF, 1'b1);
-      refused(1'b1, {REG_ELEM0 + REG_ADDR_W'(9), 2'b00}, 4'hF, 3'b001, 1'b0,
-              "ELEM9 write while BUSY");
-      u_harness.apb_write(REG_ALGO, 32'(ALG_MARCH_X));
-      expect_value(REG_ALGO, 32'(ALG_MARCH_X), "ALGO written while BUSY");
-      expect_value(REG_ELEM0 + 3, 32'h1234_5678, "ELEM3 after refused writes");
-      expect_value(REG_ELEM0 + 9, 32'h0, "ELEM9 after a refused write");
-      wait_status(ST_RUN_DONE, "RUN for the BUSY checks");
-      u_harness.apb_write(REG_ELEM0 + 9, 32'h0000_00C1);
-      expect_value(REG_ELEM0 + 9, 32'h0000_00C1, "ELEM9 written after the run");
-    endtask
-
-    // Interrupt of each source that the pins can raise
-    static task expect_irq_status(input logic [NUM_IRQ-1:0] want, input logic [NUM_IRQ-1:0] care,
-                                     input string label);
-      logic [31:0] data;
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      if (((data[NUM_IRQ-1:0] ^ want) & care) != '0 || data[31:NUM_IRQ] != '0)
-        fail($sformatf("%s: IRQ_STATUS %03h, expected %03h under %03h", label, data, want, care));
-    endtask
-
-    // Called right after the APB write that changed the model: the line
-    // follows in the next cycle
-    static task expect_line(input irq_model model, input string label);
-      @(posedge u_harness.clk);
-      @(negedge u_harness.clk);
-      if (u_harness.irq !== model.line())
-        fail($sformatf(
-             "%s: o_irq %b, expected %b (status %03h enable %03h)",
-             label,
-             u_harness.irq,
-             model.line(),
-             model.status,
-             model.enable
-             ));
-    endtask
-
-    // Sets a source's enable alone, sees the line rise, masks it, clears it
-    static task irq_cycle(input irq_model model, input int source, input string label);
-      logic [31:0] data;
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      if (!data[source]) fail($sformatf("%s: IRQ_STATUS %03h without bit %0d", label, data, source));
-      model.status = data[NUM_IRQ-1:0];
-      model.raise(source);
-      expect_line(model, {label, ", masked"});
-      model.write_enable(32'(1) << source);
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'(1) << source);
-      expect_line(model, {label, ", enabled"});
-      model.write_status(32'(1) << source);
-      u_harness.apb_write(REG_IRQ_STATUS, 32'(1) << source);
-      expect_line(model, {label, ", cleared"});
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      if (data[source]) fail($sformatf("%s: bit %0d not cleared by writing 1", label, source));
-      model.write_enable(0);
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'h0);
-    endtask
-
-    static task run_command(input bit tap, input int first, input int last, input int alg,
-                               input string label);
-      logic [31:0] data;
-      longint unsigned start;
-      reg_write(tap, REG_ALGO, 32'(alg));
-      reg_write(tap, REG_BGSEL, 32'h1);
-      reg_write(tap, REG_RANGE, 32'((last << 8) | first));
-      reg_write(tap, REG_STATUS, 32'h1 << ST_RUN_DONE);
-      reg_write(tap, REG_CTRL, 32'h1 << CTRL_RUN);
-      start = u_harness.cycle;
-      do begin
-        cycles(200);
-        reg_read(1'b0, REG_STATUS, data);
-      end while (!data[ST_RUN_DONE] && u_harness.cycle - start < 4_000_000);
-      if (!data[ST_RUN_DONE] || data[ST_CMD_ERR])
-        fail($sformatf("%s: run did not end, STATUS %08h", label, data));
-      note($sformatf(
-           "%s: run of arrays %0d to %0d took about %0d cycles",
-           label,
-           first,
-           last,
-           u_harness.cycle - start
-           ));
-    endtask
-
-    static task test_irq();
-      irq_model model;
-      logic [31:0] data;
-      int ids[$];
-      model = new();
-      cnm_fault_pkg::clear_all_faults();
-      u_harness.u_efuse.erase_all();
-
-      u_harness.power_on(1'b1, "power-on");
-      expect_irq_status(NUM_IRQ'(1) << IRQ_POWERON_DONE, '1, "after power-on");
-      reg_read(1'b0, REG_IRQ_ENABLE, data);
-      if (data !== 32'h0) fail($sformatf("IRQ_ENABLE %08h after reset", data));
-      expect_line(model, "after power-on");
-      irq_cycle(model, IRQ_POWERON_DONE, "power-on done");
-
-      // a refused RUN
-      reg_write(1'b1, REG_RANGE, 32'h0000_0005);
-      reg_write(1'b1, REG_CTRL, 32'h1 << CTRL_RUN);
-      irq_cycle(model, IRQ_CMD_ERR, "refused RUN");
-      reg_write(1'b0, REG_STATUS, 32'h1 << ST_CMD_ERR);
-
-      // two strobes on a tag port
-      u_harness.u_cache.raw_strobe_write(PORT_TAG, 3, 4'b0011, 17, '1);
-      irq_cycle(model, IRQ_PORT_ERR, "tag strobe error");
-      reg_write(1'b0, REG_STATUS, 32'h1 << ST_PORT_ERR);
-
-      // a RELOAD ends with RUN_DONE too
-      reg_write(1'b0, REG_CTRL, 32'h1 << CTRL_RELOAD);
-      func_forget(0, NUM_ARRAYS - 1);
-      reg_read(1'b0, REG_STATUS, data);
-      note($sformatf(
-           "STATUS %08h right after RELOAD, bank 0 data ready %b", data, u_harness.dat_ready[0]));
-      wait_status(ST_RUN_DONE, "reload");
-      irq_cycle(model, IRQ_RUN_DONE, "reload done");
-      reg_write(1'b0, REG_STATUS, 32'h1 << ST_RUN_DONE);
-
-      // fuse programming with nothing to program
-      reg_write(1'b0, REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
-      wait_status(ST_FUSE_DONE, "empty programming");
-      irq_cycle(model, IRQ_FUSE_DONE, "fuse programming done");
-      reg_write(1'b0, REG_STATUS, 32'h1 << ST_FUSE_DONE);
-
-      // an on-demand run over an array that cannot be repaired: six rows with two bad bits each
-      for (int r = 0; r < 6; r++) begin
-        void'(cnm_fault_pkg::add_stuck_at(40, 10 + 50 * r, 3 + 7 * r, 1));
-        void'(cnm_fault_pkg::add_stuck_at(40, 10 + 50 * r, 90 + 5 * r, 0));
-      end
-      ids = '{40};
-      u_harness.predict_run(ids, ALG_MARCH_CM);
-      run_command(1'b0, 40, 40, ALG_MARCH_CM, "unrepairable run");
-      u_harness.check_arrays(ids, "unrepairable run");
-      expect_irq_status(NUM_IRQ'(1) << IRQ_RUN_DONE | NUM_IRQ'(1) << IRQ_UNREPAIRABLE,
-                        NUM_IRQ'(1) << IRQ_RUN_DONE | NUM_IRQ'(1) << IRQ_UNREPAIRABLE, "after run");
-      irq_cycle(model, IRQ_RUN_DONE, "run done");
-      irq_cycle(model, IRQ_UNREPAIRABLE, "unrepairable");
-
-      // a fuse bit that never blows: the read-back differs
-      cnm_fault_pkg::clear_all_faults();
-      void'(cnm_fault_pkg::add_stuck_at(52, 77, 12, 1));
-      ids = '{52};
-      u_harness.predict_run(ids, ALG_MARCH_CM);
-      run_command(1'b0, 52, 52, ALG_MARCH_CM, "one bad cell");
-      u_harness.check_arrays(ids, "one bad cell");
-      for (int s = 0; s < 4; s++) u_harness.u_efuse.set_stuck_low_bit(FUSE_ADDR_W'(s), 5'd31);
-      reg_write(1'b0, REG_STATUS, 32'hFFFF_FFFF);
-      reg_write(1'b0, REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
-      wait_status(ST_FUSE_DONE, "programming into bad slots");
-      reg_read(1'b0, REG_STATUS, data);
-      if (!data[ST_FUSE_ERR]) fail($sformatf("STATUS %08h after programming into bad slots", data));
-      irq_cycle(model, IRQ_FUSE_ERR, "fuse read-back error");
-
-      // every source enabled, then everything cleared at once
-      model.write_enable('1);
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      model.status = data[NUM_IRQ-1:0];
-      expect_line(model, "all enabled");
-      model.write_status('1);
-      u_harness.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-      expect_line(model, "all cleared");
-      expect_irq_status('0, '1, "all cleared");
-    endtask
-
-    // Power-on with faults, traffic on every port, an on-demand run and fuse
-    // programming, as on the factory build
-    static task test_offline();
-      int ids[$];
-      int run_ids[$];
-      int checked[$];
-      int count;
-      logic [31:0] data;
-      logic [31:0] want;
-      logic [31:0] expected[NUM_FUSE_RECORDS];
-      result_t results[NUM_ARRAYS];
-      img_entry_t images[NUM_ARRAYS];
-
-      void'(cnm_fault_pkg::populate(seed, 4));
-      u_harness.faulty_ids(ids);
-      note($sformatf("%0d faulty arrays", ids.size()));
-      u_harness.u_efuse.erase_all();
-      u_harness.power_on(1'b1, "power-on with faults");
-      reg_read(1'b0, REG_STATUS, data);
-      want = 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
-      for (int id = 0; id < NUM_ARRAYS; id++)
-        if (ra_min_cost(id, img_start[id]) < 0) want[ST_UNREPAIRABLE] = 1'b1;
-      data[ST_TRANSIENT] = 1'b0;
-      if (data !== want) fail($sformatf("STATUS %08h after power-on, expected %08h", data, want));
-      checked = ids;
-      checked.push_back(0);
-      checked.push_back(NUM_ARRAYS - 1);
-      u_harness.check_arrays(checked, "power-on with faults");
-
-      u_harness.u_cache.random_traffic(seed, 3000, '1, 64);
-      note($sformatf("traffic: %0d reads checked", u_harness.reads_checked));
-
-      // March C- on demand over the first 32 data arrays
-      run_ids.delete();
-      for (int id = 0; id < 32; id++) run_ids.push_back(id);
-      u_harness.predict_run(run_ids, ALG_MARCH_CM);
-      run_command(1'b0, 0, 31, ALG_MARCH_CM, "on-demand March C-");
-      u_harness.check_arrays(run_ids, "on-demand March C-");
-      u_harness.u_cache.random_traffic(seed + 1, 1000, '1, 64);
-
-      // programming: records from the image entries the model accepted
-      for (int id = 0; id < NUM_ARRAYS; id++) images[id] = img_start[id];
-      u_harness.read_entries(ids, results, images);
-      count = program_records(images, expected);
-      note($sformatf("expecting %0d fuse records", count));
-      reg_write(1'b0, REG_STATUS, 32'hFFFF_FFFF);
-      reg_write(1'b0, REG_CTRL, 32'h1 << CTRL_FUSE_PROG);
-      wait_status(ST_FUSE_DONE, "programming");
-      reg_read(1'b0, REG_STATUS, data);
-      if (data[ST_FUSE_BUSY] || data[ST_FUSE_ERR] || data[ST_FUSE_FULL] || data[ST_CMD_ERR])
-        fail($sformatf("STATUS %08h after programming", data));
-      reg_read(1'b1, REG_FUSE, data);
-      if (int'(data[7:0]) != count || data[15:8] != 0)
-        fail($sformatf("FUSE %08h, expected %0d used", data, count));
-      for (int s = 0; s < NUM_FUSE_RECORDS; s++) begin
-        if (s < count && !record_matches(u_harness.u_efuse.peek(s), expected[s]))
-          fail($sformatf(
-               "fuse slot %0d holds %08h, expected %08h", s, u_harness.u_efuse.peek(s), expected[s]));
-        if (s >= count && u_harness.u_efuse.peek(s) != '0)
-          fail($sformatf("fuse slot %0d written", s));
-      end
-
-      u_harness.power_on(1'b0, "power-on from the programmed fuses");
-      u_harness.check_arrays(checked, "power-on from the programmed fuses");
-      u_harness.u_cache.random_traffic(seed + 2, 2000, '1, 64);
-    endtask
-
-    // Each reset alone in mid-traffic, and an access in the first cycle after it
-    static task test_resets();
-      logic [31:0] data;
-      logic [31:0] sel;
-      logic [63:0] scan;
-      logic err;
-      bit stop;
-      bit ready_dropped;
-      int unsigned apb_count;
-      int unsigned apb_in_reset;
-      longint unsigned delay[NUM_PORTS];
-      apb_txn_t txn;
-
-      u_harness.power_on(1'b0, "power-on");
-
-      // clk reset under APB, TAP and bank traffic. PREADY stays low for the
-      // whole reset, which lasts as long as a TAP access.
-      u_harness.u_apb.max_wait = 100_000;
-      stop = 0;
-      apb_count = 0;
-      apb_in_reset = 0;
-      fork
-        u_harness.u_cache.random_traffic(seed, 2000, '1, 64);
-        begin
-          while (!stop) begin
-            u_harness.u_apb.transfer(apb_count % 3 == 0, {REG_SEL, 2'b00}, 32'(apb_count % 176), 4'hF,
-                                     3'b001, txn);
-            if (txn.reset_seen) begin
-              apb_in_reset++;
-              if (txn.err !== 1'b1)
-                fail($sformatf("APB transfer across the reset ended with pslverr %b", txn.err));
-            end else if (txn.err !== 1'b0) begin
-              fail($sformatf("APB transfer outside the reset ended with pslverr %b", txn.err));
-            end
-            apb_count++;
-          end
-        end
-        begin
-          cycles(300 + $urandom_range(0, 200));
-          @(negedge u_harness.clk);
-          u_harness.rst_n = 1'b0;
-          u_harness.bist_on_reset = 1'b0;
-          // a TAP access while the clk side is in reset is refused
-          u_harness.tap_read(REG_ID, data, 1'b1);
-          u_harness.srv_bist = 1'b0;
-          u_harness.serve(u_harness.SRV_PREDICT);
-          stop = 1;
-          @(negedge u_harness.clk);
-          u_harness.rst_n = 1'b1;
-          u_harness.release_cycle = u_harness.cycle;
-        end
-      join_any
-      wait (stop);
-      // the TAP access right after the reset is carried out
-      u_harness.tap_read(REG_ID, data);
-      if (data !== REG_ID_VALUE) fail($sformatf("first TAP read after clk reset %08h", data));
-      u_harness.wait_ready("clk reset under traffic");
-      wait fork;
-      note($sformatf("%0d APB transfers, %0d of them met the reset", apb_count, apb_in_reset));
-      if (apb_in_reset == 0) fail("no APB transfer met the reset");
-      u_harness.u_apb.max_wait = 256;
-
-      // a reset starting in each cycle of one APB read, from its setup phase to
-      // the cycle after its answer: a transfer that meets the reset ends with
-      // PSLVERR after it, any other is carried out
-      for (int start = 1; start <= 6; start++) begin
-        fork
-          u_harness.u_apb.transfer(1'b0, {REG_ID, 2'b00}, '0, 4'h0, 3'b001, txn);
-          begin
-            repeat (start) @(negedge u_harness.clk);
-            u_harness.rst_n = 1'b0;
-            repeat (4) @(negedge u_harness.clk);
-            u_harness.rst_n = 1'b1;
-          end
-        join
-        if (txn.reset_seen && (txn.err !== 1'b1 || txn.rdata !== 32'h0))
-          fail($sformatf(
-               "APB read with the reset from its cycle %0d: pslverr %b data %08h",
-               start,
-               txn.err,
-               txn.rdata
-               ));
-        if (!txn.reset_seen && (txn.err !== 1'b0 || txn.rdata !== REG_ID_VALUE))
-          fail($sformatf(
-               "APB read answered before the reset of its cycle %0d: pslverr %b data %08h",
-               start,
-               txn.err,
-               txn.rdata
-               ));
-        cycles(8);
-      end
-
-      // APB access whose setup phase is the first cycle out of reset
-      @(negedge u_harness.clk);
-      u_harness.rst_n = 1'b0;
-      cycles(u_harness.RESET_CYCLES);
-      u_harness.srv_bist = 1'b0;
-      u_harness.serve(u_harness.SRV_PREDICT);
-      @(negedge u_harness.clk);
-      fork
-        u_harness.u_apb.transfer(1'b0, {REG_ID, 2'b00}, '0, 4'h0, 3'b000, txn);
-        begin
-          @(negedge u_harness.clk);
-          u_harness.rst_n = 1'b1;
-          u_harness.release_cycle = u_harness.cycle;
-        end
-      join
-      if (txn.err !== 1'b0 || txn.rdata !== REG_ID_VALUE || txn.reset_seen)
-        fail($sformatf(
-             "APB read of ID in the first cycle after reset: err %b data %08h", txn.err, txn.rdata));
-      // and a bank request waiting for the first ready cycle
-      fork
-        u_harness.u_cache.reset_probe(2, delay);
-        begin
-          @(negedge u_harness.clk);
-          u_harness.rst_n = 1'b0;
-          cycles(u_harness.RESET_CYCLES);
-          u_harness.srv_bist = 1'b0;
-          u_harness.serve(u_harness.SRV_PREDICT);
-          @(negedge u_harness.clk);
-          u_harness.rst_n = 1'b1;
-          u_harness.release_cycle = u_harness.cycle;
-          u_harness.wait_ready("bank probe");
-        end
-      join
-      for (int p = 0; p < NUM_PORTS; p++)
-        if (delay[p] != u_harness.poweron_cycles)
-          fail($sformatf(
-               "port %0d took its first request %0d cycles after reset, func_ready after %0d",
-               p,
-               delay[p],
-               u_harness.poweron_cycles
-               ));
-
-      // TAP reset alone in mid-access, with TCK stopped, under APB and bank traffic
-      u_harness.tap_write(REG_SEL, 32'd5);
-      stop = 0;
-      ready_dropped = 0;
-      apb_count = 0;
-      fork
-        u_harness.u_cache.random_traffic(seed + 1, 1500, '1, 64);
-        begin
-          while (!stop) begin
-            u_harness.u_apb.read_check(REG_ID, data);
-            if (data !== REG_ID_VALUE) fail($sformatf("APB read of ID %08h during TAP reset", data));
-            apb_count++;
-          end
-        end
-        begin
-          u_harness.tap_write_cut(REG_SEL, 32'd77, $urandom_range(10, 160));
-          u_harness.u_tap.tck_stop();
-          u_harness.u_tap.trst_assert();
-          for (int n = 0; n < 100; n++) begin
-            @(posedge u_harness.clk);
-            if (u_harness.func_ready !== 1'b1) ready_dropped = 1;
-          end
-          u_harness.u_tap.trst_release();
-          u_harness.u_tap.tck_start();
-          stop = 1;
-        end
-      join
-      if (ready_dropped) fail("func_ready dropped during the TAP reset");
-      if (apb_count == 0) fail("no APB access completed during the TAP reset");
-      // Test-Logic-Reset holds IDCODE, so a DR scan straight away returns it
-      u_harness.tap_idle(1);
-      u_harness.tap_dr(32, '0, scan);
-      if (scan[31:0] !== TAP_IDCODE) fail($sformatf("IDCODE after TAP reset %08h", scan[31:0]));
-      u_harness.tap_read(REG_SEL, sel);
-      if (sel != 32'd5 && sel != 32'd77) fail($sformatf("SEL %0d after the cut write", sel));
-      u_harness.apb_read(REG_SEL, data);
-      if (data !== sel) fail($sformatf("SEL %0d over the APB, %0d over the TAP", data, sel));
-    endtask
-
-      // Recorder
-    static task rec_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
-      apb_txn_t txn;
-      rec_action_t action;
-      u_harness.u_apb.transfer(1'b1, {addr, 2'b00}, data, 4'hF, 3'b001, txn);
-      if (txn.err !== 1'b0) fail($sformatf("recorder write 0x%03h: pslverr %b", addr, txn.err));
-      action.first = txn.start_cycle;
-      action.last  = txn.end_cycle;
-      action.addr  = addr;
-      action.data  = data;
-      rec_log(action);
-    endtask
-
-    // A reset of the clk domain without BIST, from which the model starts
-    static task rec_power_on();
-      u_harness.power_on(1'b0, "power-on");
-      rec_origin = u_harness.release_cycle;
-      rec_clear();
-      for (int b = 0; b < NUM_BANKS; b++) idle_events[b] = '0;
-    endtask
-
-    // Runs the model from the reset to cycle `last`. Action `moved` (-1 for
-    // none) takes effect at cycle `moved_at` instead of the end of its span.
-    static function rec_model simulate(input longint last, input int moved = -1,
-                                          input longint moved_at = 0, input int moved2 = -1,
-                                          input longint moved2_at = 0);
-      rec_model model;
-      coh_evt_t events[longint][NUM_BANKS];
-      longint at[$];
-      cnm_event_bfm_pkg::evt_log_t entry;
-      model = new();
-      foreach (u_harness.u_evt.log[i]) begin
-        entry = u_harness.u_evt.log[i];
-        if (entry.in_reset || entry.cycle < rec_origin) continue;
-        if (!events.exists(entry.cycle)) events[entry.cycle] = idle_events;
-        events[entry.cycle][entry.bank] = entry.evt;
-      end
-      foreach (rec_actions[i]) begin
-        at.push_back((i == moved) ? moved_at : (i == moved2) ? moved2_at : rec_actions[i].last);
-      end
-      for (longint t = rec_origin; t <= last; t++) begin
-        foreach (rec_actions[i])
-        if (at[i] == t) model.write(rec_actions[i].addr, rec_actions[i].data);
-        if (events.exists(t)) model.step(t, events[t]);
-        else model.step(t, idle_events);
-      end
-      return model;
-    endfunction
-
-    // Registers and the whole readout window, read while frozen
-    static task rec_read(output rec_readout_t out);
-      logic [31:0] lo;
-      logic [31:0] hi;
-      int unsigned w;
-      for (int r = 0; r < REC_NUM_REGS; r++) begin
-        if (REG_REC_BASE + r inside {REG_REC_RD_LO, REG_REC_RD_HI}) begin
-          out.regs[r] = '0;
-          continue;
-        end
-        u_harness.apb_read(REG_REC_BASE + REG_ADDR_W'(r), out.regs[r]);
-      end
-      out.window.delete();
-      w = out.regs[REG_REC_COUNT-REG_REC_BASE][26:16];
-      if (!out.regs[REG_REC_STATUS-REG_REC_BASE][REC_ST_FROZEN]) return;
-      for (int i = 0; i < w; i++) begin
-        u_harness.apb_write(REG_REC_RD_INDEX, 32'(i));
-        u_harness.apb_read(REG_REC_RD_LO, lo);
-        u_harness.apb_read(REG_REC_RD_HI, hi);
-        out.window.push_back({hi, lo});
-      end
-    endtask
-
-    // Differences between a readout and the model, "" when none
-    static function string rec_compare(input rec_readout_t got, input rec_model model,
-                                          input bit with_window);
-      string text;
-      logic [31:0] want;
-      text = "";
-      for (int r = 0; r < REC_NUM_REGS; r++) begin
-        logic [REG_ADDR_W-1:0] addr;
-        addr = REG_REC_BASE + REG_ADDR_W'(r);
-        if (addr inside {REG_REC_CTRL, REG_REC_RD_INDEX, REG_REC_RD_LO, REG_REC_RD_HI}) continue;
-        want = model.read(addr);
-        if (got.regs[r] !== want)
-          text = {text, $sformatf(" 0x%03h=%08h (model %08h)", addr, got.regs[r], want)};
-      end
-      if (!with_window) return text;
-      if (got.window.size() != model.window())
-        return {
-          text, $sformatf(" window %0d entries (model %0d)", got.window.size(), model.window())
-        };
-      foreach (got.window[i]) begin
-        if (got.window[i] !== model.window_entry(i)) begin
-          text = {
-            text, $sformatf(" entry %0d %016h (model %016h)", i, got.window[i], model.window_entry(i))
-          };
-          break;
-        end
-      end
-      return text;
-    endfunction
-
-    // Checks a frozen readout against the model, which is run with the
-    // actions listed in `search` moved over every cycle of their span. More
-    // than one placement may fit, since idle cycles change nothing.
-    static task rec_check(input string label, input int search[$] = '{});
-      rec_readout_t got;
-      rec_model model;
-      string diff;
-      string first_diff;
-      string gap;
-      longint last;
-      int fits;
-      rec_read(got);
-      last = u_harness.cycle;
-      fits = 0;
-      if (search.size() == 0) begin
-        model = simulate(last);
-        first_diff = rec_compare(got, model, 1'b1);
-        fits = (first_diff == "");
-      end else begin
-        int a0;
-        int a1;
-        a0 = search[0];
-        a1 = (search.size() > 1) ? search[1] : -1;
-        first_diff = "";
-        for (longint c0 = rec_actions[a0].first; c0 <= rec_actions[a0].last; c0++) begin
-          for (
-              longint c1 = (a1 < 0) ? 0 : rec_actions[a1].first;
-              c1 <= ((a1 < 0) ? 0 : rec_actions[a1].last);
-              c1++
-          ) begin
-            model = simulate(last, a0, c0, a1, c1);
-            diff  = rec_compare(got, model, 1'b1);
-            if (diff == "") fits++;
-            else if (first_diff == "") first_diff = diff;
-          end
-        end
-      end
-      if (fits == 0) fail($sformatf("%s: readout differs from the model:%s", label, first_diff));
-      gap = check_contiguous(got.window);
-      if (gap != "") fail($sformatf("%s: %s", label, gap));
-      foreach (got.window[i]) begin
-        if (got.window[i][63] && (got.window[i][39:32] < 1 || got.window[i][39:32] > NUM_BANKS))
-          fail($sformatf(
-               "%s: loss record %016h counts %0d", label, got.window[i], got.window[i][39:32]));
-      end
-      note($sformatf(
-           "%s: %0d records in the window, %0d loss records, SEQ %0d, LOSS %0d, MISR %08h",
-           label,
-           got.window.size(),
-           loss_records(
-               got.window
-           ),
-           got.regs[REG_REC_SEQ-REG_REC_BASE],
-           got.regs[REG_REC_LOSS-REG_REC_BASE],
-           got.regs[REG_REC_MISR-REG_REC_BASE]
-           ));
-    endtask
-
-    static function int loss_records(input logic [63:0] recs[$]);
-      int count;
-      count = 0;
-      foreach (recs[i]) count += recs[i][63];
-      return count;
-    endfunction
-
-    static task quiet(input int unsigned count = 40);
-      u_harness.u_evt.wait_idle();
-      cycles(count);
-    endtask
-
-    // The model against the worked examples of the recorder's description
-    static task rec_model_selftest();
-      rec_model model;
-      coh_evt_t evts[NUM_BANKS];
-      logic [63:0] recs[$];
-      model = new();
-      model.write(REG_REC_CTRL, 32'h1);
-      // eight banks every cycle: the first loss record counts the seven banks after bank 0
-      for (int t = 0; t < 40; t++) begin
-        for (int b = 0; b < NUM_BANKS; b++) evts[b] = '{1'b1, 3'(b), 7'(t), 4'(b), 2'(t)};
-        model.step(t, evts);
-      end
-      for (int b = 0; b < NUM_BANKS; b++) evts[b] = '0;
-      for (int t = 40; t < 80; t++) model.step(t, evts);
-      model.write(REG_REC_CTRL, 32'h1 << REC_FREEZE);
-      model.step(80, evts);
-      recs.delete();
-      for (int i = 0; i < model.window(); i++) recs.push_back(model.window_entry(i));
-      if (check_contiguous(recs) != "") fail({"model: ", check_contiguous(recs)});
-      if (model.max_loss_count != NUM_BANKS)
-        fail($sformatf("model: longest loss run %0d", model.max_loss_count));
-      // sequence 16 takes the last free slot, then runs of 7 and 8
-      if (recs[16][63] || recs[16][15:0] != 16 || !recs[17][63] || recs[17][15:0] != 17 ||
-          recs[17][39:32] != 7 || recs[18][15:0] != 24 || recs[18][39:32] != 8)
-        fail($sformatf("model: records 16 to 18 are %016h %016h %016h", recs[16], recs[17], recs[18]
-             ));
-
-      // PRE = 4, POST = 3, trigger record at index 10: window of 7, indices 6 to 12
-      model = new();
-      model.write(REG_REC_PRE, 4);
-      model.write(REG_REC_POST, 3);
-      model.write(REG_REC_TRIG_VAL, 32'h7_0000);
-      model.write(REG_REC_TRIG_MSK, 32'h7_0000);
-      model.write(REG_REC_CTRL, 32'h3);
-      for (int t = 0; t < 100; t++) begin
-        for (int b = 0; b < NUM_BANKS; b++) evts[b] = '0;
-        if (t % 4 == 0) evts[(t/4==10)?7 : 1] = '{1'b1, 3'd2, 7'(t), 4'd3, 2'd1};
-        model.step(t, evts);
-      end
-      if (!model.frozen || model.window() != 7 || model.window_entry(
-              4
-          ) [15:0] != 10 || model.window_entry(
-              0
-          ) [15:0] != 6 || model.window_entry(
-              6
-          ) [15:0] != 12)
-        fail($sformatf(
-             "model: PRE 4 POST 3 example gives window %0d, entries %0d..%0d",
-             model.window(),
-             model.window_entry(
-                 0
-             ) [15:0],
-             model.window_entry(
-                 6
-             ) [15:0]
-             ));
-    endtask
-
-    // Filters, loss under load, freeze, readout and restart
-    static task test_rec_basic();
-      rec_model model;
-      rec_readout_t got;
-      logic [31:0] data;
-      logic [31:0] first_misr;
-      string diff;
-
-      rec_model_selftest();
-      rec_power_on();
-
-      // reset values, and the window refused while recording
-      model = new();
-      for (int r = 0; r < REC_NUM_REGS; r++) begin
-        logic [REG_ADDR_W-1:0] addr;
-        addr = REG_REC_BASE + REG_ADDR_W'(r);
-        if (addr inside {REG_REC_RD_LO, REG_REC_RD_HI}) continue;
-        u_harness.apb_read(addr, data);
-        if (data !== model.read(addr))
-          fail($sformatf("0x%03h reads %08h after reset, expected %08h", addr, data, model.read(addr)
-               ));
-      end
-      u_harness.apb_read(REG_REC_RD_LO, data, 1'b1);
-      if (data !== 32'h0) fail($sformatf("refused RD_LO returned %08h", data));
-      u_harness.apb_read(REG_REC_RD_HI, data, 1'b1);
-      for (int a = REG_REC_BASE + REC_NUM_REGS; a < REG_REC_BASE + 32; a++) begin
-        u_harness.apb_read(REG_ADDR_W'(a), data, 1'b1);
-        u_harness.apb_write(REG_ADDR_W'(a), 32'hFFFF_FFFF, 1'b1);
-      end
-
-      // filtered traffic below the drain rate, then unfiltered traffic above it
-      rec_write(REG_REC_FILTER, 32'h7FFF_BFF7);
-      rec_write(REG_REC_SET, 32'h0000_0115);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE);
-      u_harness.u_evt.burst(400, '1, 12);
-      quiet();
-      rec_write(REG_REC_FILTER, 32'hFFFF_FFFF);
-      rec_write(REG_REC_SET, 32'h0);
-      u_harness.u_evt.burst(300, '1, 25);
-      quiet();
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_FREEZE);
-      cycles(4);
-      rec_check("filtered and loaded traffic");
-
-      // a second FREEZE and a TRIGGER while frozen change nothing
-      u_harness.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_FREEZE | 32'h1 << REC_TRIGGER);
-      cycles(4);
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      if (data[IRQ_REC_TRIGGER] || data[IRQ_REC_FROZEN])
-        fail($sformatf("IRQ_STATUS %03h after commands while frozen", data));
-      rec_check("commands while frozen");
-
-      // RESTART clears the run, then the same events with other gaps give the same MISR
-      rec_write(REG_REC_CTRL, 32'h1 << REC_RESTART);
-      rec_read(got);
-      diff = rec_compare(got, simulate(u_harness.cycle), 1'b0);
-      if (diff != "") fail({"after RESTART:", diff});
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE);
-      u_harness.u_evt.seed(seed + 7);
-      u_harness.u_evt.burst(200, '1, 30);
-      quiet();
-      u_harness.apb_read(REG_REC_MISR, first_misr);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_RESTART);
-      u_harness.u_evt.seed(seed + 7);
-      for (int n = 0; n < 200; n++) begin
-        u_harness.u_evt.post_burst(1, '1, 30);
-        u_harness.u_evt.align();
-        if (n % 3 == 0) for (int b = 0; b < NUM_BANKS; b++) u_harness.u_evt.post_gap(b, n % 5);
-      end
-      quiet();
-      u_harness.apb_read(REG_REC_MISR, data);
-      if (data !== first_misr)
-        fail($sformatf(
-             "MISR %08h after the same events with other gaps, first run %08h", data, first_misr));
-      rec_write(REG_REC_CTRL, 32'h1 << REC_FREEZE);
-      cycles(4);
-      rec_check("same events with other gaps");
-    endtask
-
-    // Saturating eight-bank bursts: contiguous sequence numbers once loss
-    // records are expanded, then a wrap of the record RAM
-    static task test_rec_saturate();
-      logic [31:0] data;
-      rec_model_selftest();
-      rec_power_on();
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE);
-      u_harness.u_evt.burst(300, '1, 100);
-      quiet();
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_FREEZE);
-      cycles(4);
-      rec_check("saturating burst");
-
-      rec_write(REG_REC_CTRL, 32'h1 << REC_RESTART);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE);
-      for (int n = 0; n < 6; n++) begin
-        u_harness.u_evt.burst(150 + 37 * n, '1, 100);
-        u_harness.u_evt.burst(60, 8'hA5, 20);
-        u_harness.u_evt.burst(40, '1, 60);
-      end
-      quiet();
-      u_harness.apb_read(REG_REC_STATUS, data);
-      if (!data[REC_ST_WRAPPED])
-        fail($sformatf("REC_STATUS %08h without WRAPPED after the bursts", data));
-      rec_write(REG_REC_CTRL, 32'h1 << REC_FREEZE);
-      cycles(4);
-      rec_check("bursts past a wrap");
-    endtask
-
-    // Trigger with pre- and post-trigger counts, and the two interrupts
-    static task test_rec_trigger();
-      coh_evt_t mark;
-      logic [31:0] data;
-      irq_model irq;
-      irq = new();
-      rec_model_selftest();
-      rec_power_on();
-      u_harness.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-
-      // the worked example: ten records, the trigger record, then two more
-      mark = u_harness.u_evt.make(7, 127, 15, 3);
-      rec_write(REG_REC_PRE, 4);
-      rec_write(REG_REC_POST, 3);
-      rec_write(REG_REC_TRIG_VAL, 32'(event_bits(5, mark)));
-      rec_write(REG_REC_TRIG_MSK, 32'h7_FFFF);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_TRIG_EN);
-      for (int n = 0; n < 20; n++) begin
-        u_harness.u_evt.align();
-        if (n == 10) u_harness.u_evt.post(5, mark);
-        else u_harness.u_evt.post(n % NUM_BANKS, u_harness.u_evt.make(n % 7, n, n % 16, n % 4));
-        u_harness.u_evt.align();
-        for (int b = 0; b < NUM_BANKS; b++) u_harness.u_evt.post_gap(b, 3);
-      end
-      quiet();
-      u_harness.apb_read(REG_REC_STATUS, data);
-      if (!data[REC_ST_FROZEN] || !data[REC_ST_TRIGGERED])
-        fail($sformatf("REC_STATUS %08h after the trigger example", data));
-      u_harness.apb_read(REG_REC_COUNT, data);
-      if (data[26:16] != 7) fail($sformatf("trigger example: window %0d, expected 7", data[26:16]));
-      rec_check("PRE 4 POST 3 example");
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      if (!data[IRQ_REC_TRIGGER] || !data[IRQ_REC_FROZEN])
-        fail($sformatf("IRQ_STATUS %03h after the trigger example", data));
-      irq.status = data[NUM_IRQ-1:0];
-      irq.write_enable(32'h1 << IRQ_REC_FROZEN);
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'h1 << IRQ_REC_FROZEN);
-      expect_line(irq, "recorder frozen enabled");
-      irq.write_status(32'h1 << IRQ_REC_FROZEN);
-      u_harness.apb_write(REG_IRQ_STATUS, 32'h1 << IRQ_REC_FROZEN);
-      expect_line(irq, "recorder frozen cleared");
-      irq.write_enable(32'h1 << IRQ_REC_TRIGGER);
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'h1 << IRQ_REC_TRIGGER);
-      expect_line(irq, "recorder trigger enabled");
-      irq.write_status(32'h1 << IRQ_REC_TRIGGER);
-      u_harness.apb_write(REG_IRQ_STATUS, 32'h1 << IRQ_REC_TRIGGER);
-      expect_line(irq, "recorder trigger cleared");
-      u_harness.apb_write(REG_IRQ_ENABLE, 32'h0);
-
-      // a trigger on bank 2, kind 5 under random load, with losses around it
-      rec_write(REG_REC_CTRL, 32'h1 << REC_RESTART);
-      rec_write(REG_REC_PRE, 100);
-      rec_write(REG_REC_POST, 200);
-      rec_write(REG_REC_TRIG_VAL, 32'h2_A000);
-      rec_write(REG_REC_TRIG_MSK, 32'h7_E000);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_TRIG_EN);
-      u_harness.u_evt.burst(300, '1, 10);
-      u_harness.u_evt.burst(200, '1, 40);
-      u_harness.u_evt.burst(300, '1, 10);
-      quiet();
-      rec_check("trigger under load");
-
-      // a trigger event lost in a saturating burst: its loss record is the trigger record
-      rec_write(REG_REC_CTRL, 32'h1 << REC_RESTART);
-      rec_write(REG_REC_PRE, 20);
-      rec_write(REG_REC_POST, 12);
-      rec_write(REG_REC_TRIG_VAL, 32'(event_bits(7, mark)));
-      rec_write(REG_REC_TRIG_MSK, 32'h7_FFFF);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_TRIG_EN);
-      u_harness.u_evt.post_burst(40, '1, 100);
-      u_harness.u_evt.post(7, mark);
-      for (int b = 0; b < NUM_BANKS - 1; b++) u_harness.u_evt.post(b, u_harness.u_evt.random_event());
-      u_harness.u_evt.post_burst(40, '1, 100);
-      quiet();
-      rec_check("trigger event lost");
-
-      // the last post-trigger record lands at index 1,023: WRAPPED and FROZEN together
-      rec_write(REG_REC_CTRL, 32'h1 << REC_RESTART);
-      rec_write(REG_REC_PRE, 0);
-      rec_write(REG_REC_POST, 5);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_TRIG_EN);
-      for (int n = 0; n < 1030; n++) begin
-        u_harness.u_evt.align();
-        if (n == 1019) u_harness.u_evt.post(7, mark);
-        else u_harness.u_evt.post(n % 7, u_harness.u_evt.make(n % 7, n % 128, n % 16, n % 4));
-        u_harness.u_evt.align();
-        for (int b = 0; b < NUM_BANKS; b++) u_harness.u_evt.post_gap(b, 1);
-      end
-      quiet();
-      u_harness.apb_read(REG_REC_STATUS, data);
-      if (data[REC_ST_FROZEN] !== 1'b1 || data[REC_ST_WRAPPED] !== 1'b1 || data[25:16] !== 10'd0)
-        fail($sformatf("REC_STATUS %08h after the wrap on the freeze cycle", data));
-      rec_check("wrap on the freeze cycle");
-
-      // a TRIGGER command with POST = 0 freezes at once
-      rec_write(REG_REC_CTRL, 32'h1 << REC_RESTART);
-      rec_write(REG_REC_PRE, 30);
-      rec_write(REG_REC_POST, 0);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE);
-      u_harness.u_evt.burst(200, '1, 10);
-      quiet();
-      u_harness.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_TRIGGER);
-      cycles(4);
-      rec_check("TRIGGER command with POST 0");
-      u_harness.apb_read(REG_IRQ_STATUS, data);
-      if (!data[IRQ_REC_TRIGGER] || !data[IRQ_REC_FROZEN])
-        fail($sformatf("IRQ_STATUS %03h after a TRIGGER command with POST 0", data));
-    endtask
-
-    // FREEZE and RESTART given while eight banks keep sending
-    static task test_rec_freeze();
-      int moved[$];
-      rec_model_selftest();
-      rec_power_on();
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE);
-      u_harness.u_evt.post_burst(2000, '1, 70);
-      cycles(300);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_RESTART);
-      moved.push_back(rec_actions.size() - 1);
-      cycles(500);
-      rec_write(REG_REC_CTRL, 32'h1 << REC_ENABLE | 32'h1 << REC_FREEZE);
-      moved.push_back(rec_actions.size() - 1);
-      u_harness.u_evt.wait_idle();
-      rec_check("RESTART and FREEZE under traffic", moved);
-    endtask
-
-    static task wait_status(input int bit_index, input string label);
-      logic [31:0] data;
-      for (int n = 0; n < 2000; n++) begin
-        reg_read(1'b0, REG_STATUS, data);
-        if (data[bit_index]) return;
-        cycles(100);
-      end
-      fail($sformatf("%s: STATUS bit %0d not set, STATUS %08h", label, bit_index, data));
-    endtask
-
-  endclass
+    end
+  end
+
+  // Snoops, one at a time, cycling over a list of words
+  bit snoop_on = 1'b0;
+  int snoop_bank;
+  int snoop_way;
+  int snoop_rows[$];
 
   initial begin
+    logic [DAT_BITS-1:0] data;
+    int index;
+    index = 0;
+    forever begin
+      if (!snoop_on || snoop_rows.size() == 0) begin
+        @(posedge u_h.clk);
+        continue;
+      end
+      index = (index + 1) % snoop_rows.size();
+      u_h.u_cache.snoop(snoop_bank, snoop_way, snoop_rows[index], data);
+    end
+  end
+
+  // Collar repair registers of the data arrays
+  repair_reg_t collar[NUM_DAT_ARRAYS];
+
+  // A gate-level netlist keeps no collar registers to watch, so the repair
+  // tests refuse to run on one (CNM_NETLIST).
+`ifndef CNM_NETLIST
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+      assign collar[b*NUM_WAYS+w] = u_h.u_dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.repair;
+    end
+  end
+`else
+  assign collar = '{default: '0};
+`endif
+
+  // What the remap uses: valid entries with their rows, the column when valid
+  function automatic repair_reg_t remap_view(input repair_reg_t r);
+    repair_reg_t v;
+    v = '0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      if (r.spare[s].valid && !r.spare[s].retired) begin
+        v.spare[s].valid = 1'b1;
+        v.spare[s].row = r.spare[s].row;
+      end
+    if (r.col.valid) v.col = r.col;
+    return v;
+  endfunction
+
+  // The collar as the chain loads it from an image entry
+  function automatic repair_reg_t image_view(input img_entry_t e);
+    repair_reg_t v;
+    v = '0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      if (e.spare[s].valid && !e.retired[s]) begin
+        v.spare[s].valid = 1'b1;
+        v.spare[s].row = e.spare[s].row;
+      end
+    if (e.col.valid && !e.spio_retired) begin
+      v.col.valid = 1'b1;
+      v.col.idx = e.col.idx;
+    end
+    return v;
+  endfunction
+
+  // Monitors of the watched array: collar loads, writes of one row at the
+  // macro models, FUSE_PROG at the APB and the interrupt line
+  int watch_id = -1;
+  int watch_row = 0;
+  repair_reg_t last_view;
+  repair_reg_t load_views[$];
+  longint unsigned load_cycles[$];
+  cnm_fault_pkg::word_t last_word;
+  int row_changes = 0;
+  longint unsigned change_cycles[$];
+  longint unsigned prog_cycle = 0;
+  longint unsigned irq_cycle = 0;
+  longint unsigned lock_cycles[$];
+  logic [NUM_BANKS-1:0] last_lock = '0;
+
+  always @(posedge u_h.clk) begin
+    if (watch_id >= 0) begin
+      if (remap_view(collar[watch_id]) !== last_view) begin
+        last_view = remap_view(collar[watch_id]);
+        load_views.push_back(last_view);
+        load_cycles.push_back(u_h.cycle);
+      end
+      // the macro models commit a write at the falling edge after it
+      if (cnm_fault_pkg::cells[watch_id].size() != 0 &&
+          cnm_fault_pkg::cells[watch_id][watch_row] !== last_word) begin
+        last_word = cnm_fault_pkg::cells[watch_id][watch_row];
+        row_changes++;
+        change_cycles.push_back(u_h.cycle);
+      end
+      if (u_h.lock_req[watch_id/NUM_WAYS].req && !last_lock[watch_id/NUM_WAYS])
+        lock_cycles.push_back(u_h.cycle);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) last_lock[b] = u_h.lock_req[b].req;
+    // p is the last wait state of the FUSE_PROG write
+    if (u_h.apb_req.psel && u_h.apb_req.penable && u_h.apb_req.pwrite &&
+        u_h.apb_req.paddr == {REG_CTRL, 2'b00} && u_h.apb_req.pwdata[CTRL_FUSE_PROG] &&
+        u_h.apb_rsp.pready)
+      prog_cycle = u_h.cycle - 1;
+    if (u_h.irq === 1'b1 && irq_cycle == 0) irq_cycle = u_h.cycle;
+  end
+
+  // Written here, not in the class, because the simulator's random start
+  // state refuses a testbench queue that a class method empties.
+  function automatic void watch_start(input int id, input int row);
+    watch_id = id;
+    watch_row = row;
+    last_view = remap_view(collar[id]);
+    load_views.delete();
+    load_cycles.delete();
+    row_changes = 0;
+    change_cycles.delete();
+    last_word = (cnm_fault_pkg::cells[id].size() != 0) ? cnm_fault_pkg::cells[id][row] : 'x;
+    prog_cycle = 0;
+    irq_cycle = 0;
+    lock_cycles.delete();
+  endfunction
+
+  // Soft repair against fuse programming
+  //
+  // Each trial repairs a stuck-at in row 40 of a fresh array with MATS+. The
+  // main run inverts rows 0 to 39 and stops at row 40, its restore puts them
+  // back, and each retest inverts and restores every row, so the sixth write
+  // of row 8 seen at the macro models lies a few rows before the end of the
+  // last retest (the anchor). FUSE_PROG is then written at a chosen cycle,
+  // and p, the cycle before FUSE_BUSY reads 1, is taken from the APB.
+  localparam int TRIAL_ROW = 40;
+  localparam int ANCHOR_ROW = 8;
+  localparam int ANCHOR_CHANGES = 6;
+
+  typedef enum int {
+    PROG_NONE,
+    PROG_AFTER_ANCHOR,
+    PROG_AFTER_LOAD
+  } prog_when_e;
+
+  typedef struct {
+    int id;
+    bit programmed;  // a FUSE_PROG was written
+    bit prog_first;  // FUSE_DONE came before the collar load
+    bit waited;  // seen in state 9 while FUSE_BUSY was 1
+    longint unsigned anchor;
+    longint unsigned p;
+    longint unsigned load;
+    longint unsigned done;
+  } trial_t;
+
+  trial_t trials[$];
+  int fuse_slots = 0;
+
+  function automatic void add_trial(input trial_t t);
+    trials.push_back(t);
+  endfunction
+
+  // Test steps and tests are static methods of one class per group, so that
+  // each body is built once by Verilator instead of inlined at every call
+  `include "field_tests.svh"
+  `include "online_tests.svh"
+  `include "repair_tests.svh"
+
+  typedef enum int {
+    GROUP_FIELD,
+    GROUP_ONLINE,
+    GROUP_REPAIR
+  } test_group_e;
+
+  function automatic test_group_e group_of(input string name);
+    if (name inside {"field_repair_no_spare", "field_fuse_vs_repair", "field_reload_mid_slice"})
+      return GROUP_REPAIR;
+    if (name.len() > 7 && name.substr(0, 6) == "online_") return GROUP_ONLINE;
+    return GROUP_FIELD;
+  endfunction
+
+  // The online and repair tests watch the ports for online test, which the
+  // offline runs of the other tests would trip.
+  initial begin
+    test_group_e group;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "field_regs";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($value$plusargs("WATCHDOG=%d", u_harness.watchdog_limit));
-    u_harness.test_name = test_name;
-    void'($urandom(seed));
-    u_harness.u_apb.seed(seed);
-    u_harness.u_evt.seed(seed);
-    u_harness.tap_reset();
-    repeat (4) @(negedge u_harness.clk);
-    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
-      u_harness.fail($sformatf(
-           "%0d of %0d arrays have fault-injecting macro models",
-           cnm_fault_pkg::arrays_registered(),
-           NUM_ARRAYS
-           ));
-      u_harness.finish_test();
+    group = group_of(test_name);
+    u_h.test_name = test_name;
+    u_h.online_checks = group != GROUP_FIELD;
+    u_h.watchdog_limit = (group == GROUP_ONLINE) ? 3_000_000 :
+        (group == GROUP_REPAIR) ? 4_000_000 : 20_000_000;
+    void'($value$plusargs("WATCHDOG=%d", u_h.watchdog_limit));
+
+    // The TAP starts from a random state, so it is reset before its first TCK edge
+    if (group == GROUP_FIELD) begin
+      void'($urandom(seed));
+      u_h.u_apb.seed(seed);
+      u_h.u_evt.seed(seed);
+      u_h.tap_reset();
+      repeat (4) @(negedge u_h.clk);
+      if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+        u_h.fail($sformatf("%0d of %0d arrays have fault-injecting macro models",
+                           cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
+        u_h.finish_test();
+      end
+    end else begin
+      u_h.tap_reset();
+      @(negedge u_h.clk);
+      u_h.u_efuse.erase_all();
+      cnm_fault_pkg::clear_all_faults();
     end
+
+`ifdef CNM_NETLIST
+    if (group == GROUP_REPAIR) begin
+      u_h.fail("the repair tests watch the collar registers, which a netlist does not keep");
+      u_h.finish_test();
+    end
+`endif
 
     case (test_name)
       "field_regs": field_tests::test_regs();
@@ -1204,9 +357,39 @@ module tb_field;
       "field_rec_saturate": field_tests::test_rec_saturate();
       "field_rec_trigger": field_tests::test_rec_trigger();
       "field_rec_freeze": field_tests::test_rec_freeze();
-      default: u_harness.fail($sformatf("unknown test %s", test_name));
+      "online_clean": online_tests::test_clean();
+      "online_clean_all": online_tests::test_clean_all(1'b1);
+      "online_clean_banks": online_tests::test_clean_all(1'b0);
+      "online_stuck_at": online_tests::test_stuck_at();
+      "online_transition": online_tests::test_transition();
+      "online_coupling": online_tests::test_coupling();
+      "online_decoder": online_tests::test_decoder();
+      "online_transient": online_tests::test_transient();
+      "online_spare_fault": online_tests::test_spare_fault();
+      "online_respare": online_tests::test_respare();
+      "online_no_spare": online_tests::test_no_spare();
+      "online_repair_traffic": online_tests::test_repair_traffic();
+      "online_write_half": online_tests::test_write_half();
+      "online_march_b": online_tests::test_march_b(1'b0);
+      "online_snoop_rmw": online_tests::test_snoop_rmw();
+      "online_lock_writes": online_tests::test_lock_writes();
+      "online_reset_clk": online_tests::test_reset_clk();
+      "online_reset_tap": online_tests::test_reset_tap();
+      "online_cx_grant_timeout": online_tests::test_cx_grant_timeout();
+      "online_cx_release_before_grant": online_tests::test_cx_release_before_grant();
+      "online_cx_restore_writes": online_tests::test_cx_restore_writes();
+      "online_cx_stalled_write": online_tests::test_cx_stalled_write();
+      "online_cx_inflight_write": online_tests::test_cx_inflight_write();
+      "online_cx_snoop_march_b": online_tests::test_march_b(1'b1);
+      "online_snoop_latency": online_tests::test_snoop_latency();
+      "field_repair_no_spare": repair_tests::test_no_spare();
+      "field_fuse_vs_repair": repair_tests::test_fuse_vs_repair();
+      "field_reload_mid_slice": repair_tests::test_reload_mid_slice();
+      default: u_h.fail($sformatf("unknown test %s", test_name));
     endcase
-    u_harness.finish_test();
+    if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
+      u_h.fail("a lock is still held at the end");
+    u_h.finish_test();
   end
 
 endmodule

@@ -1,12 +1,0 @@
--f rtl/field.f
--f dv/models/models.f
-dv/ref/cnm_ref_pkg.sv
-dv/ref/cnm_ref_online_pkg.sv
-dv/bfm/cnm_tap_bfm.sv
-dv/bfm/cnm_apb_bfm.sv
-dv/bfm/cnm_event_bfm.sv
-dv/bfm/cnm_cache_bfm.sv
-dv/bfm/cnm_lock_bfm.sv
-dv/bfm/cnm_online_monitor.sv
-dv/field/cnm_field_harness.sv
-dv/field/tb_field_online.sv
