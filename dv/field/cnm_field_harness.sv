@@ -198,7 +198,7 @@ module cnm_field_harness
     int unsigned total;
     while (u_cache.completed.size() != 0) score(u_cache.completed.pop_front());
     total = errors + u_tap.error_count + u_apb.error_count + u_evt.error_count +
-        u_cache.violations + u_lock.violations + read_errors;
+        u_efuse.error_count + u_cache.violations + u_lock.violations + read_errors;
     finished = 1'b1;
     note($sformatf("%0d reads checked, %0d not judged, %0d writes, %0d lock grants, %0d cycles",
                    reads_checked, reads_unknown, writes_taken, u_lock.grants, cycle));

@@ -27,6 +27,7 @@ module cnm_efuse_model
   int unsigned read_count;
   int unsigned prog_count;
   int unsigned abort_count;
+  int unsigned error_count;
 
   initial begin
     abort_on_reset = 1'b0;
@@ -38,6 +39,7 @@ module cnm_efuse_model
     read_count = 0;
     prog_count = 0;
     abort_count = 0;
+    error_count = 0;
     for (int slot = 0; slot < NUM_FUSE_RECORDS; slot++) begin
       array[slot] = '0;
       stuck_low[slot] = '0;
@@ -48,6 +50,7 @@ module cnm_efuse_model
     if (busy_left != 0) begin
       if (i_req.req) begin
         $error("efuse: request while busy");
+        error_count++;
       end
       if (!i_rst_n && abort_on_reset && op_prog) begin
         busy_left <= 0;
@@ -67,6 +70,7 @@ module cnm_efuse_model
     end else if (i_req.req === 1'b1) begin
       if ($isunknown({i_req.prog, i_req.addr, i_req.bit_sel})) begin
         $error("efuse: unknown request fields");
+        error_count++;
       end
       op_prog <= i_req.prog;
       op_addr <= i_req.addr;
