@@ -268,10 +268,12 @@ field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the 
                          pass of a March C- slice: ports up until the slice has ended,
                          no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
                          read back word by word
-online_snoop_latency     Snoops of the way under test and of another way, during
-                         slices, restores and locked slices at ``ONL_STARVE`` 1 and 4.
-                         Prints the largest number of cycles the online test adds to a
-                         snoop and fails above 8. ``make snoop-latency`` runs it.
+online_snoop_latency     Snoops of the way under test and of another way, taken in
+                         turn through one slice at ``ONL_STARVE`` 1 and one at 4, each
+                         with a prediction pass, a write hit, its restore, the lock
+                         wait and the locked slice. Prints the snoops of each phase and
+                         the largest number of cycles the online test adds to a snoop,
+                         and fails above 8. ``make snoop-latency`` runs it.
 ======================== ==============================================================
 
 The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and

@@ -240,9 +240,32 @@ class online_tests;
   endtask
 
   static task snoops(input int bank, input int way, input int rows[$]);
+    int ways[$];
+    foreach (rows[i]) ways.push_back(way);
     snoop_bank = bank;
-    snoop_way = way;
+    snoop_ways = ways;
     snoop_rows = rows;
+    snoop_on = 1'b1;
+  endtask
+
+  // Snoops of two ways of one bank, taken in turn
+  static task snoops_two(input int bank, input int way, input int rows[$], input int other,
+                         input int other_rows[$]);
+    int ways[$];
+    int all_rows[$];
+    for (int i = 0; i < rows.size() || i < other_rows.size(); i++) begin
+      if (i < rows.size()) begin
+        ways.push_back(way);
+        all_rows.push_back(rows[i]);
+      end
+      if (i < other_rows.size()) begin
+        ways.push_back(other);
+        all_rows.push_back(other_rows[i]);
+      end
+    end
+    snoop_bank = bank;
+    snoop_ways = ways;
+    snoop_rows = all_rows;
     snoop_on = 1'b1;
   endtask
 
@@ -961,14 +984,19 @@ class online_tests;
   // Largest number of cycles that the online test adds to a snoop. Reads of
   // other ways keep the port busy in every cycle, so the engine has to steal
   // its cycles. The baseline is the worst snoop latency under the same
-  // traffic with the engine off.
-
+  // traffic with the engine off. Snoops of the way under test and of another
+  // way are taken in turn through every phase of one slice at each
+  // ONL_STARVE: prediction pass, test pass, restore after a write hit, lock
+  // wait and the locked slice.
   static task test_snoop_latency();
     int id;
+    int grants;
     int unsigned base;
     int unsigned worst;
     int unsigned count;
+    int unsigned seen;
     longint unsigned took;
+    longint unsigned start;
     logic [NUM_WAYS-1:0] others;
     u_h.power_on(1'b0, "power-on");
     id = dat_id(5, 3);
@@ -983,20 +1011,34 @@ class online_tests;
     u_h.u_cache.snoop_stats_clear();
     note($sformatf("snoop latency with the engine off: %0d cycles over %0d snoops", base, count));
 
-    // the target way through a restore and a locked slice, then another way
     for (int k = 0; k < 2; k++) begin
+      string label;
+      label = $sformatf("ONL_STARVE %0d", k == 0 ? 1 : 4);
       onl_configure('{id}, ALG_MARCH_B, 16, k == 0 ? 1 : 4, 1);
-      onl_enable(1'b1);
-      snoops(5, 3, '{0, 1, 2, 255, 256, 510, 511});
-      wait_state(STATE_TEST, 400_000, "slice");
+      grants = u_h.u_lock.grants;
+      u_h.u_cache.snoop_stats(worst, seen);
+      snoops_two(5, 3, '{0, 1, 2, 255, 256, 510, 511}, 8, '{0, 1, 2});
+      onl_one_slice(label);
+      wait_state(STATE_TEST, 400_000, {label, ": prediction pass"});
+      u_h.u_cache.snoop_stats(worst, count);
+      note($sformatf("%s: %0d snoops in the prediction pass", label, count - seen));
+      seen = count;
+
       cycles(500);
       post_write(5, 3, 9, random_word());
-      wait_slices(1, 1_000_000, "slice under snoops", took);
+      start = u_h.cycle;
+      while (u_h.u_lock.grants == grants && u_h.cycle - start < 400_000) cycles(1);
+      if (u_h.u_lock.grants == grants) fail($sformatf("%s: no lock grant after the write hit", label));
+      u_h.u_cache.snoop_stats(worst, count);
+      note($sformatf("%s: %0d snoops in the test pass, the restore and the lock wait", label,
+                     count - seen));
+      seen = count;
+
+      wait_slices(1, 1_000_000, {label, ": locked slice under snoops"}, took);
       snoop_stop();
-      snoops(5, 8, '{0, 1, 2});
-      wait_slices(1, 1_000_000, "slice under snoops of another way", took);
-      snoop_stop();
-      onl_stop("latency");
+      u_h.u_cache.snoop_stats(worst, count);
+      note($sformatf("%s: %0d snoops in the locked slice", label, count - seen));
+      onl_stop(label);
     end
     traffic_stop();
     u_h.u_cache.snoop_stats(worst, count);

@@ -135,7 +135,7 @@ module tb_field;
   // Snoops, one at a time, cycling over a list of words
   bit snoop_on = 1'b0;
   int snoop_bank;
-  int snoop_way;
+  int snoop_ways[$];
   int snoop_rows[$];
 
   initial begin
@@ -148,7 +148,7 @@ module tb_field;
         continue;
       end
       index = (index + 1) % snoop_rows.size();
-      u_h.u_cache.snoop(snoop_bank, snoop_way, snoop_rows[index], data);
+      u_h.u_cache.snoop(snoop_bank, snoop_ways[index], snoop_rows[index], data);
     end
   end
 
