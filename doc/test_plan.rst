@@ -220,9 +220,10 @@ fuse candidates.
 ======================== ==============================================================
 Test                     What it shows
 ======================== ==============================================================
-online_clean             March C- over two ways under traffic, then MATS+, March X and
-                         March B: no log entry, no interrupt, images unchanged, every
-                         word true afterwards, no lock without a write hit
+online_clean             March C- over two ways under traffic, then MATS+ and March X
+                         (the clean March B slice is the end of ``online_march_b``): no
+                         log entry, no interrupt, images unchanged, every word true
+                         afterwards, no lock without a write hit
 online_clean_banks       MATS+ over one array per bank (way 5 * bank mod 16, which
                          takes every value of way mod 4 and of way div 4) with reads
                          of every way: no log entry

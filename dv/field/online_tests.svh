@@ -399,10 +399,11 @@ class online_tests;
     read_way(2, 7);
     read_way(5, 0);
 
-    // the other algorithms, one slice each
-    for (int a = 0; a < 3; a++) begin
+    // MATS+ and March X, one slice each. The clean March B slice that ends
+    // online_march_b stands for the third algorithm.
+    for (int a = 0; a < 2; a++) begin
       int alg;
-      alg = (a == 0) ? ALG_MATS_PLUS : (a == 1) ? ALG_MARCH_X : ALG_MARCH_B;
+      alg = (a == 0) ? ALG_MATS_PLUS : ALG_MARCH_X;
       onl_configure('{dat_id(5, 0)}, alg);
       onl_one_slice("algorithms");
       wait_slices(1, 400_000, $sformatf("algorithm %0d", alg), took);
