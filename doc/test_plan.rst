@@ -260,11 +260,12 @@ field_repair_no_spare    Every free spare row faulty, once for a row on no spare
                          once for a row on a fused spare that fails: ``UNREPAIRABLE``,
                          the collar's loads one by one and its final entries against
                          the image entry, and every word of the way read back
-field_fuse_vs_repair     FUSE_PROG before a soft repair takes the image, after its
-                         collar load, and at offsets from a point seen at the macro
-                         models halved until p = g and p = g - 1 are both hit: which
-                         side goes first, the records appended, the image, and a
-                         power-on from the records
+field_fuse_vs_repair     FUSE_PROG after a soft repair's collar load, before the
+                         repair takes the image, and at p = g - 1 and p = g, where g is
+                         the grant of the repair's image read seen in the first trial
+                         (halving the offsets takes over if an aim misses): which side
+                         goes first, the boundary at g, the records appended, the
+                         image, and a power-on from the records
 field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the test
                          pass of a March C- slice: ports up until the slice has ended,
                          no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
@@ -279,10 +280,13 @@ online_snoop_latency     Snoops of the way under test and of another way, taken 
 
 The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and
 ``field_reload_mid_slice`` (``dv/field/repair_tests.svh``) run in the same
-testbench. They read one internal signal, the repair register of each data
-collar, to compare it with the image entry, and they watch the writes of one
-row at the macro models to time a command against the engine. Cycle *p* of a
-FUSE_PROG is taken from the APB transfer.
+testbench. They read the repair register of each data collar, to compare it
+with the image entry, and they watch the writes of one row at the macro
+models to time a command against the engine. ``field_fuse_vs_repair`` also
+reads the grant of the online engine's image requests, which gives cycle *g*.
+Offsets count from the sixth write of row 8 (the anchor), near the end of the
+last retest. Cycle *p* of a FUSE_PROG is taken from the APB transfer, and the
+outcome of each trial is seen at the ports and in the fuses.
 
 The engine's position inside a slice is not visible at the ports, so a
 monitor (``dv/bfm/cnm_online_monitor.sv``) watches the macros of the array

@@ -312,6 +312,7 @@ class repair_tests;
     t.p = 0;
     t.load = 0;
     t.done = 0;
+    t.grant = 0;
     write_rows(id, TRIAL_ROW - 2, 5);
     stuck_at_stored(id, TRIAL_ROW, 33);
     @(negedge u_h.clk);
@@ -364,12 +365,16 @@ class repair_tests;
     else fail($sformatf("%s: row %0d changed %0d times", label, ANCHOR_ROW, change_cycles.size()));
     t.p = prog_cycle;
     t.done = irq_cycle;
+    t.grant = 0;
+    foreach (grant_cycles[i])
+      if (grant_cycles[i] > t.anchor && t.grant == 0) t.grant = grant_cycles[i];
     if (load_cycles.size() != 1)
       fail($sformatf("%s: %0d collar loads, expected one", label, load_cycles.size()));
     else t.load = load_cycles[0];
     t.prog_first = t.programmed && t.done < t.load;
-    note($sformatf("%s: anchor %0d, p %0d, load %0d, FUSE_DONE %0d, lock %0d, %s", label,
-                   t.anchor, longint'(t.p) - longint'(t.anchor),
+    note($sformatf("%s: anchor %0d, g %0d, p %0d, load %0d, FUSE_DONE %0d, lock %0d, %s", label,
+                   t.anchor, (t.grant != 0) ? longint'(t.grant) - longint'(t.anchor) : 0,
+                   longint'(t.p) - longint'(t.anchor),
                    longint'(t.load) - longint'(t.anchor), longint'(t.done) - longint'(t.anchor),
                    (lock_cycles.size() != 0) ? longint'(lock_cycles[0]) - longint'(t.anchor) : 0,
                    !t.programmed ? "no programming" : t.prog_first ? "programming first" :
@@ -416,6 +421,8 @@ class repair_tests;
     int a_max;
     int b_min;
     int latency;
+    int grant;
+    int aims[$];
     bit hi_tried;
     logic [31:0] recs[NUM_FUSE_RECORDS];
     logic [31:0] status;
@@ -425,12 +432,15 @@ class repair_tests;
     next_id = 1;
 
     // FUSE_PROG once the repair has loaded the collar. The lock request of
-    // the repair comes after it has taken the image, so it bounds g.
+    // the repair comes after it has taken the image, so it bounds g, and the
+    // grant of its image read shows g itself.
     repair_trial(next_id++, PROG_AFTER_LOAD, 0, "repair first", t);
     if (t.prog_first) fail("FUSE_PROG after the collar load was not held back");
     if (lock_cycles.size() == 0 || lock_cycles[0] <= t.anchor)
       fail("no lock request of the repair after the anchor");
     else hi = int'(lock_cycles[0] - t.anchor);
+    grant = (t.grant != 0) ? int'(t.grant - t.anchor) : -1;
+    if (grant < 0) fail("no image read of the repair was granted after the anchor");
 
     // programming started right after the anchor, with the candidates of an
     // earlier repair or none, comes before the repair takes the image
@@ -440,12 +450,20 @@ class repair_tests;
     lo = int'(t.p - t.anchor);
     latency = lo;
 
-    // The boundary p = g, found by halving the span of offsets from the
-    // anchor. Every trial must agree with one boundary.
+    // The boundary p = g. The next trials aim at g - 1 and g, and halving
+    // the span of offsets from the anchor takes over where an aim misses.
+    // Every trial must agree with one boundary.
+    if (grant > 0) aims = '{grant - 1, grant};
     hi_tried = 1'b0;
     while ((hi - lo > 1 || !hi_tried) && next_id < 12) begin
       int mid;
-      mid = (hi - lo > 1) ? (lo + hi) / 2 : hi;
+      if (aims.size() != 0) begin
+        mid = aims[0];
+        aims = aims[1:$];
+        if (mid <= lo || mid > hi) continue;
+      end else begin
+        mid = (hi - lo > 1) ? (lo + hi) / 2 : hi;
+      end
       repair_trial(next_id++, PROG_AFTER_ANCHOR, mid - latency, $sformatf("offset %0d", mid), t);
       // the APB path may take a cycle more or less than at first
       latency += int'(t.p - t.anchor) - mid;
@@ -464,12 +482,20 @@ class repair_tests;
       d = int'(longint'(trials[i].p) - longint'(trials[i].anchor));
       if (trials[i].prog_first && d > a_max) a_max = d;
       if (!trials[i].prog_first && d < b_min) b_min = d;
+      // a repair that went first took the image at the same offset every time
+      if (!trials[i].prog_first && trials[i].grant != 0 &&
+          int'(trials[i].grant - trials[i].anchor) != grant)
+        fail($sformatf("array %0d: image read granted at offset %0d, at %0d in the first trial",
+                       trials[i].id, trials[i].grant - trials[i].anchor, grant));
     end
     if (a_max >= b_min)
       fail($sformatf("programming came first at offset %0d and after the repair at %0d", a_max,
                      b_min));
     else if (b_min != a_max + 1)
       fail($sformatf("the boundary lies between offsets %0d and %0d, not hit", a_max, b_min));
+    else if (b_min != grant)
+      fail($sformatf("the boundary lies at offset %0d, the image read was granted at %0d", b_min,
+                     grant));
     else
       note($sformatf("FUSE_PROG with p = g at anchor %0d went after the repair, p = g - 1 first",
                      b_min));

@@ -155,16 +155,23 @@ module tb_field;
   // Collar repair registers of the data arrays
   repair_reg_t collar[NUM_DAT_ARRAYS];
 
-  // A gate-level netlist keeps no collar registers to watch, so the repair
-  // tests refuse to run on one (CNM_NETLIST).
+  // Image read grants of the online engine
+  logic image_read_grant;
+
+  // A gate-level netlist keeps neither the collar registers nor the image
+  // grant, so the repair tests refuse to run on one (CNM_NETLIST).
 `ifndef CNM_NETLIST
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
       assign collar[b*NUM_WAYS+w] = u_h.u_dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.repair;
     end
   end
+
+  assign image_read_grant = u_h.u_dut.u_core.u_repair_dist.o_onl_img_rsp.gnt &&
+      !u_h.u_dut.u_core.u_repair_dist.i_onl_img_req.write;
 `else
   assign collar = '{default: '0};
+  assign image_read_grant = 1'b0;
 `endif
 
   // What the remap uses: valid entries with their rows, the column when valid
@@ -211,6 +218,9 @@ module tb_field;
   longint unsigned lock_cycles[$];
   logic [NUM_BANKS-1:0] last_lock = '0;
 
+  // Grants of the online engine's image reads, cycle g of a soft repair
+  longint unsigned grant_cycles[$];
+
   always @(posedge u_h.clk) begin
     if (watch_id >= 0) begin
       if (remap_view(collar[watch_id]) !== last_view) begin
@@ -227,6 +237,7 @@ module tb_field;
       end
       if (u_h.lock_req[watch_id/NUM_WAYS].req && !last_lock[watch_id/NUM_WAYS])
         lock_cycles.push_back(u_h.cycle);
+      if (image_read_grant) grant_cycles.push_back(u_h.cycle);
     end
     for (int b = 0; b < NUM_BANKS; b++) last_lock[b] = u_h.lock_req[b].req;
     // p is the last wait state of the FUSE_PROG write
@@ -251,6 +262,7 @@ module tb_field;
     prog_cycle = 0;
     irq_cycle = 0;
     lock_cycles.delete();
+    grant_cycles.delete();
   endfunction
 
   // Soft repair against fuse programming
@@ -280,6 +292,7 @@ module tb_field;
     longint unsigned p;
     longint unsigned load;
     longint unsigned done;
+    longint unsigned grant;  // first image read granted after the anchor, 0 if none
   } trial_t;
 
   trial_t trials[$];
@@ -342,7 +355,7 @@ module tb_field;
 
 `ifdef CNM_NETLIST
     if (group == GROUP_REPAIR) begin
-      u_h.fail("the repair tests watch the collar registers, which a netlist does not keep");
+      u_h.fail("the repair tests watch signals that a netlist does not keep");
       u_h.finish_test();
     end
 `endif
