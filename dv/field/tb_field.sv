@@ -25,7 +25,6 @@ module tb_field;
   string test_name;
   int unsigned seed;
 
-
   // Recorder actions. A write to the recorder goes over the APB and is kept
   // with the cycles of its transfer. The recorder takes it in some cycle of
   // that span, so the model applies it at the end of the span, or at a
