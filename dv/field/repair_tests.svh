@@ -292,6 +292,18 @@ class repair_tests;
       fail($sformatf("%s: FUSE %08h, expected %0d slots used", label, data, fuse_slots));
   endtask
 
+  // FUSE_PROG straight from the APB model, which gives the cycles of the
+  // transfer for the trial's note
+  static task fuse_prog_now(input longint unsigned anchor, input string label,
+                            output longint unsigned start);
+    apb_txn_t txn;
+    u_h.u_apb.transfer(1'b1, {REG_CTRL, 2'b00}, 32'(1) << CTRL_FUSE_PROG, 4'hF, 3'b001, txn);
+    if (txn.err !== 1'b0) fail($sformatf("%s: FUSE_PROG write ended with pslverr %b", label, txn.err));
+    note($sformatf("%s: FUSE_PROG write from %0d to %0d after the anchor, %0d wait states", label,
+                   txn.start_cycle - anchor, txn.end_cycle - anchor, txn.waits));
+    start = txn.start_cycle;
+  endtask
+
   static task repair_trial(input int id, input prog_when_e when, input int offset,
                               input string label, output trial_t t);
     img_entry_t prior;
@@ -313,6 +325,7 @@ class repair_tests;
     t.load = 0;
     t.done = 0;
     t.grant = 0;
+    t.start = 0;
     write_rows(id, TRIAL_ROW - 2, 5);
     stuck_at_stored(id, TRIAL_ROW, 33);
     @(negedge u_h.clk);
@@ -337,7 +350,7 @@ class repair_tests;
       if (row_changes < ANCHOR_CHANGES) fail($sformatf("%s: anchor not seen", label));
       t.anchor = change_cycles[ANCHOR_CHANGES-1];
       while (u_h.cycle < t.anchor + offset) @(posedge u_h.clk);
-      u_h.reg_write(REG_CTRL, 32'(1) << CTRL_FUSE_PROG);
+      fuse_prog_now(t.anchor, label, t.start);
     end else if (when == PROG_AFTER_LOAD) begin
       while (load_views.size() == 0 && u_h.cycle - start < 200_000) @(posedge u_h.clk);
       u_h.reg_write(REG_CTRL, 32'(1) << CTRL_FUSE_PROG);
@@ -448,7 +461,8 @@ class repair_tests;
     if (!t.prog_first) fail("FUSE_PROG right after the anchor did not come first");
     if (!t.waited) fail("the repair was not seen waiting in state 9 while programming ran");
     lo = int'(t.p - t.anchor);
-    latency = lo;
+    // the transfer starts in the cycle after the wait for the offset ends
+    latency = int'(t.p - t.start) + 1;
 
     // The boundary p = g. The next trials aim at g - 1 and g, and halving
     // the span of offsets from the anchor takes over where an aim misses.
@@ -458,8 +472,7 @@ class repair_tests;
     while ((hi - lo > 1 || !hi_tried) && next_id < 12) begin
       int mid;
       if (aims.size() != 0) begin
-        mid = aims[0];
-        aims = aims[1:$];
+        mid = aims.pop_front();
         if (mid <= lo || mid > hi) continue;
       end else begin
         mid = (hi - lo > 1) ? (lo + hi) / 2 : hi;

@@ -292,6 +292,7 @@ module tb_field;
     longint unsigned load;
     longint unsigned done;
     longint unsigned grant;  // first image read granted after the anchor, 0 if none
+    longint unsigned start;  // first cycle of a FUSE_PROG transfer timed from the anchor
   } trial_t;
 
   trial_t trials[$];
