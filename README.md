@@ -129,7 +129,7 @@ so the test runs also give the coverage data.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 160,952 snoops under full read traffic) | `make snoop-latency` (`online_snoop_latency`, simulator) |
 | Line coverage of the RTL, both builds | at least 90% | 98.9% (3,549 of 3,588), every module at least 96% | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | 96.7% (1,484 of 1,535); `cnm_sched` 88.8% (listed) | `make coverage` |
-| Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 3 proved equivalent, 2 waived, 2 survive (m41, m45, listed) | `make mutants` |
+| Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 4 proved equivalent (m22, m25, m30, m45), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
 | CI time on 8 cores | about 30 minutes | 61 minutes (missed, see Known issues) | `.ci/run` |
 
 The power-on and snoop figures come from the same tests in the last
@@ -142,14 +142,14 @@ against the plan's budget for the field build, in um2:
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,047 | 6,801 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,218 | 7,791 + 911 = 8,702 (over) |
-| Fail lanes | 2,300 | 2,361 | 2,358 (over) |
-| Redundancy analysis | 1,100 | 885 | 869 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,805 | 1,844 (over) |
-| Online engine | 1,700 | | 1,494 |
-| Recorder | 1,300 | | 898 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
+| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,072 | 6,802 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,187 | 7,778 + 912 = 8,690 (over) |
+| Fail lanes | 2,300 | 2,110 | 2,135 |
+| Redundancy analysis | 1,100 | 893 | 892 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,496 | 1,533 |
+| Online engine | 1,700 | | 1,516 |
+| Recorder | 1,300 | | 920 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -217,14 +217,36 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
 | Factory | `top_main_short` | pass, power-on with BIST in 99,868 cycles and 121,856 functional reads checked without error |
 | Field | `field_regs` | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
 
-Formal proofs (`make formal`, SymbiYosys on reduced sizes):
+Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof is
+decided, by k-induction. With `FORMAL_JOBS=1` the target took 3 min 29 s on
+one core.
 
-| Proof | Property | Reduced to | Mode |
-|---|---|---|---|
-| `rec_contiguous` | recorder sequence numbers contiguous, every loss recorded | 2 banks, 4 FIFO slots, 16 records | k-induction, depth 8, proved |
-| `remap` | remap never selects a failing resource | field bank port with 2 data ways of 8 words | k-induction, depth 8 steps (4 cycles), proved |
-| `way_lock` | way-lock request and grant handshake, timeout | the engine's lock unit | k-induction, depth 8, proved |
-| `read_write` | functional reads return the last functional write | online port and bank port, 2 data ways of 8 words | undecided (listed) |
+| Proof | Property | Reduced to | Depth | Time |
+|---|---|---|---|---|
+| `fail_lanes` | every report a fail lane queues reaches the analysis once, in order and unchanged | all 32 lanes as built | 4 | 8 s |
+| `read_write` | functional reads return the last functional write, whatever the online engine does | online port, 2 ways of 8 words, the bank port taken as a memory | 8 | 9 s |
+| `read_write_bank` | the bank port and its arrays return the last functional write of every data word | field bank port, 2 data ways of 8 words, tag and snoop-filter collars and compare slots cut to free outputs | 8 steps (4 cycles) | 84 s |
+| `rec_contiguous` | recorder sequence numbers contiguous, every loss recorded | 2 banks, 4 FIFO slots, 16 records | 8 | 3 s |
+| `rec_queue` | every numbered event leaves the recorder FIFO once with its content, or inside exactly one loss record | 2 banks, 4 FIFO slots | 6 | 45 s |
+| `remap` | remap never selects a failing resource | field bank port, 2 data ways of 8 words | 8 steps (4 cycles) | 14 s |
+| `slice_bound` | a slice ends within (ONL_RETRY + 4) x 18,632 + 2 x ONL_TIMEOUT + 6,320 counted cycles | engine with 2-word ways, ONL_STARVE 1 to 8, ONL_RETRY 0 to 3, ONL_TIMEOUT 1 to 6 | 4 | 45 s |
+| `way_lock` | way-lock request and grant handshake, time-out | the engine's lock unit | 8 | 1 s |
+
+The read-after-write property is proved in two parts. `read_write_bank`
+shows that the bank port behaves as a memory: with the row remap and I/O
+shift of any repair loaded while its ports were off, a read returns the last
+write to that word since the ports became ready. `read_write` then takes the
+bank port as such a memory and proves the property for the online port.
+
+The slice bound is the formula of the assertion `a_slice_bound`, at 2 words
+per way. Cycles in which a soft repair waits for fuse programming are not
+counted. The proof assumes only what the specification promises of the
+engine's neighbours: the port takes each engine operation within
+ONL_STARVE + 1 cycles and sends no write to the way while the grant is high,
+the cache controller grants only on a request and drops the grant the cycle
+after the request drops, the image port grants within two cycles while fuse
+programming is idle, and an offline command that ends the slice waits until
+it has ended. Writes, grants, time-outs and compare results are free.
 
 ## Known issues
 
@@ -233,12 +255,13 @@ Formal proofs (`make formal`, SymbiYosys on reduced sizes):
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
-- In the field build, which meets its 5% in all, four units are over their
+- In the field build, which meets its 5% in all, two units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,801 against 6,700), the bank ports with the online state
-  (8,702 against 8,000), the fail lanes (2,358 against 2,300) and the
-  central units (1,844 against 1,700). This release made one more area
-  attempt, on the fail lanes and the analysis.
+  the entry load (6,802 against 6,700) and the bank ports with the online
+  state (8,690 against 8,000). Both had two area attempts in earlier
+  releases. The fail lanes and the central units meet their lines after this
+  release's attempt (the repeat filter reads the fail queue, and the March
+  engine reads its elements by index instead of holding a rotating copy).
 - The synthesis run notes that the field build's worst path (a data port
   request to a collar macro's chip enable, +87 ps with ideal wires) may miss
   the clock by about 33 ps once wires, clock tree and port buffers are in.
@@ -254,10 +277,6 @@ Formal proofs (`make formal`, SymbiYosys on reduced sizes):
 - The analysis reads lane state straight from its register file's read
   ports and relies on the register file holding its read data while it is
   not read, as the simulation model does.
-- Review finding R27 is open: when a fused spare row fails in different
-  bits in the two runs, its replacement spare has no hard cell and is not a
-  fuse candidate, so if only the retire record is programmed, a later
-  power-on without BIST uses the failing main row.
 - `online_clean_all` (a slice on every data array) is left out of CI and
   run by `make online-all`, in the simulator only. CI runs
   `online_clean_banks`, one array per bank covering every value of way
@@ -305,16 +324,17 @@ Formal proofs (`make formal`, SymbiYosys on reduced sizes):
   clock gates come from flops of the same edge (the gate wrapper is a black
   box there). The gate latches its enable while the clock is low, and the
   chain and entry-load tests pass in both simulators.
-- Formal: the read-after-write proof (online port, bank port, 2 data ways of
-  8 words) is undecided, its induction step not finishing within the
-  time-out, and is listed in `dv/formal/known.tsv`; its base case holds for
-  4 cycles. "A slice finishes within its retry bound" has no proof and is
-  checked in simulation only (assertion `a_slice_bound`). No proof covers
-  the fail-lane queues or the recorder FIFO. The remap proof takes the
-  chain-loaded registers as a checked image load, so the repair
-  distribution, fuse controller and chain check are outside it, and the
-  read-after-write proof assumes some data-port rules of the engine instead
-  of checking them.
+- Formal: the remap proof takes the chain-loaded registers as a checked
+  image load, so the repair distribution, fuse controller and chain check
+  are outside it. The online port's read-after-write proof assumes that the
+  engine keeps the data-port rules instead of checking the engine, and both
+  read-after-write proofs tie off the online entry load, so a soft repair
+  that moves a live word is outside them. `read_write_bank` has no matching
+  assertion in the bank port, because the fault-injecting array models break
+  read-after-write on purpose; simulation checks the whole property at the
+  field build's online ports (`a_func_read_last_write`). The slice bound is
+  proved with 2-word ways and ONL_TIMEOUT up to 6, not at 512 words and the
+  reset value 0x100000, and with the settings held during the slice.
 - Coverage (`make coverage`, Verilator runs of `make test` merged): the
   scheduler's branches are at 88.8% against 90%, and the cover points of a
   slice abort in both elements of MATS+, every element of March X, elements
@@ -326,11 +346,11 @@ Formal proofs (`make formal`, SymbiYosys on reduced sizes):
   proofs, because each is a reset value that is never seen and the
   equivalence checker splits the design at the register that hides it.
 - Planted bug m41 (the restore walk's first-word flag held at 1) survives
-  and is listed in `dv/mutants/known.tsv`. We expect it to be equivalent,
-  but no tool proof was made and no test can catch it.
-- Planted bug m45 (a loop bound one past the last bank in the recorder
-  queue) survives and is listed in `dv/mutants/known.tsv`. Its equivalence
-  proof did not finish, with about a hundred of 726 partitions left.
+  and is listed in `dv/mutants/known.tsv`. By a reading of the RTL it is
+  equivalent from reset, so no test can catch it. The equivalence checker
+  cannot prove it, because it splits the design at matched registers, and a
+  miter of both designs (online engine with the eight online ports, 8-word
+  arrays) proved from reset did not finish within 6 minutes.
 - The top-level testbenches of the factory build (tb_top, tb_topmarch,
   tb_faults) still repeat the DUT and model instantiation that the field
   testbenches now share in one harness.
@@ -360,6 +380,3 @@ Formal proofs (`make formal`, SymbiYosys on reduced sizes):
 - The stock layout flow bars the integrated clock-gate cells. The layout
   config marks the repair registers' gate instances untouchable, and every
   one survives, but the flow never sizes them either.
-- The elaboration check warns that the online register block's mask and
-  initialized reads and the sequencer's element-table read can index past
-  the end of their arrays, where simulation gives X and a netlist any value.
