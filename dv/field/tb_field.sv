@@ -307,17 +307,20 @@ module tb_field;
   `include "field_tests.svh"
   `include "online_tests.svh"
   `include "repair_tests.svh"
+  `include "release_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
     GROUP_ONLINE,
-    GROUP_REPAIR
+    GROUP_REPAIR,
+    GROUP_RELEASE
   } test_group_e;
 
   function automatic test_group_e group_of(input string name);
     if (name inside {"field_repair_no_spare", "field_fuse_vs_repair", "field_reload_mid_slice"})
       return GROUP_REPAIR;
     if (name.len() > 7 && name.substr(0, 6) == "online_") return GROUP_ONLINE;
+    if (name.len() > 14 && name.substr(0, 13) == "field_release_") return GROUP_RELEASE;
     return GROUP_FIELD;
   endfunction
 
@@ -398,6 +401,10 @@ module tb_field;
       "field_repair_no_spare": repair_tests::test_no_spare();
       "field_fuse_vs_repair": repair_tests::test_fuse_vs_repair();
       "field_reload_mid_slice": repair_tests::test_reload_mid_slice();
+      "field_release_irq_log": release_tests::release_irq_log();
+      "field_release_reload_unrepairable": release_tests::release_reload_unrepairable();
+      "field_release_settings_wait": release_tests::release_settings_wait();
+      "field_release_fuse_map_retire": release_tests::release_fuse_map_retire();
       default: u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
