@@ -180,10 +180,11 @@ model:
 
 snoop-latency:
 	@python3 scripts/run_tests.py --tests 'dv/field/tests.txt' --build $(BUILD_DIR)/snoop-latency \
-	  --jobs 1 --seed $(SEED) --timeout $(TEST_TIMEOUT) --sims sim --only online_snoop_latency; \
+	  --jobs 1 --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+	  --sims verilator --only online_snoop_latency; \
 	status=$$?; \
-	grep -h '^snoop-latency:' $(BUILD_DIR)/snoop-latency/online_snoop_latency/sim.log \
-	  || echo "snoop-latency: no figure, the test did not get that far"; \
+	grep -h '^snoop-latency:' $(BUILD_DIR)/snoop-latency/online_snoop_latency/verilator.log \
+	  || { echo "snoop-latency: no figure, the test did not get that far"; status=1; }; \
 	exit $$status
 
 # Formal proofs of dv/formal by SymbiYosys. Each proof runs its base case and
