@@ -292,6 +292,13 @@ Offsets count from the sixth write of row 8 (the anchor), near the end of the
 last retest. Cycle *p* of a FUSE_PROG is taken from the APB transfer, and the
 outcome of each trial is seen at the ports and in the fuses.
 
+The lines ``field_release_irq_log``, ``field_release_reload_unrepairable``,
+``field_release_settings_wait`` and ``field_release_fuse_map_retire`` run the
+release-rule tests of ``dv/field/release_tests.svh`` in the same testbench:
+``o_irq`` against the log entry that raises it, a RELOAD after unrepairable
+slices, settings written while a RUN waits for a slice, and a row map failing
+in both slots with FUSE_FULL before its retire record.
+
 The engine's position inside a slice is not visible at the ports, so a
 monitor (``dv/bfm/cnm_online_monitor.sv``) watches the macros of the array
 under test. An operation at a rising edge at which the bank's data port took
