@@ -199,9 +199,10 @@ vinfra_*                  Self-tests of the SRAM fault models against their sema
 Online test
 ~~~~~~~~~~~
 
-The online tests in ``dv/field/tb_field_online.sv`` run the field build with
-its own way-lock responder (``dv/bfm/cnm_lock_bfm.sv``). On a request it holds
-new writes and fills to the way in the cache controller model, grants once no
+The online tests (``dv/field/online_tests.svh`` in the field testbench
+``tb_field``) run the field build with its own way-lock responder
+(``dv/bfm/cnm_lock_bfm.sv``). On a request it holds new writes and fills to
+the way in the cache controller model, grants once no
 write to the way is left on the port, and releases when the request drops. It
 can also delay the grant, never grant, or grant in an exact cycle, and it
 flags any write taken by a locked way and any request that breaks the
@@ -224,9 +225,10 @@ fuse candidates.
 ======================== ==============================================================
 Test                     What it shows
 ======================== ==============================================================
-online_clean             March C- over two ways under traffic, then MATS+, March X and
-                         March B: no log entry, no interrupt, images unchanged, every
-                         word true afterwards, no lock without a write hit
+online_clean             March C- over two ways under traffic, then MATS+ and March X
+                         (the clean March B slice is the end of ``online_march_b``): no
+                         log entry, no interrupt, images unchanged, every word true
+                         afterwards, no lock without a write hit
 online_clean_banks       MATS+ over one array per bank (way 5 * bank mod 16, which
                          takes every value of way mod 4 and of way div 4) with reads
                          of every way: no log entry
@@ -263,27 +265,40 @@ field_repair_no_spare    Every free spare row faulty, once for a row on no spare
                          once for a row on a fused spare that fails: ``UNREPAIRABLE``,
                          the collar's loads one by one and its final entries against
                          the image entry, and every word of the way read back
-field_fuse_vs_repair     FUSE_PROG before a soft repair takes the image, after its
-                         collar load, and at offsets from a point seen at the macro
-                         models halved until p = g and p = g - 1 are both hit: which
-                         side goes first, the records appended, the image, and a
-                         power-on from the records
+field_fuse_vs_repair     FUSE_PROG after a soft repair's collar load, before the
+                         repair takes the image, and at p = g - 1 and p = g, where g is
+                         the grant of the repair's image read seen in the first trial
+                         (halving the offsets takes over if an aim misses): which side
+                         goes first, the boundary at g, the records appended, the
+                         image, and a power-on from the records
 field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the test
                          pass of a March C- slice: ports up until the slice has ended,
                          no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
                          read back word by word
-online_snoop_latency     Snoops of the way under test and of another way, during
-                         slices, restores and locked slices at ``ONL_STARVE`` 1 and 4.
-                         Prints the largest number of cycles the online test adds to a
-                         snoop and fails above 8. ``make snoop-latency`` runs it.
+online_snoop_latency     Snoops of the way under test and of another way, taken in
+                         turn through one slice at ``ONL_STARVE`` 1 and one at 4, each
+                         with a prediction pass, a write hit, its restore, the lock
+                         wait and the locked slice. Prints the snoops of each phase and
+                         the largest number of cycles the online test adds to a snoop,
+                         and fails above 8. ``make snoop-latency`` runs it.
 ======================== ==============================================================
 
 The lines ``field_repair_no_spare``, ``field_fuse_vs_repair`` and
-``field_reload_mid_slice`` run in ``dv/field/tb_field_repair.sv`` on the same
-harness. They read one internal signal, the repair register of each data
-collar, to compare it with the image entry, and they watch the writes of one
-row at the macro models to time a command against the engine. Cycle *p* of a
-FUSE_PROG is taken from the APB transfer.
+``field_reload_mid_slice`` (``dv/field/repair_tests.svh``) run in the same
+testbench. They read the repair register of each data collar, to compare it
+with the image entry, and they watch the writes of one row at the macro
+models to time a command against the engine. ``field_fuse_vs_repair`` also
+reads the grant of the online engine's image requests, which gives cycle *g*.
+Offsets count from the sixth write of row 8 (the anchor), near the end of the
+last retest. Cycle *p* of a FUSE_PROG is taken from the APB transfer, and the
+outcome of each trial is seen at the ports and in the fuses.
+
+The lines ``field_release_irq_log``, ``field_release_reload_unrepairable``,
+``field_release_settings_wait`` and ``field_release_fuse_map_retire`` run the
+release-rule tests of ``dv/field/release_tests.svh`` in the same testbench:
+``o_irq`` against the log entry that raises it, a RELOAD after unrepairable
+slices, settings written while a RUN waits for a slice, and a row map failing
+in both slots with FUSE_FULL before its retire record.
 
 The engine's position inside a slice is not visible at the ports, so a
 monitor (``dv/bfm/cnm_online_monitor.sv``) watches the macros of the array
