@@ -83,9 +83,11 @@ def filelist_sources(root, filelist, seen=None):
 def instances(body):
     """(module, instance) pairs of the module instantiations in a module body."""
     found = []
-    for match in re.finditer(r"^\s*(\w+)\s*(?=#|\w)", body, re.M):
+    for match in re.finditer(r"^[ \t]*(\w+)(?=\s*[#\w])", body, re.M):
         module = match.group(1)
         index = match.end()
+        while index < len(body) and body[index].isspace():
+            index += 1
         if body.startswith("#", index):
             depth = 0
             index = body.find("(", index)
