@@ -536,6 +536,7 @@ module tb_factory;
 `ifndef CNM_NETLIST
 `include "march_tests.svh"
 `include "fault_tests.svh"
+`include "release_tests.svh"
 `endif
 
   initial begin
@@ -549,7 +550,8 @@ module tb_factory;
 
 `ifdef CNM_NETLIST
     // The macro pin checks and the fault models need the RTL hierarchy
-    if (name.substr(0, 8) == "topmarch_" || name.substr(0, 12) == "vinfra_faults")
+    if (name.substr(0, 8) == "topmarch_" || name.substr(0, 12) == "vinfra_faults" ||
+        name.substr(0, 7) == "release_")
       u_h.fail($sformatf("%s cannot run on a netlist", name));
     else top_tests::run(name);
 `else
@@ -559,6 +561,8 @@ module tb_factory;
     end else if (name.substr(0, 12) == "vinfra_faults") begin
       if (!custom_watchdog) u_h.watchdog_limit = 6_000_000;
       fault_tests::run_test();
+    end else if (name == "release_fused_spare_retire") begin
+      release_tests::release_fused_spare_retire();
     end else begin
       top_tests::run(name);
     end
