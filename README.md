@@ -286,11 +286,14 @@ it has ended. Writes, grants, time-outs and compare results are free.
   when a lock request rises. That write is taken in the cycle the request
   rises, because the cache controller model commits only the request it
   presents, so no test has a write land after that cycle and before the
-  grant. The write hits of `online_march_b` are still placed by time.
-- `field_fuse_vs_repair` takes about 10 minutes in the simulator and 7 in
-  Verilator, most of it in the repeated slices that find the cycle in which
-  a soft repair takes the image. The repair tests read one internal signal,
-  each data collar's repair register, to compare it with the image.
+  grant. The write hits of `online_march_b` are still placed by time, and
+  each of its 14 hits aborts an attempt that repeats the March B prediction
+  pass, so it stays about 525,000 cycles long.
+- `field_fuse_vs_repair` reads each data collar's repair register and the
+  grant of the online engine's image reads, which gives the cycle g in
+  which a soft repair takes the image. Its trials at g - 1 and g show the
+  boundary at the ports. The other repair tests read the repair registers
+  too, to compare them with the image.
 - A functional read returns the last functional write only for words the
   engine holds. A coupling or address-decoder fault that damages another
   word is found and repaired, but that word's data is lost, and the online
@@ -307,12 +310,16 @@ it has ended. Writes, grants, time-outs and compare results are free.
 - The Murphi models of the way lock and the online port do not include the
   stop for an offline command or the lock release while a repair waits for
   fuse programming.
-- Some of this release's rules have no directed test yet: a cycle-exact
-  check of `o_irq` against the repair log entry, a RELOAD after an
-  UNREPAIRABLE slice, BGSEL, RANGE or BUDGET written while a RUN waits for a
-  slice, the NOT_INIT skip in the acceptance cycle (an assertion only), and
-  a map record failing twice or FUSE_FULL between an array's map and retire
-  records (only the reset case is tested).
+- The `NOT_INIT` skip in the cycle a RUN or RELOAD is accepted is checked
+  by an assertion only. A RELOAD during a lock wait with a pinned word is
+  tested at unit level only. The online limits written during a slice
+  (`ONL_RETRY`, `ONL_TIMEOUT`, `ONL_STARVE`) are checked in simulation only,
+  where `a_retry_bound` and `a_slice_bound` use the largest limit of the
+  slice and two assertions excuse one or two cycles after a change, and no
+  test writes a limit in back-to-back cycles.
+- The specification gives no read latency for the online registers, so
+  `field_release_irq_log` finds the cycle of the `REPAIRED` entry from
+  several events and assumes that latency is fixed.
 - A collar entry that an entry load clears reads retired 0, while the image
   says retired, until the next chain load. The remap does not use that bit.
 - The row, index and retired fields of the factory collars' repair registers
@@ -323,7 +330,8 @@ it has ended. Writes, grants, time-outs and compare results are free.
 - The elaboration check warns that the enables of the repair registers'
   clock gates come from flops of the same edge (the gate wrapper is a black
   box there). The gate latches its enable while the clock is low, and the
-  chain and entry-load tests pass in both simulators.
+  chain and entry-load tests pass in Verilator, and `online_respare` in the
+  simulator as well.
 - Formal: the remap proof takes the chain-loaded registers as a checked
   image load, so the repair distribution, fuse controller and chain check
   are outside it. The online port's read-after-write proof assumes that the
@@ -351,9 +359,13 @@ it has ended. Writes, grants, time-outs and compare results are free.
   cannot prove it, because it splits the design at matched registers, and a
   miter of both designs (online engine with the eight online ports, 8-word
   arrays) proved from reset did not finish within 6 minutes.
-- The top-level testbenches of the factory build (tb_top, tb_topmarch,
-  tb_faults) still repeat the DUT and model instantiation that the field
-  testbenches now share in one harness.
+- The simulator runs of the top-level tests start the design from a random
+  two-state state (the simulator's option, scoped to the design), not from
+  X. Only `make gls` starts the netlists from X. Of the field tests, only
+  `online_respare` runs the entry-load path in the simulator.
+- The eFuse model's errors fail the field harness's pass line, but an
+  `$error` of the fault package is caught only by the runner's scan of the
+  log.
 - The top-level tests do not predict which arrays overflow their lane,
   because that depends on timing. They infer overflow from extra runs seen
   at the macros, and an overflow in a retest is not inferred.
