@@ -103,16 +103,27 @@ make pnr equivalence gls # layout, equivalence and gate-level runs (outside CI)
 The commands of the team's synthesis, layout, simulation and equivalence
 tools, and which tool runs each step, are in [tools/](tools/README.rst).
 
-CI (`.ci/run`) runs `make lint elab test coverage formal mutants` and ends
-with a line `N passed, N failed`, in which every target other than `test`
-counts as one check. A test is one line of a `dv/*/tests.txt` file
+CI (`.ci/run`) runs `make ci`, which starts lint, elab, test, formal and
+mutants under one parallel make of NPROC jobs (every core unless NPROC is
+set), and coverage once the tests have ended. The test runner and every
+Verilator model build take their job slots from that make's jobserver, and
+each check leaves its log and exit status in `build/ci/`. The run ends with
+a line `N passed, N failed`, in which every target other than `test` counts
+as one check. A test is one line of a `dv/*/tests.txt` file
 (`<name> <file list> <top> <both|sim|verilator> [plusargs]`). It passes when
 the simulator exits 0 and prints `PASS <name>`. A line that starts with
 `#known` is a listed known issue: it runs and is reported but not counted.
 The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
 gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
-`dv/mutants/known.tsv`. Each Verilator model is built once with coverage on,
-so the test runs also give the coverage data.
+`dv/mutants/known.tsv`.
+
+Every test runs in Verilator, whose models are built once each with line
+and branch coverage of the RTL on, so the test runs also give the coverage
+data. The top-level tests of each build share one model (`tb_factory`,
+`tb_field`), with the tests as static tasks of classes. A test runs in the
+simulator as well where that adds a check: the unit tests, and a few
+top-level tests that reach every unit in a four-state run, as the comments
+in the test lists say.
 
 ## Measured results
 
