@@ -22,7 +22,9 @@ tb_cnm_march       Operation sequence and counts of every ROM algorithm on every
                    with descending, either and pause elements, hold without skipping
 tb_cnm_sched       Session membership under budgets 1, 16 and 32, distinct lanes in
                    every session, retest and rerun sessions, power-on with and
-                   without BIST, on-demand runs, command errors, reset in mid-flow
+                   without BIST, on-demand runs, command errors, reset in mid-flow,
+                   budget fields of 0 and 40 (run as 1 and 32), and a fuse load
+                   that outlasts the power-on write sweep
 RA unit tests      Seeded repairable fault maps delivered in March C- order with an
                    independent repairability check, and the directed cases of the
                    repair model and the repeat-run rule
@@ -338,6 +340,15 @@ in every starvation interval ends within its retry bound  ``online_cx_restore_wr
 Recorder loss runs under saturating eight-bank bursts     ``rec_r9``, ``rec_overload``,
 with contiguous sequence numbers (R9)                     ``field_rec_saturate``
 Way-lock grant under unbounded writes (R10)               ``online_lock_writes``
+A write hit in each element of the test pass in turn, for ``online_unit_abort_mats``,
+every transparent algorithm, up to the lock after the     ``online_unit_abort_marchx``,
+last abort                                                ``online_unit_abort_marchc``,
+                                                          ``online_unit_abort_marchb``
+ONL_RETRY, ONL_TIMEOUT and ONL_STARVE lowered and raised  ``online_unit_mid_retry``,
+in mid-slice (R29)                                        ``online_unit_mid_timeout``,
+                                                          ``online_unit_mid_starve``
+A RELOAD while the engine waits for the way lock, with a  ``online_unit_offline_lock_pin``
+pinned word: the request falls at once (R30)
 ========================================================= ==================================
 
 Cases from the protocol models
