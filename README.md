@@ -153,13 +153,13 @@ against the plan's budget for the field build, in um2:
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,072 | 6,802 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,187 | 7,778 + 912 = 8,690 (over) |
-| Fail lanes | 2,300 | 2,110 | 2,135 |
-| Redundancy analysis | 1,100 | 893 | 892 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,496 | 1,533 |
+| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,039 | 6,810 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,137 | 7,634 + 912 = 8,546 (over) |
+| Fail lanes | 2,300 | 2,116 | 2,127 |
+| Redundancy analysis | 1,100 | 897 | 897 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,492 | 1,532 |
 | Online engine | 1,700 | | 1,516 |
-| Recorder | 1,300 | | 920 |
+| Recorder | 1,300 | | 908 |
 | APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
@@ -179,26 +179,26 @@ slack at the slow (WC) and fast (BC) corners, with `clk` at 2,500 ps and
 its source.
 
 Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
-from `make pnr`. Every block has 0 router DRC violations and 0 unrouted
-nets. Every routed netlist passes `make equivalence` except the online
-engine's, where the check ended without an answer (see Known issues).
+from `make pnr`, every block laid out again on this release's RTL. Every
+block has 0 router DRC violations and 0 unrouted nets, and every routed
+netlist passes `make equivalence`, the online engine's included.
 
 | Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept |
 |---|---|---|---|---|---|---|---|
-| Bank port, factory (`cnm_bank_port`, bank 0) | 12,566 | 102 | +50.2 | +1,070.1 | +29.2 | +23.1 | 1 of 1 |
-| Bank port, field (entry load) | 13,195 | 102 | +239.3 | +930.5 | +61.1 | +7.9 | 65 of 65 |
-| Fail lanes | 16,222 | 0 | +894.2 | +1,428.0 | +35.3 | +23.7 | |
-| Redundancy analysis | 6,735 | 10 | +1,065.5 | +1,668.5 | +44.6 | +14.4 | |
-| Scheduler | 4,111 | 0 | +904.7 | +1,576.0 | +23.9 | +20.2 | |
-| March engine | 3,111 | 0 | +1,538.8 | +1,778.8 | +17.4 | +18.9 | |
+| Bank port, factory (`cnm_bank_port`, bank 0) | 12,364 | 102 | +247.5 | +987.1 | +57.9 | +26.1 | 1 of 1 |
+| Bank port, field (entry load) | 13,224 | 102 | +222.3 | +1,119.2 | +62.8 | +27.1 | 65 of 65 |
+| Fail lanes | 15,216 | 0 | +994.4 | +1,428.0 | +36.7 | +23.1 | |
+| Redundancy analysis | 6,800 | 10 | +1,021.8 | +1,637.3 | +54.7 | +11.5 | |
+| Scheduler | 3,996 | 0 | +976.7 | +1,284.1 | +23.0 | +21.0 | |
+| March engine | 937 | 0 | +1,164.3 | +1,605.3 | +46.9 | +36.8 | |
 | Repair distribution | 1,140 | 1 | +1,142.1 | +1,328.6 | +27.5 | +4.7 | |
-| Fuse controller | 1,399 | 0 | +1,382.9 | +1,718.6 | +21.6 | +23.1 | |
+| Fuse controller | 1,403 | 0 | +1,465.6 | +1,746.1 | +21.2 | +23.3 | |
 | TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | |
 | TCK crossing (both clocks) | 555 | 0 | +1,823.2 | +1,912.0 | +29.7 | +27.1 | |
 | Registers, factory | 2,697 | 0 | +1,358.3 | +1,430.6 | +17.5 | +19.2 | |
 | Registers, field | 2,881 | 0 | +1,343.5 | +1,426.6 | +16.3 | +16.9 | |
 | Result file | 98 | 1 | +1,671.9 | +1,731.6 | +31.0 | +14.7 | |
-| Online engine | 10,025 | 1 | +1,138.7 | +1,605.8 | +30.1 | +11.6 | |
+| Online engine | 10,135 | 1 | +1,122.9 | +1,599.8 | +43.1 | +17.3 | |
 | Online port, bank 0 | 1,063 | 0 | +658.4 | +1,082.9 | +40.7 | +33.2 | |
 | Recorder | 6,525 | 4 | +1,014.9 | +1,545.2 | +68.1 | +23.7 | |
 | APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
@@ -206,8 +206,9 @@ engine's, where the check ended without an answer (see Known issues).
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
-The tightest path is the bank port's functional request, from the request
-ports through the row remap to the address pins of the 96 data macros.
+The tightest setup path after layout is in the field bank port, from the
+tag request port to the macro of tag array 1 (+222.3 ps). In the factory
+bank port it is the reset to a collar's read select flop (+247.5 ps).
 
 Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
 bank 0 with other array ids), and the 138 cells of glue in `cnm_mbist_core`
@@ -225,8 +226,8 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
 
 | Build | Test | Result |
 |---|---|---|
-| Factory | `top_main_short` | pass, power-on with BIST in 99,868 cycles and 121,856 functional reads checked without error |
-| Field | `field_regs` | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
+| Factory | `top_main_short` (`tb_factory`) | pass, power-on with BIST in 99,868 cycles and 121,942 functional reads checked without error |
+| Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
 
 Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof is
 decided, by k-induction. With `FORMAL_JOBS=1` the target took 3 min 29 s on
@@ -268,8 +269,8 @@ it has ended. Writes, grants, time-outs and compare results are free.
   ports together hold more than the budget.
 - In the field build, which meets its 5% in all, two units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,802 against 6,700) and the bank ports with the online
-  state (8,690 against 8,000). Both had two area attempts in earlier
+  the entry load (6,810 against 6,700) and the bank ports with the online
+  state (8,546 against 8,000). Both had two area attempts in earlier
   releases. The fail lanes and the central units meet their lines after this
   release's attempt (the repeat filter reads the fail queue, and the March
   engine reads its elements by index instead of holding a rotating copy).
@@ -396,10 +397,6 @@ it has ended. Writes, grants, time-outs and compare results are free.
   them the field build's path from the online port into the bank port, are
   timed only by the synthesis estimate of `make synth`. Bank ports 1 to 7,
   online ports 1 to 7 and the core's glue cells were not laid out.
-- The equivalence check of the online engine's routed netlist ends without
-  an answer (no relation found between the registers, after 30 minutes), so
-  it counts as failed. Every other routed block is proved, the TCK crossing
-  with clock-crossing checks off.
 - The stock layout flow bars the integrated clock-gate cells. The layout
   config marks the repair registers' gate instances untouchable, and every
   one survives, but the flow never sizes them either.
