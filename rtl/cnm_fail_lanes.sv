@@ -321,13 +321,15 @@ module cnm_fail_lanes
       // Queue, oldest entry at index 0. Every push also writes entry 1, and
       // nothing else does, so entry 1 always holds the report queued last,
       // even once it has been popped, and the repeat filter compares with it.
+      // Entry 0 takes the incoming report whenever it is free, kept or not,
+      // so that its select does not wait for the push decision.
       pop = grant_r[l] & ~col_pend_r[l];
       room = (occ_r[l] < OCC_W'(QUEUE_DEPTH)) | pop;
       push = kept & ~dup & ~fire & room;
       arriving[l] = (kept & ~dup) | fire;
-      if (pop && occ_r[l] == OCC_W'(QUEUE_DEPTH)) begin
-        queue_nxt[l][0] = queue_r[l][1];
-      end else if (push && (pop || occ_r[l] == '0)) begin
+      if (pop) begin
+        queue_nxt[l][0] = (occ_r[l] == OCC_W'(QUEUE_DEPTH)) ? queue_r[l][1] : incoming;
+      end else if (occ_r[l] == '0) begin
         queue_nxt[l][0] = incoming;
       end
       if (push) begin
