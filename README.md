@@ -129,10 +129,10 @@ in the test lists say.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 18,332 um2, 3.95% (missed) | `make synth` |
-| Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 23,032 um2, 4.96% | `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +151 ps factory, +87 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,729 ps factory, +5,704 ps field | `make synth`, `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 17,812 um2, 3.84% (missed) | `make synth` |
+| Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 22,523 um2, 4.85% | `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +296 ps factory, +102 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,755 ps factory, +5,722 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 94,810 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,290 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
@@ -153,13 +153,13 @@ against the plan's budget for the field build, in um2:
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,039 | 6,810 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,137 | 7,634 + 912 = 8,546 (over) |
-| Fail lanes | 2,300 | 2,116 | 2,127 |
+| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,043 | 6,812 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,174 | 7,710 + 912 = 8,622 (over) |
+| Fail lanes | 2,300 | 2,192 | 2,193 |
 | Redundancy analysis | 1,100 | 897 | 897 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,492 | 1,532 |
-| Online engine | 1,700 | | 1,516 |
-| Recorder | 1,300 | | 908 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,490 | 1,529 |
+| Online engine | 1,700 | | 1,510 |
+| Recorder | 1,300 | | 894 |
 | APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
@@ -187,7 +187,7 @@ netlist passes `make equivalence`, the online engine's included.
 |---|---|---|---|---|---|---|---|
 | Bank port, factory (`cnm_bank_port`, bank 0) | 12,364 | 102 | +247.5 | +987.1 | +57.9 | +26.1 | 1 of 1 |
 | Bank port, field (entry load) | 13,224 | 102 | +222.3 | +1,119.2 | +62.8 | +27.1 | 65 of 65 |
-| Fail lanes | 15,216 | 0 | +994.4 | +1,428.0 | +36.7 | +23.1 | |
+| Fail lanes | 15,210 | 0 | +963.8 | +1,427.3 | +39.7 | +17.5 | |
 | Redundancy analysis | 6,800 | 10 | +1,021.8 | +1,637.3 | +54.7 | +11.5 | |
 | Scheduler | 3,996 | 0 | +976.7 | +1,284.1 | +23.0 | +21.0 | |
 | March engine | 937 | 0 | +1,164.3 | +1,605.3 | +46.9 | +36.8 | |
@@ -262,22 +262,25 @@ it has ended. Writes, grants, time-outs and compare results are free.
 
 ## Known issues
 
-- The factory build's logic is 3.95% of the protected macro area against
+- The factory build's logic is 3.84% of the protected macro area against
   2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
 - In the field build, which meets its 5% in all, two units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,810 against 6,700) and the bank ports with the online
-  state (8,546 against 8,000). Both had two area attempts in earlier
+  the entry load (6,812 against 6,700) and the bank ports with the online
+  state (8,622 against 8,000). Both had two area attempts in earlier
   releases. The fail lanes and the central units meet their lines after this
   release's attempt (the repeat filter reads the fail queue, and the March
   engine reads its elements by index instead of holding a rotating copy).
-- The synthesis run notes that the field build's worst path (a data port
-  request to a collar macro's chip enable, +87 ps with ideal wires) may miss
-  the clock by about 33 ps once wires, clock tree and port buffers are in.
-  A one-thread synthesis of the same design reported -17 ps on that path.
+- Synthesis's estimate of the layout (its note FLOW-040) puts both builds
+  about 35 ps short of the clock, on the path from `i_trst_n` to the first
+  flop of a TCK crossing synchronizer. The constraints declare that path
+  false and the timing with ideal clocks leaves it out, and the layout of
+  the TCK crossing meets timing, but we did not find why the estimate still
+  lists it. Without it the worst path of the field build is a data port
+  request to a collar macro's chip enable (+102 ps with ideal wires).
 - The repeat-run rule counts every cell of a run's new excluded column, and
   every cell of a row that failed in two or more columns, as failing in that
   run, because the analysis keeps no finer record of them. It never leaves a
