@@ -39,6 +39,13 @@ coherence events.
   coherence events (field) ---> recorder (FIFO, 1,024 x 64 records, MISR)
 ```
 
+This is version 1.0. Both builds hold every feature below, and every
+measured figure in this file comes from the make target named beside it,
+run on this version's sources. The targets that version 1.0 misses are in
+the known issues at the end: the factory build's area, the area lines of
+two units in the field build, one planted bug that neither a test nor a
+proof has closed, and the time of CI on two cores.
+
 ## Features
 
 - Eight bank ports (data, tag, snoop filter) with one request per cycle and
@@ -137,7 +144,7 @@ in the test lists say.
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,290 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
-| Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 160,952 snoops under full read traffic) | `make snoop-latency` (`online_snoop_latency`, simulator) |
+| Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | 98.9% (3,549 of 3,588), every module at least 96% | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | 96.7% (1,484 of 1,535); `cnm_sched` 88.8% (listed) | `make coverage` |
 | Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 4 proved equivalent (m22, m25, m30, m45), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
