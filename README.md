@@ -140,20 +140,22 @@ in the test lists say.
 | Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 22,523 um2, 4.85% | `make synth BUILD=field` |
 | Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +296 ps factory, +102 ps field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,755 ps factory, +5,722 ps field | `make synth`, `make synth BUILD=field` |
-| Power-on at budget 16, stated population | at most 150,000 cycles | 94,810 cycles | `make poweron` |
-| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,290 cycles | `make poweron` |
+| Power-on at budget 16, stated population | at most 150,000 cycles | 94,822 cycles | `make poweron` |
+| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,302 cycles | `make poweron` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | 98.9% (3,549 of 3,588), every module at least 96% | `make coverage` |
-| Branch coverage of the RTL, both builds | at least 90% | 96.7% (1,484 of 1,535); `cnm_sched` 88.8% (listed) | `make coverage` |
+| Line coverage of the RTL, both builds | at least 90% | 99.3% (3,605 of 3,632), every module at least 96% | `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,505 of 1,539), every module at least 93% | `make coverage` |
 | Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 4 proved equivalent (m22, m25, m30, m45), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
-| CI time on 8 cores | about 30 minutes | 61 minutes (missed, see Known issues) | `.ci/run` |
+| CI time on 2 cores | at most 60 minutes | 67 minutes, 260 passed, 0 failed (missed, see Known issues) | `.ci/run` with NPROC=2 |
 
-The power-on and snoop figures come from the same tests in the last
-`.ci/run`, and so do the aliasing figures (the simulator's run, Verilator's
-gave 6.17% and 0.374%). The repair-map figure was measured again after this
-release's changes to the analysis.
+The power-on, snoop, aliasing and coverage figures come from the tests of
+the 2-core `.ci/run` of this version (the aliasing figures from the
+simulator's run; Verilator's gave 6.17% and 0.374%). The coverage figures
+merge every Verilator run, and every cover point of the test plan is hit.
+The repair-map figure was measured again after this version's last change
+to the analysis.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2:
@@ -365,12 +367,6 @@ it has ended. Writes, grants, time-outs and compare results are free.
   field build's online ports (`a_func_read_last_write`). The slice bound is
   proved with 2-word ways and ONL_TIMEOUT up to 6, not at 512 words and the
   reset value 0x100000, and with the settings held during the slice.
-- Coverage (`make coverage`, Verilator runs of `make test` merged): the
-  scheduler's branches are at 88.8% against 90%, and the cover points of a
-  slice abort in both elements of MATS+, every element of March X, elements
-  1 to 4 of March C- and element 4 of March B are not hit. These are listed
-  in `dv/coverage/known_gaps.tsv`. The simulator counts no coverage, so
-  runs in the simulator only add nothing to the figures.
 - Two planted-bug survivors, m28 and m43, are waived with their reasons
   (`dv/mutants/waivers.tsv`). Both rest on written arguments, not tool
   proofs, because each is a reset value that is never seen and the
@@ -394,15 +390,16 @@ it has ended. Writes, grants, time-outs and compare results are free.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- CI is over its time. A local `.ci/run` from a clean clone with an empty
-  HOME took 61 minutes on 8 cores, for the first part of it beside layout
-  and planted-bug runs, against an aim of about 30. In that run the two
-  online unit testbenches' Verilator builds hit the build time-out, which
-  was fixed afterwards by compiling them without optimization (138 s and
-  152 s), and those 82 runs and the coverage figures were then repeated.
-  The 2-core time was not measured. The model builds and test runs of that
-  run add up to about 390 minutes of job time, so on 2 cores CI would take
-  far more than 60 minutes.
+- CI is over its time on two cores. A `.ci/run` from a clean clone with an
+  empty HOME and NPROC=2, pinned to two cores of an otherwise busy machine,
+  took 67 minutes against 60 (260 passed, 0 failed). Most of the job time is the top-level test
+  runs in Verilator, because a model of the whole design runs about 1,800
+  cycles per second and `online_march_b` and `vinfra_faults` need about
+  525,000 and 800,000 cycles for their cases. The 8-core time was not
+  measured on this release; the last release's CI run took 41 minutes.
+- A formal proof runs its base case and induction step as two processes in
+  one job slot, and the planted-bug runner can run a proof beside a test in
+  one slot, so CI briefly runs one process more than NPROC.
 - Layout runs unit by unit (`make pnr`), so paths between units, among
   them the field build's path from the online port into the bank port, are
   timed only by the synthesis estimate of `make synth`. Bank ports 1 to 7,
