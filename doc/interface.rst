@@ -73,6 +73,10 @@ Port                    Dir    Description
 ``i_efuse``             in     eFuse response (``efuse_rsp_t``)
 ======================= ====== ===================================================
 
+Both builds also have the logic BIST ports of the cache controller
+(``o_cc_*``, ``i_cc_scan_out`` and the ``i_lbist_on_reset`` strap), which
+`Logic BIST`_ lists.
+
 The field build adds these ports. All of them are synchronous to ``i_clk``.
 
 ======================= ====== ===================================================
@@ -131,7 +135,8 @@ sf ``wstrb``     the same for the two snoop-filter arrays
 ================ ============================================================
 
 ``ready`` is low during reset, from reset until ``func_ready``, and during any
-offline operation started from the registers (a March run or a repair reload).
+offline operation started from the registers (a March run, a repair reload or
+a logic BIST session).
 In the factory build nothing else lowers it, so a port is either ready every
 cycle or not at all.
 
@@ -443,17 +448,22 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
 
 1. clears the result file and the repair image,
 2. loads the fuse records into the image,
-3. if ``i_bist_on_reset`` is 1, runs March C- with the solid background over all
+3. if ``i_lbist_on_reset`` is 1, runs a logic BIST session of the cache
+   controller with the power-on settings (see `Logic BIST`_),
+4. if ``i_bist_on_reset`` is 1, runs March C- with the solid background over all
    176 arrays in the sessions of the Offline test section, with the analysis,
    the retest sessions and the overflow reruns; if it is 0, writes 0 to every
    word of every array in the same first-run sessions, without analysis,
-4. loads the repair image into the collars through the serial chain and reads it
+5. loads the repair image into the collars through the serial chain and reads it
    back to check it,
-5. raises ``o_func_ready`` and every port's ``ready``.
+6. raises ``o_func_ready`` and every port's ``ready``.
 
-Without BIST the write sweep does not wait for the fuse load, because it
-touches no repair. It runs beside steps 1 and 2, and the chain load of step 4
-starts when both have ended.
+Without BIST and without the logic BIST session the write sweep does not wait
+for the fuse load, because it touches no repair. It runs beside steps 1 and 2,
+and the chain load of step 5 starts when both have ended. With
+``i_lbist_on_reset`` set, step 4 starts in the cycle after the session's
+results are set, whichever of March C- and the sweep it is. The 150,000-cycle
+target is for the flow without the session.
 
 If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
 CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
@@ -716,6 +726,7 @@ Bit  Name              Set when
 9    ONL_ERROR         the online engine writes a log entry
 10   REC_TRIGGER       the recorder triggers
 11   REC_FROZEN        the recorder freezes
+12   LBIST_DONE        a logic BIST session ends (LBIST_STATUS.DONE rises)
 ==== ================= =========================================================
 
 Bits 0 to 7 are set by the same events as the STATUS bits of the same name.
@@ -726,15 +737,16 @@ Registers
 ---------
 
 32-bit registers at word addresses. Writes to read-only fields are ignored.
-The field build adds IRQ_STATUS, IRQ_ENABLE and the unit blocks. In the
-factory build these addresses are unknown and are refused with ``err``.
+The field build adds IRQ_STATUS, IRQ_ENABLE and the online and recorder
+blocks. In the factory build these addresses are unknown and are refused with
+``err``. The logic BIST block is in both builds.
 
 ======= =========== ====== ====================================================
 Address Name        Reset  Fields
 ======= =========== ====== ====================================================
 0x000   ID          fixed  0xC0A70100
-0x001   CTRL        0      [0] RUN, [1] FUSE_PROG, [2] RELOAD. Writing 1 starts
-                           the command. Reads 0.
+0x001   CTRL        0      [0] RUN, [1] FUSE_PROG, [2] RELOAD, [3] LBIST.
+                           Writing 1 starts the command. Reads 0.
 0x002   STATUS      0      see below
 0x003   BUDGET      16     [5:0] arrays per session. A field value of 0 reads
                            back 1, above 32 reads back 32.
@@ -750,11 +762,13 @@ Address Name        Reset  Fields
 0x00B   IMAGE_LO    -      image entry of SEL, bits 31:0 (read-only)
 0x00C   IMAGE_HI    -      image entry of SEL, bits 63:32 (read-only)
 0x010+e ELEMe       0      table element *e* = 0 to 15, layout below
-0x020   IRQ_STATUS  0      [11:0] interrupt status, write 1 to clear (field
+0x020   IRQ_STATUS  0      [12:0] interrupt status, write 1 to clear (field
                            build, see `Interrupt`_)
-0x021   IRQ_ENABLE  0      [11:0] interrupt enable (field build)
+0x021   IRQ_ENABLE  0      [12:0] interrupt enable (field build)
 0x040   online      -      online engine block, 0x040 to 0x05F (field build)
 0x060   recorder    -      recorder block, 0x060 to 0x07F (field build)
+0x080   logic BIST  -      logic BIST block, 0x080 to 0x09F (both builds, see
+                           `Logic BIST`_)
 ======= =========== ====== ====================================================
 
 An access to a unit block is passed to that unit with the word offset
@@ -768,7 +782,8 @@ state. The others are sticky and are cleared by writing 1.
 ==== ================ =========================================================
 Bit  Name             Set when
 ==== ================ =========================================================
-0    BUSY             a power-on flow, run or reload is in progress
+0    BUSY             a power-on flow, run, reload or logic BIST session is
+                      in progress
 1    FUNC_READY       ``o_func_ready`` is high
 2    POWERON_DONE     the power-on flow has ended
 3    RUN_DONE         a RUN or RELOAD command has ended
@@ -1077,6 +1092,313 @@ Sizes. The sequence number has 16 bits and wraps, the delta has 12 bits and
 saturates, REC_LOSS has 16 bits and saturates, and WR_PTR, PRE and POST have
 10 bits. The record RAM is four 256 x 64 macros behind the RAM wrapper.
 
+Logic BIST
+----------
+
+Both builds test the cache controller's logic with a STUMPS self-test. The
+controller's team stitches its flops into 32 scan paths of at most 1,024 flops
+each and clocks the whole controller through one root clock gate whose enable
+we drive. A pseudo-random pattern generator (PRPG) fills the paths through a
+phase shifter, the controller captures its own response with one or two clock
+pulses, and the responses are shifted out into a 32-bit MISR while the next
+pattern shifts in. After the last pattern the signature is compared with an
+expected value that the integrator takes from a fault-free simulation of the
+controller's netlist. A session is an offline command like RUN. It starts with
+CTRL.LBIST, through the TAP or the APB, or at power-on when the
+``i_lbist_on_reset`` strap is set.
+
+Ports
+~~~~~
+
+Every output below comes from a flop and every input goes into one.
+
+======================== ====== =================================================
+Port                     Dir    Description
+======================== ====== =================================================
+``o_cc_test_mode``       out    A session is testing the controller. The
+                                controller uses it to hold its own X sources
+                                (host-side inputs, non-scan state) at constants.
+``o_cc_clk_en``          out    Enable of the controller's root clock gate. 1
+                                whenever no session runs.
+``o_cc_scan_en``         out    Scan enable of every path. It changes only while
+                                the controller's clock is stopped.
+``o_cc_tp_en``           out    Control points active
+``o_cc_scan_in[31:0]``   out    Scan input of path *c* at bit *c*
+``i_cc_scan_out[31:0]``  in     Scan output of path *c* at bit *c*
+``o_cc_rst``             out    Synchronous reset of the controller, active high
+``i_lbist_on_reset``     in     Strap, sampled with ``i_bist_on_reset``. 1 runs a
+                                session in the power-on flow.
+======================== ====== =================================================
+
+The root gate latches its enable while ``i_clk`` is low. The controller's
+clock therefore has a rising edge at the end of cycle *t* exactly when
+``o_cc_clk_en`` is 1 in cycle *t*. At that edge the controller samples
+``o_cc_scan_en``, ``o_cc_scan_in``, ``o_cc_tp_en``, ``o_cc_test_mode`` and
+``o_cc_rst`` as they are in cycle *t*, and we sample ``i_cc_scan_out``. An
+edge with ``o_cc_scan_en`` at 1 is a shift edge, and one with ``o_cc_scan_en``
+at 0 and ``o_cc_test_mode`` at 1 is a capture edge. Scan enable only changes
+at the start of a dead gap (below), so the controller may time it as a
+multicycle path of at least two cycles.
+
+Outside a session the outputs hold their idle values: ``o_cc_clk_en`` 1,
+``o_cc_test_mode``, ``o_cc_scan_en`` and ``o_cc_tp_en`` 0, and ``o_cc_rst`` 0
+except in the reset pulses described below. ``o_cc_scan_in`` is 0 after reset
+and keeps its last value after a session.
+
+Settings and registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block sits at word addresses 0x080 to 0x09F in both builds. An offset that
+is not listed is refused with ``err``. Writes to SIG1, SIG2 and LBIST_STATUS
+are ignored. The reset values are parameters of the top modules (next
+section).
+
+======= ================ ============ ===============================================
+Address Name             Reset        Fields
+======= ================ ============ ===============================================
+0x080   LBIST_CTRL       parameters   [1:0] CAPTURES, 1 or 2 capture pulses. [2]
+                                      TP_EN, control points active. [3] REPEAT,
+                                      run again after a wrong signature. [5:4] DIV,
+                                      a shift pulse every 1, 2, 4 or 8 cycles for
+                                      codes 0 to 3. [11:8] DEAD, dead cycles, 1 to
+                                      15. [23:16] RST_LEN, controller reset cycles,
+                                      2 to 255. Other bits read 0.
+0x081   LBIST_SHIFT      parameter    [10:0] SHIFT, 1 to 1,024, at least the longest
+                                      scan path
+0x082   LBIST_PATTERNS   parameter    [15:0] PATTERNS, 1 to 65,535
+0x083   LBIST_SEED       parameter    PRPG seed, nonzero
+0x084   LBIST_MASK       parameter    bit *c* masks path *c* out of the signature
+0x085   LBIST_EXPECT     parameter    expected signature
+0x086   SIG1             0            signature of the first run (read-only)
+0x087   SIG2             0            signature of the second run, 0 without one
+                                      (read-only)
+0x088   LBIST_STATUS     0            read-only: [0] BUSY, [1] DONE, [2] PASS, [3]
+                                      FAIL, [4] HARD, [5] UNSTABLE, [6] REPEATED,
+                                      [7] POWERON
+======= ================ ============ ===============================================
+
+The settings registers store what is written, so a refused value reads back
+as written. A session copies LBIST_CTRL to LBIST_EXPECT in the cycle in which
+it is accepted and uses the copy to its end, its second run included. A write
+during a session is stored and used from the next session, so it changes
+neither the signature nor the length of the running one.
+
+A session command is refused with STATUS.CMD_ERR (and interrupt bit 7 in the
+field build) when STATUS.BUSY or STATUS.FUSE_BUSY is set, or when the settings
+fail a check: SEED 0, SHIFT 0 or above 1,024, PATTERNS 0, DEAD 0, CAPTURES 0
+or 3, or RST_LEN below 2. A refused command changes no LBIST register. A CTRL
+write that sets LBIST together with RUN or RELOAD starts the RUN or RELOAD by
+its rules and refuses the session with CMD_ERR. With FUSE_PROG, the session is
+taken by its rules and FUSE_PROG is refused.
+
+LBIST_STATUS.BUSY is set from acceptance until the session ends. DONE, PASS,
+FAIL, HARD, UNSTABLE, REPEATED and POWERON describe the last session that
+ended. They are cleared when a session is accepted, and SIG1 and SIG2 are
+cleared with them, so all of them read 0 while BUSY is set. A reset clears
+them too.
+
+Power-on settings
+~~~~~~~~~~~~~~~~~
+
+Both top modules take the reset values of the settings as parameters, which
+the integrator sets from the controller's netlist. The power-on session runs
+with exactly these values. Elaboration fails when a parameter breaks a limit
+of the command checks above, so the power-on session is never refused.
+
+=================== ============= ============================================
+Parameter           Default       Register field
+=================== ============= ============================================
+``LBIST_SEED``      0x00000001    LBIST_SEED
+``LBIST_PATTERNS``  256           LBIST_PATTERNS
+``LBIST_SHIFT``     1024          LBIST_SHIFT
+``LBIST_DIV``       1             LBIST_CTRL.DIV, given as 1, 2, 4 or 8
+``LBIST_DEAD``      4             LBIST_CTRL.DEAD
+``LBIST_CAPTURES``  1             LBIST_CTRL.CAPTURES
+``LBIST_RST_LEN``   16            LBIST_CTRL.RST_LEN
+``LBIST_TP_EN``     1             LBIST_CTRL.TP_EN
+``LBIST_REPEAT``    1             LBIST_CTRL.REPEAT
+``LBIST_MASK``      0x00000000    LBIST_MASK
+``LBIST_EXPECT``    0x00000000    LBIST_EXPECT
+=================== ============= ============================================
+
+Patterns and signature
+~~~~~~~~~~~~~~~~~~~~~~
+
+The PRPG and the MISR are the signature unit's LFSR and MISR at 32 bits with
+x^32 + x^22 + x^2 + x + 1 (``LBIST_POLY`` = 0x80200003). Bit *i* of a register
+is stage q(*i*\ +1). With state *S*, one PRPG step gives
+``{S[30:0], ^(S & LBIST_POLY)}`` and one MISR step with input *y* gives
+``{M[30:0], ^(M & LBIST_POLY)} ^ y``. Bit *c* of *y* comes from path *c*.
+
+Path *c* of the phase shifter takes the XOR of the three PRPG bits
+``LBIST_PS_TAPS[c][0]``, ``[1]`` and ``[2]`` of package ``cnm_lbist_pkg``.
+That package is written by ``scripts/gen_lbist_taps.py``, which also checks
+that the streams of any two paths are at least 2^24 steps apart in the PRPG's
+sequence, so no two paths receive the same bits within a session of up to
+about 16 million shift pulses.
+
+Three registers sit at the boundary: ``prpg``, ``scan_in`` (which drives
+``o_cc_scan_in``) and ``scan_out`` (which samples ``i_cc_scan_out``). All three
+and the MISR change only at shift edges. At each shift edge:
+
+* ``scan_in[c]`` takes the phase shifter's bit *c* of ``prpg``,
+* ``prpg`` takes one step,
+* ``scan_out[c]`` takes ``i_cc_scan_out[c]``,
+* the MISR takes one step with ``y = scan_out & ~MASK``, using ``scan_out`` as
+  it was before the edge, except during the first load of a run.
+
+A run has PATTERNS + 1 loads of N = SHIFT + 2 shift pulses each. The first
+load fills the paths with the first pattern and is not compacted, because the
+paths still hold functional state. Each later load shifts the previous
+pattern's response into the MISR while it shifts in the next pattern, and the
+last one (the final unload) only shifts the response out. With path *c* of
+length *L*, flop *k* of it (flop 0 at the scan input) holds after a load the
+``scan_in[c]`` value of the pulse 1 + *k* pulses before the load's last pulse.
+The MISR sees, in each compacted load, first one bit that was in flop *L* - 1
+one pulse before that load began, then the *L* captured bits from flop *L* - 1
+down to flop 0, then N - *L* - 1 bits of the pattern being loaded. A path
+shorter than SHIFT simply sees more of its new pattern. A reference model
+therefore only needs to shift bit by bit as above.
+
+A run starts with ``prpg`` = SEED and the MISR at 0. Its signature is the
+MISR after the last pulse of its final unload. The PRPG runs on from the
+first load to the final unload without a reload, so the pattern of load *p*
+begins at step *p* x N of the sequence.
+
+Session sequence
+~~~~~~~~~~~~~~~~
+
+Cycle 0 of a session is the first cycle in which ``o_func_ready`` is low for
+it. A power-on session has no such cycle, and its cycle 0 is the cycle before
+``o_cc_test_mode`` rises. In cycle 0 nothing changes at the controller ports, and from cycle 1 the
+controller sees this sequence of phases, each taking its cycles in order:
+
+============================= ============= ========= ========= ==============
+Phase                         Cycles        clk_en    scan_en   test_mode
+============================= ============= ========= ========= ==============
+entry gap                     DEAD          0         1         1
+load *p* (first load, *p* 0)  N x DIV       shift     1         1
+dead gap before capture       DEAD          0         0         1
+capture                       CAPTURES      1         0         1
+dead gap after capture        DEAD          0         1         1
+(load, gaps and capture repeat for each pattern)
+final unload                  N x DIV       shift     1         1
+end gap                       DEAD          0         0         1
+check                         1             0         0         1
+============================= ============= ========= ========= ==============
+
+In a load, ``o_cc_clk_en`` is 1 in the last cycle of every group of DIV
+cycles and 0 in the others, so a load has exactly N shift edges, the first
+one at the end of its DIV-th cycle. Two capture pulses are consecutive, so the
+second is at speed and launches from the first (launch on capture). ``o_cc_tp_en`` equals
+TP_EN in every cycle in which ``o_cc_test_mode`` is 1. A run therefore takes
+
+    T_run = (PATTERNS + 1) x N x DIV + PATTERNS x (2 x DEAD + CAPTURES) + 2 x DEAD + 1
+
+cycles, cycles 1 to T_run. In the check cycle the run's signature is compared
+with EXPECT. When they differ and REPEAT is set and this was the first run, a
+second run follows at once from SEED with a cleared MISR, in cycles T_run + 1
+to 2 x T_run. Otherwise the reset pulse follows. With R runs the reset pulse
+takes cycles R x T_run + 1 to R x T_run + RST_LEN. In them ``o_cc_rst`` and
+``o_cc_clk_en`` are 1 and ``o_cc_test_mode``, ``o_cc_scan_en`` and
+``o_cc_tp_en`` are 0, so all three fall and ``o_cc_rst`` rises on one edge.
+STATUS.BUSY and LBIST_STATUS.BUSY fall, and the results are set, in cycle
+R x T_run + RST_LEN + 1. ``o_func_ready`` and the ports' ``ready`` rise in
+cycle R x T_run + RST_LEN + 2. An accepted session started without an online
+slice therefore holds ``o_func_ready`` low for exactly R x T_run + RST_LEN + 2
+cycles. For example, with SHIFT 40, PATTERNS 100, DIV 1, DEAD 2 and CAPTURES
+1, N is 42, T_run is 101 x 42 + 100 x 5 + 5 = 4,747 cycles, and with RST_LEN 4
+and one run ``o_func_ready`` is low for 4,753 cycles.
+
+Results
+~~~~~~~
+
+======================================= ==========================================
+First run                               Result bits
+======================================= ==========================================
+signature equals EXPECT                 PASS
+signature differs, REPEAT clear         FAIL
+signature differs, REPEAT set, second   FAIL, REPEATED, HARD
+run gives the same signature
+signature differs, REPEAT set, second   FAIL, REPEATED, UNSTABLE
+run gives another signature
+======================================= ==========================================
+
+The same wrong signature twice points to a deterministic defect of the
+controller. A different second signature points to an X that reaches an
+unmasked path or to a timing fault. A second run that gives EXPECT is an
+unstable result too. DONE is set with every result, and POWERON when the
+session was the power-on one. In the field build interrupt bit 12
+(LBIST_DONE) is set in the same cycle as DONE.
+
+X sources and the rest of the subsystem
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller's requests during a session are scan data, and its own inputs
+must be constants. From cycle 0 of a session until ``o_func_ready`` rises
+again:
+
+* every bank port is not ready, takes no request and returns all-zero read
+  data on every port, so the controller sees constants from the arrays,
+* in the field build the online engine ignores ``i_lock_gnt`` (a grant is
+  taken as 0) and the recorder ignores ``i_coh_evt`` (no record, no sequence
+  number, no loss, no signature step, no trigger),
+* the March engine, the analysis, the repair chain and the fuse controller
+  are idle, and the online engine starts no slice.
+
+A path that captures an X source the controller cannot hold must be masked
+with MASK, because an X that reaches the MISR makes the signature unknown. The
+first load is never compacted for the same reason.
+
+Software must flush the cache and hand the host's lines back before a field
+session, because the controller's state is lost. The design does not check
+this.
+
+Where a session meets other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================================================== ============================================
+Case                                                Outcome
+=================================================== ============================================
+CTRL.LBIST while BUSY (power-on flow, RUN, RELOAD,  refused with CMD_ERR, nothing changes
+another session) or FUSE_BUSY
+CTRL.RUN, RELOAD or FUSE_PROG during a session      refused with CMD_ERR, the session goes on
+CTRL.LBIST during an online slice (field build)     accepted, BUSY rises, the ports stay ready
+                                                    until the engine has ended the slice as for a
+                                                    RUN (`Offline commands during a slice`_),
+                                                    and cycle 0 of the session is the cycle after
+                                                    ONL_STATUS bit 11 falls
+CTRL.LBIST during an online soft repair             accepted, the repair runs to its end first,
+                                                    as for a RUN
+LBIST register write during a session               stored, used from the next session
+Register reads during a session                     served as usual, both builds
+``i_rst_n`` low in any phase of a session           the session ends, see below
+``i_trst_n`` low during a session                   no effect on the session. A TAP access
+                                                    in flight follows `Resets of one domain`_.
+``i_lbist_on_reset`` 1, ``i_bist_on_reset`` 0       fuse load, session, initialization sweep,
+                                                    chain load
+``i_lbist_on_reset`` 1, ``i_bist_on_reset`` 1       fuse load, session, March C- with the
+                                                    analysis, chain load
+``i_lbist_on_reset`` 0                              no session, as before
+Power-on session that fails                         the result stays in LBIST_STATUS with
+                                                    POWERON and the flow goes on
+=================================================== ============================================
+
+Reset
+~~~~~
+
+``o_cc_rst`` is 1 from the first edge at which ``i_rst_n`` is sampled low
+until RST_LEN cycles after ``i_rst_n`` rises, with RST_LEN at its reset value:
+in cycles 0 to RST_LEN - 1, where cycle 0 is the first cycle with ``i_rst_n``
+high, it is 1, and from cycle RST_LEN it is 0. Every ``i_rst_n`` reset therefore
+resets the controller, session or not, and the bank ports stay not ready
+until the power-on flow ends anyway. From the same first reset edge the
+other controller outputs take their idle values, so a reset in any phase of a
+session (shift, dead gap, capture, final unload, check, second run or reset
+pulse) stops the controller's test at once. The session leaves no result, and
+LBIST_STATUS reads 0 after the reset. The scan-enable change on that reset edge
+is not timed, and need not be, because the controller is in reset.
+
 Where requests meet
 -------------------
 
@@ -1136,6 +1458,9 @@ reset is undone by the reset. A transfer whose setup phase is in the first
 cycle after ``i_rst_n`` rises, or later, is carried out. ``o_irq`` is low
 during the reset, IRQ_ENABLE and IRQ_STATUS are cleared, and the online
 engine and the recorder are reset with their register blocks.
+
+In both builds ``o_cc_rst`` resets the cache controller along with the
+``clk`` domain, and a logic BIST session in progress ends (see `Logic BIST`_).
 
 ``i_trst_n`` alone. The TAP controller goes to Test-Logic-Reset with IDCODE
 selected, without needing TCK. A register access that has not yet been issued

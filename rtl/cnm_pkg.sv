@@ -413,6 +413,7 @@ package cnm_pkg;
   localparam int unsigned CTRL_RUN = 0;
   localparam int unsigned CTRL_FUSE_PROG = 1;
   localparam int unsigned CTRL_RELOAD = 2;
+  localparam int unsigned CTRL_LBIST = 3;
 
   // STATUS bits (sticky bits are cleared by writing 1)
   localparam int unsigned ST_BUSY = 0;
@@ -462,6 +463,7 @@ package cnm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h021;
   localparam logic [REG_ADDR_W-1:0] REG_ONL_BASE = 12'h040;  // online engine, 0x040 to 0x05F
   localparam logic [REG_ADDR_W-1:0] REG_REC_BASE = 12'h060;  // recorder, 0x060 to 0x07F
+  localparam logic [REG_ADDR_W-1:0] REG_LBIST_BASE = 12'h080;  // logic BIST, both builds
   localparam int unsigned UNIT_REG_W = 5;  // word offset within a unit's block
 
   // Interrupt sources, bit of IRQ_STATUS and IRQ_ENABLE
@@ -477,7 +479,8 @@ package cnm_pkg;
   localparam int unsigned IRQ_ONL_ERROR = 9;  // an online log entry was written
   localparam int unsigned IRQ_REC_TRIGGER = 10;  // the recorder triggered
   localparam int unsigned IRQ_REC_FROZEN = 11;  // the recorder froze
-  localparam int unsigned NUM_IRQ = 12;
+  localparam int unsigned IRQ_LBIST_DONE = 12;  // a logic BIST session ended
+  localparam int unsigned NUM_IRQ = 13;
 
   // APB4 slave, byte addresses of the word registers
   localparam int unsigned APB_ADDR_W = REG_ADDR_W + 2;
@@ -528,5 +531,72 @@ package cnm_pkg;
     logic clear;
     logic [SPARE_W-1:0] clear_spare;
   } entry_load_t;
+
+  // Logic BIST of the cache controller: 32 scan paths, PRPG and MISR on the
+  // signature unit's polynomial x^32 + x^22 + x^2 + x + 1
+  localparam int unsigned NUM_SCAN_PATHS = 32;
+  localparam int unsigned LBIST_W = 32;
+  localparam logic [LBIST_W-1:0] LBIST_POLY = 32'h8020_0003;
+
+  // Word offsets in the logic BIST block
+  localparam logic [UNIT_REG_W-1:0] LBIST_CTRL = 5'h00;
+  localparam logic [UNIT_REG_W-1:0] LBIST_SHIFT = 5'h01;
+  localparam logic [UNIT_REG_W-1:0] LBIST_PATTERNS = 5'h02;
+  localparam logic [UNIT_REG_W-1:0] LBIST_SEED = 5'h03;
+  localparam logic [UNIT_REG_W-1:0] LBIST_MASK = 5'h04;
+  localparam logic [UNIT_REG_W-1:0] LBIST_EXPECT = 5'h05;
+  localparam logic [UNIT_REG_W-1:0] LBIST_SIG1 = 5'h06;
+  localparam logic [UNIT_REG_W-1:0] LBIST_SIG2 = 5'h07;
+  localparam logic [UNIT_REG_W-1:0] LBIST_STATUS = 5'h08;
+
+  // Setting widths and limits
+  localparam int unsigned LBIST_SHIFT_W = 11;
+  localparam int unsigned LBIST_SHIFT_MAX = 1024;
+  localparam int unsigned LBIST_PATTERNS_W = 16;
+  localparam int unsigned LBIST_DEAD_W = 4;
+  localparam int unsigned LBIST_RST_LEN_W = 8;
+  localparam int unsigned LBIST_RST_LEN_MIN = 2;
+
+  // LBIST_CTRL fields
+  typedef struct packed {
+    logic [7:0] reserved1;  // [31:24]
+    logic [LBIST_RST_LEN_W-1:0] rst_len;  // [23:16] controller reset cycles, 2 to 255
+    logic [3:0] reserved0;  // [15:12]
+    logic [LBIST_DEAD_W-1:0] dead;  // [11:8] dead cycles, 1 to 15
+    logic [1:0] reserved;  // [7:6]
+    logic [1:0] div;  // [5:4] shift pulse every 1, 2, 4 or 8 cycles
+    logic repeat_run;  // [3] run again from the seed after a wrong signature
+    logic tp_en;  // [2] control points active in capture
+    logic [1:0] captures;  // [1:0] 1 or 2 capture pulses
+  } lbist_ctrl_t;
+
+  // LBIST_STATUS bits
+  localparam int unsigned LBIST_ST_BUSY = 0;
+  localparam int unsigned LBIST_ST_DONE = 1;
+  localparam int unsigned LBIST_ST_PASS = 2;
+  localparam int unsigned LBIST_ST_FAIL = 3;
+  localparam int unsigned LBIST_ST_HARD = 4;
+  localparam int unsigned LBIST_ST_UNSTABLE = 5;
+  localparam int unsigned LBIST_ST_REPEATED = 6;
+  localparam int unsigned LBIST_ST_POWERON = 7;
+
+  // Settings of one session, copied from the registers when it is accepted
+  typedef struct packed {
+    lbist_ctrl_t ctrl;
+    logic [LBIST_SHIFT_W-1:0] shift;
+    logic [LBIST_PATTERNS_W-1:0] patterns;
+    logic [LBIST_W-1:0] seed;
+    logic [NUM_SCAN_PATHS-1:0] mask;
+    logic [LBIST_W-1:0] expect_sig;
+  } lbist_cfg_t;
+
+  // The command checks of a session, also the elaboration checks of the
+  // power-on settings
+  function automatic logic lbist_cfg_ok(input lbist_cfg_t cfg);
+    return (cfg.seed != '0) && (cfg.shift != '0) && (cfg.shift <= LBIST_SHIFT_W'(LBIST_SHIFT_MAX)) &&
+        (cfg.patterns != '0) && (cfg.ctrl.dead != '0) &&
+        (cfg.ctrl.captures == 2'd1 || cfg.ctrl.captures == 2'd2) &&
+        (cfg.ctrl.rst_len >= LBIST_RST_LEN_W'(LBIST_RST_LEN_MIN));
+  endfunction
 
 endpackage
