@@ -1335,11 +1335,13 @@ X sources and the rest of the subsystem
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The controller's requests during a session are scan data, and its own inputs
-must be constants. From cycle 0 of a session until ``o_func_ready`` rises
-again:
+must be constants. From cycle 0 of a session until the cycle in which its
+results are set (cycle R x T_run + RST_LEN + 1):
 
-* every bank port is not ready, takes no request and returns all-zero read
-  data on every port, so the controller sees constants from the arrays,
+* every bank port is not ready and takes no request, and from cycle 1 it
+  returns all-zero read data on every port, so the controller sees constants
+  from the arrays (a read taken in the cycle before cycle 0 returns its data
+  in cycle 0 as usual),
 * in the field build the online engine ignores ``i_lock_gnt`` (a grant is
   taken as 0) and the recorder ignores ``i_coh_evt`` (no record, no sequence
   number, no loss, no signature step, no trigger),

@@ -393,6 +393,7 @@ module cnm_bank_port
   col_entry_t [TAGS_PER_BANK-1:0] tag_col;
   logic [TAG_PHYS_BITS-1:0] tag_wdata;
   logic [TAGS_PER_BANK-1:0][TAG_PHYS_BITS-1:0] tag_rdata;
+  tag_rdata_t tag_port_rdata;
   logic tag_err;
 
   cnm_strobe_port #(
@@ -413,7 +414,7 @@ module cnm_bank_port
       .o_wdata    (tag_wdata),
       .i_col      (tag_col),
       .i_rdata    (tag_rdata),
-      .o_rdata    (o_tag_rdata)
+      .o_rdata    (tag_port_rdata)
   );
 
   logic [SFS_PER_BANK-1:0] sf_func_ce;
@@ -421,6 +422,7 @@ module cnm_bank_port
   col_entry_t [SFS_PER_BANK-1:0] sf_col;
   logic [SF_PHYS_BITS-1:0] sf_wdata;
   logic [SFS_PER_BANK-1:0][SF_PHYS_BITS-1:0] sf_rdata;
+  sf_rdata_t sf_port_rdata;
   logic sf_err;
 
   cnm_strobe_port #(
@@ -441,10 +443,30 @@ module cnm_bank_port
       .o_wdata    (sf_wdata),
       .i_col      (sf_col),
       .i_rdata    (sf_rdata),
-      .o_rdata    (o_sf_rdata)
+      .o_rdata    (sf_port_rdata)
   );
 
   assign o_port_err = tag_err | sf_err;
+
+  // Tag and snoop-filter read data is zero unless the port took a read in the
+  // previous cycle. Their macros drive undefined data after a cycle without a
+  // read, and the cache controller must see constants while the ports are off
+  // (a logic BIST session).
+  logic tag_read_q;
+  logic sf_read_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_read_q <= 1'b0;
+      sf_read_q  <= 1'b0;
+    end else begin
+      tag_read_q <= (|tag_func_ce) & ~(|tag_func_we);
+      sf_read_q  <= (|sf_func_ce) & ~(|sf_func_we);
+    end
+  end
+
+  assign o_tag_rdata = tag_port_rdata & {$bits(tag_rdata_t) {tag_read_q}};
+  assign o_sf_rdata  = sf_port_rdata & {$bits(sf_rdata_t) {sf_read_q}};
 
   // Tag and snoop-filter rows. Every array of a port is read at the set, so
   // each has its own remap, and the test row is muxed once per port.
@@ -791,6 +813,28 @@ module cnm_bank_port
   a_rpt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_rpt))
   else $error("bank %0d: unknown report", BANK);
+
+  // Read data is zero after a cycle in which the port took no read, so that a
+  // port that is not ready returns constants
+  a_dat_rdata_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      dat_fire && !i_dat_req.write
+  ) && !$past(
+      test_dat_ce
+  ) |-> o_dat_rdata == '0)
+  else $error("bank %0d: data read data without a read", BANK);
+
+  a_tag_rdata_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_tag_req.valid && ready && i_tag_req.wstrb == '0
+  ) |-> o_tag_rdata == '0)
+  else $error("bank %0d: tag read data without a read", BANK);
+
+  a_sf_rdata_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_sf_req.valid && ready && i_sf_req.wstrb == '0
+  ) |-> o_sf_rdata == '0)
+  else $error("bank %0d: snoop-filter read data without a read", BANK);
 
   a_ready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(ready))

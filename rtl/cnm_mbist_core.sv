@@ -1,10 +1,23 @@
 // Core of both builds: access path, scheduler, March engine, bank ports with
 // their collars and arrays, fail capture, redundancy analysis, repair image,
-// serial repair chain and fuse controller. BUILD selects the field-only units.
+// serial repair chain, fuse controller and the logic BIST controller of the
+// cache controller. BUILD selects the field-only units, and the LBIST
+// parameters set the power-on settings of the logic BIST.
 module cnm_mbist_core
   import cnm_pkg::*;
 #(
-  parameter int unsigned BUILD = BUILD_FACTORY
+  parameter int unsigned BUILD = BUILD_FACTORY,
+  parameter logic [LBIST_W-1:0] LBIST_SEED = LBIST_W'(1),
+  parameter int unsigned LBIST_PATTERNS = 256,
+  parameter int unsigned LBIST_SHIFT = 1024,
+  parameter int unsigned LBIST_DIV = 1,
+  parameter int unsigned LBIST_DEAD = 4,
+  parameter int unsigned LBIST_CAPTURES = 1,
+  parameter int unsigned LBIST_RST_LEN = 16,
+  parameter bit LBIST_TP_EN = 1'b1,
+  parameter bit LBIST_REPEAT = 1'b1,
+  parameter logic [NUM_SCAN_PATHS-1:0] LBIST_MASK = '0,
+  parameter logic [LBIST_W-1:0] LBIST_EXPECT = '0
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -18,7 +31,17 @@ module cnm_mbist_core
   output logic o_tdo_oe,
 
   input  logic i_bist_on_reset,
+  input  logic i_lbist_on_reset,
   output logic o_func_ready,
+
+  // Logic BIST of the cache controller
+  output logic                      o_cc_test_mode,
+  output logic                      o_cc_clk_en,
+  output logic                      o_cc_scan_en,
+  output logic                      o_cc_tp_en,
+  output logic [NUM_SCAN_PATHS-1:0] o_cc_scan_in,
+  input  logic [NUM_SCAN_PATHS-1:0] i_cc_scan_out,
+  output logic                      o_cc_rst,
 
   // Bank ports
   input  dat_req_t   [NUM_BANKS-1:0] i_dat_req,
@@ -45,6 +68,38 @@ module cnm_mbist_core
 );
 
   localparam bit FIELD = (BUILD == BUILD_FIELD);
+
+  // Power-on settings of the logic BIST, with DIV given as its pulse spacing
+  localparam lbist_cfg_t LBIST_CFG = '{
+      ctrl: '{
+          reserved1: '0,
+          rst_len: LBIST_RST_LEN_W'(LBIST_RST_LEN),
+          reserved0: '0,
+          dead: LBIST_DEAD_W'(LBIST_DEAD),
+          reserved: '0,
+          div: 2'($clog2(LBIST_DIV)),
+          repeat_run: LBIST_REPEAT,
+          tp_en: LBIST_TP_EN,
+          captures: 2'(LBIST_CAPTURES)
+      },
+      shift: LBIST_SHIFT_W'(LBIST_SHIFT),
+      patterns: LBIST_PATTERNS_W'(LBIST_PATTERNS),
+      seed: LBIST_SEED,
+      mask: LBIST_MASK,
+      expect_sig: LBIST_EXPECT
+  };
+
+  // The fields are checked before they are cut to their widths, so that an
+  // out-of-range value cannot wrap into a legal one
+  localparam bit LBIST_FIELDS_FIT = (LBIST_PATTERNS < (1 << LBIST_PATTERNS_W)) &&
+      (LBIST_SHIFT < (1 << LBIST_SHIFT_W)) && (LBIST_DEAD < (1 << LBIST_DEAD_W)) &&
+      (LBIST_RST_LEN < (1 << LBIST_RST_LEN_W)) && (LBIST_CAPTURES < 4);
+  localparam bit LBIST_DIV_OK = (LBIST_DIV == 1) || (LBIST_DIV == 2) || (LBIST_DIV == 4) ||
+      (LBIST_DIV == 8);
+
+  if (!LBIST_FIELDS_FIT || !LBIST_DIV_OK || !lbist_cfg_ok(LBIST_CFG)) begin : g_lbist_cfg_bad
+    $fatal(1, "logic BIST power-on settings fail the command checks");
+  end
 
   // Register bus and configuration
   reg_req_t reg_req;
@@ -81,6 +136,17 @@ module cnm_mbist_core
   logic cmd_run;
   logic cmd_fuse_prog;
   logic cmd_reload;
+  logic cmd_lbist;
+
+  // Logic BIST
+  reg_req_t lbist_reg_req;
+  reg_rsp_t lbist_reg_rsp;
+  logic lbist_settings_ok;
+  logic lbist_accept;
+  logic lbist_poweron;
+  logic lbist_start;
+  logic lbist_done;
+  logic lbist_quiet;
 
   // Scheduler
   logic func_en;
@@ -250,6 +316,7 @@ module cnm_mbist_core
     .o_cmd_run        (cmd_run),
     .o_cmd_fuse_prog  (cmd_fuse_prog),
     .o_cmd_reload     (cmd_reload),
+    .o_cmd_lbist      (cmd_lbist),
     .i_busy           (sched_busy),
     .i_func_ready     (func_en),
     .i_poweron_done   (poweron_done),
@@ -271,6 +338,9 @@ module cnm_mbist_core
     .i_res_rvalid     (res_rvalid),
     .o_img_req        (reg_img_req),
     .i_img_rsp        (reg_img_rsp),
+    .o_lbist_req      (lbist_reg_req),
+    .i_lbist_rsp      (lbist_reg_rsp),
+    .i_lbist_done     (lbist_done),
     .o_onl_req        (onl_reg_req),
     .i_onl_rsp        (onl_reg_rsp),
     .o_rec_req        (rec_reg_req),
@@ -298,6 +368,7 @@ module cnm_mbist_core
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_bist_on_reset  (i_bist_on_reset),
+    .i_lbist_on_reset (i_lbist_on_reset),
     .i_budget         (cfg_budget),
     .i_alg            (cfg_alg),
     .i_row_fast       (cfg_row_fast),
@@ -306,6 +377,7 @@ module cnm_mbist_core
     .i_range_last     (cfg_range_last),
     .i_cmd_run        (cmd_run),
     .i_cmd_reload     (cmd_reload),
+    .i_cmd_lbist      (cmd_lbist),
     .i_fuse_busy      (fuse_prog_busy),
     .o_func_en        (func_en),
     .o_onl_stop       (onl_stop),
@@ -337,11 +409,39 @@ module cnm_mbist_core
     .o_chain_load     (chain_load),
     .i_chain_done     (chain_done),
     .i_chain_err      (chain_err),
+    .i_lbist_cfg_ok   (lbist_settings_ok),
+    .o_lbist_accept   (lbist_accept),
+    .o_lbist_poweron  (lbist_poweron),
+    .o_lbist_start    (lbist_start),
+    .i_lbist_done     (lbist_done),
+    .o_lbist_quiet    (lbist_quiet),
     .o_busy           (sched_busy),
     .o_poweron_done   (poweron_done),
     .o_poweron_cycles (poweron_cycles),
     .o_run_done       (run_done),
     .o_cmd_err        (cmd_err)
+  );
+
+  // Logic BIST of the cache controller
+  cnm_lbist #(
+    .RESET_CFG (LBIST_CFG)
+  ) u_lbist (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_reg_req      (lbist_reg_req),
+    .o_reg_rsp      (lbist_reg_rsp),
+    .o_cfg_ok       (lbist_settings_ok),
+    .i_accept       (lbist_accept),
+    .i_poweron      (lbist_poweron),
+    .i_start        (lbist_start),
+    .o_done         (lbist_done),
+    .o_cc_test_mode (o_cc_test_mode),
+    .o_cc_clk_en    (o_cc_clk_en),
+    .o_cc_scan_en   (o_cc_scan_en),
+    .o_cc_tp_en     (o_cc_tp_en),
+    .o_cc_scan_in   (o_cc_scan_in),
+    .i_cc_scan_out  (i_cc_scan_out),
+    .o_cc_rst       (o_cc_rst)
   );
 
   cnm_march u_march (
@@ -506,6 +606,17 @@ module cnm_mbist_core
   if (FIELD) begin : g_field
     cnm_online_pkg::onl_cmd_t onl_cmd;
     cnm_online_pkg::onl_rsp_t [NUM_BANKS-1:0] onl_rsp;
+    logic [NUM_BANKS-1:0] lock_gnt;
+    coh_evt_t [NUM_BANKS-1:0] coh_evt;
+
+    // The controller's grants and events are scan data during a session
+    always_comb begin
+      lock_gnt = i_lock_gnt & {NUM_BANKS{!lbist_quiet}};
+      coh_evt  = i_coh_evt;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        coh_evt[b].valid = i_coh_evt[b].valid && !lbist_quiet;
+      end
+    end
 
     cnm_online u_online (
       .i_clk          (i_clk),
@@ -522,7 +633,7 @@ module cnm_mbist_core
       .o_cmd          (onl_cmd),
       .i_rsp          (onl_rsp),
       .o_lock_req     (o_lock_req),
-      .i_lock_gnt     (i_lock_gnt),
+      .i_lock_gnt     (lock_gnt),
       .o_entry_load   (entry_load),
       .o_img_req      (onl_img_req),
       .i_img_rsp      (onl_img_rsp),
@@ -550,7 +661,7 @@ module cnm_mbist_core
     cnm_recorder u_recorder (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_evt         (i_coh_evt),
+      .i_evt         (coh_evt),
       .i_reg_req     (rec_reg_req),
       .o_reg_rsp     (rec_reg_rsp),
       .o_irq_trigger (rec_irq_trigger),
@@ -589,5 +700,25 @@ module cnm_mbist_core
   end
 
   assign o_func_ready = func_ready_q & func_en & i_rst_n;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_lbist_ports_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lbist_quiet |-> !o_func_ready && o_dat_ready == '0 && o_tag_ready == '0 && o_sf_ready == '0)
+  else $error("a port is ready during a logic BIST session");
+
+  // A read taken in the cycle before cycle 0 still returns its data in cycle 0
+  a_lbist_rdata_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lbist_quiet && $past(lbist_quiet) |-> o_dat_rdata == '0 && o_tag_rdata == '0 &&
+                                          o_sf_rdata == '0)
+  else $error("nonzero read data during a logic BIST session");
+
+  a_lbist_no_offline_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lbist_quiet |-> !test_op.valid && !chain_shift && !fuse_prog_busy)
+  else $error("March, chain or fuse work during a logic BIST session");
+`endif
 
 endmodule

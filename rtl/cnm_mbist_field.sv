@@ -1,7 +1,19 @@
 // Field build: TAP and APB4 access, interrupt, online test and event recorder
 module cnm_mbist_field
   import cnm_pkg::*;
-(
+#(
+    parameter logic [LBIST_W-1:0] LBIST_SEED = LBIST_W'(1),
+    parameter int unsigned LBIST_PATTERNS = 256,
+    parameter int unsigned LBIST_SHIFT = 1024,
+    parameter int unsigned LBIST_DIV = 1,
+    parameter int unsigned LBIST_DEAD = 4,
+    parameter int unsigned LBIST_CAPTURES = 1,
+    parameter int unsigned LBIST_RST_LEN = 16,
+    parameter bit LBIST_TP_EN = 1'b1,
+    parameter bit LBIST_REPEAT = 1'b1,
+    parameter logic [NUM_SCAN_PATHS-1:0] LBIST_MASK = '0,
+    parameter logic [LBIST_W-1:0] LBIST_EXPECT = '0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -14,7 +26,17 @@ module cnm_mbist_field
     output logic o_tdo_oe,
 
     input  logic i_bist_on_reset,
+    input  logic i_lbist_on_reset,
     output logic o_func_ready,
+
+    // Logic BIST of the cache controller
+    output logic                      o_cc_test_mode,
+    output logic                      o_cc_clk_en,
+    output logic                      o_cc_scan_en,
+    output logic                      o_cc_tp_en,
+    output logic [NUM_SCAN_PATHS-1:0] o_cc_scan_in,
+    input  logic [NUM_SCAN_PATHS-1:0] i_cc_scan_out,
+    output logic                      o_cc_rst,
 
     // Bank ports
     input  dat_req_t   [NUM_BANKS-1:0] i_dat_req,
@@ -45,35 +67,54 @@ module cnm_mbist_field
 );
 
   cnm_mbist_core #(
-      .BUILD(BUILD_FIELD)
+      .BUILD         (BUILD_FIELD),
+      .LBIST_SEED    (LBIST_SEED),
+      .LBIST_PATTERNS(LBIST_PATTERNS),
+      .LBIST_SHIFT   (LBIST_SHIFT),
+      .LBIST_DIV     (LBIST_DIV),
+      .LBIST_DEAD    (LBIST_DEAD),
+      .LBIST_CAPTURES(LBIST_CAPTURES),
+      .LBIST_RST_LEN (LBIST_RST_LEN),
+      .LBIST_TP_EN   (LBIST_TP_EN),
+      .LBIST_REPEAT  (LBIST_REPEAT),
+      .LBIST_MASK    (LBIST_MASK),
+      .LBIST_EXPECT  (LBIST_EXPECT)
   ) u_core (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_tck          (i_tck),
-      .i_trst_n       (i_trst_n),
-      .i_tms          (i_tms),
-      .i_tdi          (i_tdi),
-      .o_tdo          (o_tdo),
-      .o_tdo_oe       (o_tdo_oe),
-      .i_bist_on_reset(i_bist_on_reset),
-      .o_func_ready   (o_func_ready),
-      .i_dat_req      (i_dat_req),
-      .o_dat_ready    (o_dat_ready),
-      .o_dat_rdata    (o_dat_rdata),
-      .i_tag_req      (i_tag_req),
-      .o_tag_ready    (o_tag_ready),
-      .o_tag_rdata    (o_tag_rdata),
-      .i_sf_req       (i_sf_req),
-      .o_sf_ready     (o_sf_ready),
-      .o_sf_rdata     (o_sf_rdata),
-      .o_efuse        (o_efuse),
-      .i_efuse        (i_efuse),
-      .i_apb_req      (i_apb_req),
-      .o_apb_rsp      (o_apb_rsp),
-      .o_irq          (o_irq),
-      .o_lock_req     (o_lock_req),
-      .i_lock_gnt     (i_lock_gnt),
-      .i_coh_evt      (i_coh_evt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tck           (i_tck),
+      .i_trst_n        (i_trst_n),
+      .i_tms           (i_tms),
+      .i_tdi           (i_tdi),
+      .o_tdo           (o_tdo),
+      .o_tdo_oe        (o_tdo_oe),
+      .i_bist_on_reset (i_bist_on_reset),
+      .i_lbist_on_reset(i_lbist_on_reset),
+      .o_func_ready    (o_func_ready),
+      .o_cc_test_mode  (o_cc_test_mode),
+      .o_cc_clk_en     (o_cc_clk_en),
+      .o_cc_scan_en    (o_cc_scan_en),
+      .o_cc_tp_en      (o_cc_tp_en),
+      .o_cc_scan_in    (o_cc_scan_in),
+      .i_cc_scan_out   (i_cc_scan_out),
+      .o_cc_rst        (o_cc_rst),
+      .i_dat_req       (i_dat_req),
+      .o_dat_ready     (o_dat_ready),
+      .o_dat_rdata     (o_dat_rdata),
+      .i_tag_req       (i_tag_req),
+      .o_tag_ready     (o_tag_ready),
+      .o_tag_rdata     (o_tag_rdata),
+      .i_sf_req        (i_sf_req),
+      .o_sf_ready      (o_sf_ready),
+      .o_sf_rdata      (o_sf_rdata),
+      .o_efuse         (o_efuse),
+      .i_efuse         (i_efuse),
+      .i_apb_req       (i_apb_req),
+      .o_apb_rsp       (o_apb_rsp),
+      .o_irq           (o_irq),
+      .o_lock_req      (o_lock_req),
+      .i_lock_gnt      (i_lock_gnt),
+      .i_coh_evt       (i_coh_evt)
   );
 
 endmodule

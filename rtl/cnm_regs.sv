@@ -1,9 +1,9 @@
 // Control and status registers on the register bus. Direct registers answer
 // one cycle after the request. RESULT and IMAGE_LO/HI read the result file or
-// the repair image entry of SEL first, and in the field build the online and
-// recorder blocks are passed on to their units, so those answer when the data
-// returns. One access is served at a time and the requester holds valid until
-// the ack.
+// the repair image entry of SEL first, and the unit blocks (logic BIST in both
+// builds, online engine and recorder in the field build) are passed on to
+// their units, so those answer when the data returns. One access is served at
+// a time and the requester holds valid until the ack.
 module cnm_regs
   import cnm_pkg::*;
 #(
@@ -27,6 +27,7 @@ module cnm_regs
     output logic                         o_cmd_run,
     output logic                         o_cmd_fuse_prog,
     output logic                         o_cmd_reload,
+    output logic                         o_cmd_lbist,
 
     // Status sources
     input logic        i_busy,
@@ -53,6 +54,11 @@ module cnm_regs
     output img_req_t                o_img_req,
     input  img_rsp_t                i_img_rsp,
 
+    // Logic BIST block and session end
+    output reg_req_t o_lbist_req,
+    input  reg_rsp_t i_lbist_rsp,
+    input  logic     i_lbist_done,
+
     // Field build: unit register blocks and interrupt
     output reg_req_t o_onl_req,
     input  reg_rsp_t i_onl_rsp,
@@ -73,6 +79,12 @@ module cnm_regs
     BUS_IMG_WAIT = 3'd4,
     BUS_UNIT     = 3'd5
   } bus_state_e;
+
+  typedef enum logic [1:0] {
+    UNIT_ONL,
+    UNIT_REC,
+    UNIT_LBIST
+  } unit_e;
 
   localparam bit FIELD = (BUILD == BUILD_FIELD);
   localparam int unsigned BLOCK_W = REG_ADDR_W - UNIT_REG_W;
@@ -109,9 +121,10 @@ module cnm_regs
   logic cmd_run_r;
   logic cmd_fuse_prog_r;
   logic cmd_reload_r;
+  logic cmd_lbist_r;
   logic fuse_prog_refused_r;
   logic [4:0] num_elems_run_r;
-  logic unit_rec_r;
+  unit_e unit_r;
   logic poweron_done_r;
   logic [NUM_IRQ-1:0] irq_status_r;
   logic [NUM_IRQ-1:0] irq_enable_r;
@@ -134,6 +147,9 @@ module cnm_regs
   logic is_irq;
   logic is_onl;
   logic is_rec;
+  logic is_lbist;
+  logic is_unit;
+  logic ctrl_write;
   logic unit_ack;
   reg_req_t unit_req;
   reg_rsp_t unit_rsp;
@@ -149,6 +165,9 @@ module cnm_regs
   assign is_irq = FIELD && (i_reg_req.addr == REG_IRQ_STATUS || i_reg_req.addr == REG_IRQ_ENABLE);
   assign is_onl     = FIELD && (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_ONL_BASE[REG_ADDR_W-1:UNIT_REG_W]);
   assign is_rec     = FIELD && (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_REC_BASE[REG_ADDR_W-1:UNIT_REG_W]);
+  assign is_lbist   = (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_LBIST_BASE[REG_ADDR_W-1:UNIT_REG_W]);
+  assign is_unit = is_onl || is_rec || is_lbist;
+  assign ctrl_write = take_write && i_reg_req.addr == REG_CTRL;
 
   // A RUN and its retests use the element table as it was at the start, so
   // the table is locked from the command pulse on, before BUSY rises
@@ -157,16 +176,16 @@ module cnm_regs
 
   // Fuse programming only while no offline operation runs, so the fuse
   // controller's read-modify-write of the image never meets the analysis
-  assign fuse_prog_wr = take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_FUSE_PROG];
-  assign fuse_prog_ok = fuse_prog_wr && !i_busy && !i_fuse_busy &&
-                        !i_reg_req.wdata[CTRL_RUN] && !i_reg_req.wdata[CTRL_RELOAD];
+  assign fuse_prog_wr = ctrl_write && i_reg_req.wdata[CTRL_FUSE_PROG];
+  assign fuse_prog_ok = fuse_prog_wr && !i_busy && !i_fuse_busy && !i_reg_req.wdata[CTRL_RUN] &&
+                        !i_reg_req.wdata[CTRL_RELOAD] && !i_reg_req.wdata[CTRL_LBIST];
 
   always_comb begin
     unique case (i_reg_req.addr)
       REG_ID, REG_CTRL, REG_STATUS, REG_BUDGET, REG_ALGO, REG_BGSEL, REG_RANGE, REG_POWERON,
       REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI:
       is_known = 1'b1;
-      default: is_known = is_elem || is_irq || is_onl || is_rec;
+      default: is_known = is_elem || is_irq || is_unit;
     endcase
   end
 
@@ -257,7 +276,7 @@ module cnm_regs
                          (i_reg_req.addr == REG_IMAGE_LO || i_reg_req.addr == REG_IMAGE_HI)) begin
               o_img_req.valid <= 1'b1;
               state_r         <= BUS_IMG_REQ;
-            end else if (is_onl || is_rec) begin
+            end else if (is_unit) begin
               state_r <= BUS_UNIT;
             end else begin
               state_r <= BUS_RESP;
@@ -309,23 +328,40 @@ module cnm_regs
   // requester holds its access until our ack, so only the block is registered.
   always_ff @(posedge i_clk) begin
     if (take) begin
-      unit_rec_r <= is_rec;
+      if (is_lbist) begin
+        unit_r <= UNIT_LBIST;
+      end else if (is_rec) begin
+        unit_r <= UNIT_REC;
+      end else begin
+        unit_r <= UNIT_ONL;
+      end
     end
   end
 
   always_comb begin
     unit_req       = i_reg_req;
-    unit_req.valid = FIELD && (state_r == BUS_UNIT);
+    unit_req.valid = (state_r == BUS_UNIT);
     unit_req.addr  = {{BLOCK_W{1'b0}}, i_reg_req.addr[UNIT_REG_W-1:0]};
   end
 
-  assign unit_rsp = unit_rec_r ? i_rec_rsp : i_onl_rsp;
-  assign unit_ack = FIELD && (state_r == BUS_UNIT) && unit_rsp.ack;
   always_comb begin
-    o_onl_req       = unit_req;
-    o_onl_req.valid = unit_req.valid && !unit_rec_r;
-    o_rec_req       = unit_req;
-    o_rec_req.valid = unit_req.valid && unit_rec_r;
+    unique case (unit_r)
+      UNIT_LBIST: unit_rsp = i_lbist_rsp;
+      UNIT_REC:   unit_rsp = i_rec_rsp;
+      default:    unit_rsp = i_onl_rsp;
+    endcase
+  end
+
+  assign unit_ack = (state_r == BUS_UNIT) && unit_rsp.ack;
+
+  // The factory build reaches only the logic BIST block
+  always_comb begin
+    o_lbist_req       = unit_req;
+    o_lbist_req.valid = unit_req.valid && unit_r == UNIT_LBIST;
+    o_onl_req         = unit_req;
+    o_onl_req.valid   = FIELD && unit_req.valid && unit_r == UNIT_ONL;
+    o_rec_req         = unit_req;
+    o_rec_req.valid   = FIELD && unit_req.valid && unit_r == UNIT_REC;
   end
 
   // Response
@@ -417,6 +453,7 @@ module cnm_regs
     irq_set[IRQ_ONL_ERROR]    = i_onl_irq_error;
     irq_set[IRQ_REC_TRIGGER]  = i_rec_irq_trigger;
     irq_set[IRQ_REC_FROZEN]   = i_rec_irq_frozen;
+    irq_set[IRQ_LBIST_DONE]   = i_lbist_done;
   end
 
   always_comb begin
@@ -454,12 +491,14 @@ module cnm_regs
       cmd_run_r           <= 1'b0;
       cmd_fuse_prog_r     <= 1'b0;
       cmd_reload_r        <= 1'b0;
+      cmd_lbist_r         <= 1'b0;
       fuse_prog_refused_r <= 1'b0;
     end else begin
-      cmd_run_r <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RUN];
-      cmd_fuse_prog_r <= fuse_prog_ok;
+      cmd_run_r           <= ctrl_write && i_reg_req.wdata[CTRL_RUN];
+      cmd_fuse_prog_r     <= fuse_prog_ok;
       fuse_prog_refused_r <= fuse_prog_wr && !fuse_prog_ok;
-      cmd_reload_r <= take_write && i_reg_req.addr == REG_CTRL && i_reg_req.wdata[CTRL_RELOAD];
+      cmd_reload_r        <= ctrl_write && i_reg_req.wdata[CTRL_RELOAD];
+      cmd_lbist_r         <= ctrl_write && i_reg_req.wdata[CTRL_LBIST];
     end
   end
 
@@ -474,6 +513,7 @@ module cnm_regs
   assign o_cmd_run       = cmd_run_r;
   assign o_cmd_fuse_prog = cmd_fuse_prog_r;
   assign o_cmd_reload    = cmd_reload_r;
+  assign o_cmd_lbist     = cmd_lbist_r;
 
   // Assertions
   property p_ack_in_access;
@@ -511,18 +551,28 @@ module cnm_regs
   assert property (p_one_indirect);
 
   property p_unit_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_onl_req.valid || o_rec_req.valid) && !unit_ack |=> $stable(
-        {o_onl_req, o_rec_req}
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (o_onl_req.valid || o_rec_req.valid || o_lbist_req.valid) && !unit_ack |=> $stable(
+        {o_onl_req, o_rec_req, o_lbist_req}
     );
   endproperty
   a_unit_held :
   assert property (p_unit_held);
 
   property p_one_unit;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_onl_req.valid && o_rec_req.valid);
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_onl_req.valid, o_rec_req.valid, o_lbist_req.valid}
+    );
   endproperty
   a_one_unit :
   assert property (p_one_unit);
+
+  property p_fuse_prog_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cmd_fuse_prog |-> !o_cmd_lbist && !o_cmd_run &&
+        !o_cmd_reload;
+  endproperty
+  a_fuse_prog_alone :
+  assert property (p_fuse_prog_alone);
 
   property p_irq_level;
     @(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r);

@@ -6,6 +6,9 @@
 // distinct lanes, and activate the arrays of the range one id per cycle. Each
 // lane remembers the window of its array, so a retest names its failing lanes
 // by id, and overflowed arrays are rerun after the pass in pairs, then alone.
+// A logic BIST session of the cache controller is a fourth offline flow: the
+// scheduler accepts it, stops the ports and hands the controller to cnm_lbist
+// until it reports the end, also in the power-on flow after the fuse load.
 module cnm_sched
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -13,6 +16,7 @@ module cnm_sched
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_bist_on_reset,
+    input  logic                        i_lbist_on_reset,
     input  logic       [           5:0] i_budget,
     input  march_alg_e                  i_alg,
     input  logic                        i_row_fast,
@@ -21,6 +25,7 @@ module cnm_sched
     input  logic       [ARRAY_ID_W-1:0] i_range_last,
     input  logic                        i_cmd_run,
     input  logic                        i_cmd_reload,
+    input  logic                        i_cmd_lbist,
     input  logic                        i_fuse_busy,
     output logic                        o_func_en,
     output logic                        o_onl_stop,
@@ -52,6 +57,12 @@ module cnm_sched
     output logic                        o_chain_load,
     input  logic                        i_chain_done,
     input  logic                        i_chain_err,
+    input  logic                        i_lbist_cfg_ok,
+    output logic                        o_lbist_accept,
+    output logic                        o_lbist_poweron,
+    output logic                        o_lbist_start,
+    input  logic                        i_lbist_done,
+    output logic                        o_lbist_quiet,
     output logic                        o_busy,
     output logic                        o_poweron_done,
     output logic       [          31:0] o_poweron_cycles,
@@ -91,7 +102,9 @@ module cnm_sched
     ST_SOLO_NEXT,
     ST_CHAIN_START,
     ST_CHAIN_WAIT,
-    ST_ONL_STOP
+    ST_ONL_STOP,
+    ST_LBIST_RUN,
+    ST_LBIST_END
   } state_e;
 
   typedef enum logic [2:0] {
@@ -105,7 +118,8 @@ module cnm_sched
   typedef enum logic [1:0] {
     FLOW_POWERON,
     FLOW_RUN,
-    FLOW_RELOAD
+    FLOW_RELOAD,
+    FLOW_LBIST
   } flow_e;
 
   typedef enum logic [1:0] {
@@ -234,6 +248,34 @@ module cnm_sched
   logic run_done_q;
   logic cmd_err_q;
 
+  // Logic BIST session
+  logic lbist_start_q;
+  logic lbist_end_q;
+  logic lbist_ran_q;
+  logic lbist_func_en_q;
+
+  // Straps, sampled in the first cycle after reset and held to the next reset
+  logic strap_seen_q;
+  logic bist_strap_q;
+  logic lbist_strap_q;
+  logic bist_strap;
+  logic lbist_strap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strap_seen_q  <= 1'b0;
+      bist_strap_q  <= 1'b0;
+      lbist_strap_q <= 1'b0;
+    end else if (!strap_seen_q) begin
+      strap_seen_q  <= 1'b1;
+      bist_strap_q  <= i_bist_on_reset;
+      lbist_strap_q <= i_lbist_on_reset;
+    end
+  end
+
+  assign bist_strap  = strap_seen_q ? bist_strap_q : i_bist_on_reset;
+  assign lbist_strap = strap_seen_q ? lbist_strap_q : i_lbist_on_reset;
+
   // Session order walk
   logic [ARRAY_ID_W-1:0] walk_id;
   logic [LANE_W-1:0] walk_lane;
@@ -347,11 +389,22 @@ module cnm_sched
   logic cmd_any;
   logic run_ok;
   logic reload_ok;
+  logic lbist_ok;
+  logic lbist_poweron_ok;
 
   assign cmd_any = i_cmd_run || i_cmd_reload;
   assign run_ok = i_cmd_run && (state_q == ST_IDLE) && !i_fuse_busy &&
                   (i_range_first <= i_range_last) && (i_range_last <= LAST_ID);
   assign reload_ok = i_cmd_reload && !i_cmd_run && (state_q == ST_IDLE) && !i_fuse_busy;
+
+  // A session shares its command write with a RUN or RELOAD only to be refused
+  assign lbist_ok = i_cmd_lbist && !cmd_any && (state_q == ST_IDLE) && !i_fuse_busy &&
+                    i_lbist_cfg_ok;
+
+  // Power-on session, once, after the fuse load. The power-on settings are
+  // checked at elaboration, so it is never refused.
+  assign lbist_poweron_ok = (state_q == ST_START_PASS) && lbist_strap && !lbist_ran_q &&
+                            (rt_state_q == RT_DONE);
 
   // Main sequencer
   always_ff @(posedge i_clk) begin
@@ -396,6 +449,10 @@ module cnm_sched
       poweron_cycles_q <= '0;
       run_done_q <= 1'b0;
       cmd_err_q <= 1'b0;
+      lbist_start_q <= 1'b0;
+      lbist_end_q <= 1'b0;
+      lbist_ran_q <= 1'b0;
+      lbist_func_en_q <= 1'b0;
     end else begin
       act_q <= '0;
       march_start_q <= 1'b0;
@@ -403,7 +460,9 @@ module cnm_sched
       run_end_q <= 1'b0;
       chain_load_q <= 1'b0;
       run_done_q <= 1'b0;
-      cmd_err_q <= cmd_any && !run_ok && !reload_ok;
+      cmd_err_q <= (cmd_any && !run_ok && !reload_ok) || (i_cmd_lbist && !lbist_ok);
+      lbist_start_q <= 1'b0;
+      lbist_end_q <= 1'b0;
 
       if (poweron_active_q) begin
         poweron_cycles_q <= poweron_cycles_q + 32'd1;
@@ -443,21 +502,64 @@ module cnm_sched
             end else begin
               state_q <= ST_ONL_STOP;
             end
+          end else if (lbist_ok) begin
+            flow_q <= FLOW_LBIST;
+            busy_q <= 1'b1;
+            lbist_func_en_q <= func_en_q;
+            if (i_onl_idle) begin
+              func_en_q <= 1'b0;
+              lbist_start_q <= 1'b1;
+              state_q <= ST_LBIST_RUN;
+            end else begin
+              state_q <= ST_ONL_STOP;
+            end
           end
         end
 
         ST_ONL_STOP: begin
           if (i_onl_idle) begin
             func_en_q <= 1'b0;
-            state_q   <= (flow_q == FLOW_RUN) ? ST_SEEK : ST_CHAIN_START;
+            lbist_start_q <= (flow_q == FLOW_LBIST);
+            case (flow_q)
+              FLOW_RUN: state_q <= ST_SEEK;
+              FLOW_LBIST: state_q <= ST_LBIST_RUN;
+              default: state_q <= ST_CHAIN_START;
+            endcase
           end
         end
 
-        // Power-on pass, after the fuse load when it uses the analysis
+        // Logic BIST session. The ports come back as they were before it,
+        // so a session after a failed chain check leaves them off.
+        ST_LBIST_RUN: begin
+          if (i_lbist_done) begin
+            lbist_end_q <= 1'b1;
+            if (flow_q == FLOW_LBIST) begin
+              func_en_q <= lbist_func_en_q;
+              busy_q <= 1'b0;
+              state_q <= ST_IDLE;
+            end else begin
+              state_q <= ST_LBIST_END;
+            end
+          end
+        end
+
+        // The power-on pass starts in the cycle after the results are set
+        ST_LBIST_END: begin
+          state_q <= ST_START_PASS;
+        end
+
+        // Power-on pass, after the fuse load when it uses the analysis and
+        // after the logic BIST session when the strap asks for one
         ST_START_PASS: begin
-          if (!i_bist_on_reset || rt_state_q == RT_DONE) begin
-            with_ra_q <= i_bist_on_reset;
-            march_alg_q <= i_bist_on_reset ? ALG_MARCH_CM : ALG_INIT;
+          if (lbist_strap && !lbist_ran_q) begin
+            if (lbist_poweron_ok) begin
+              lbist_ran_q <= 1'b1;
+              lbist_start_q <= 1'b1;
+              state_q <= ST_LBIST_RUN;
+            end
+          end else if (!bist_strap || rt_state_q == RT_DONE) begin
+            with_ra_q <= bist_strap;
+            march_alg_q <= bist_strap ? ALG_MARCH_CM : ALG_INIT;
             march_row_fast_q <= 1'b0;
             march_bg_mask_q <= BG_MASK_SOLID;
             budget_q <= clamp_budget(i_budget);
@@ -703,7 +805,7 @@ module cnm_sched
 
   // The engine must not take an array in the cycle a command is accepted,
   // because the command has already seen it idle
-  assign o_onl_hold = run_ok || reload_ok;
+  assign o_onl_hold = run_ok || reload_ok || lbist_ok;
   assign o_reload = (flow_q == FLOW_RELOAD);
   assign o_act = act_q;
   assign o_type = type_q;
@@ -723,6 +825,14 @@ module cnm_sched
   assign o_poweron_cycles = poweron_cycles_q;
   assign o_run_done = run_done_q;
   assign o_cmd_err = cmd_err_q;
+
+  assign o_lbist_accept = lbist_ok || lbist_poweron_ok;
+  assign o_lbist_poweron = lbist_poweron_ok;
+  assign o_lbist_start = lbist_start_q;
+
+  // From cycle 0 to the cycle in which the results are set, which is the
+  // cycle before the ports are ready again
+  assign o_lbist_quiet = (state_q == ST_LBIST_RUN) || lbist_end_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -868,6 +978,67 @@ module cnm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chain_done |-> state_q == ST_CHAIN_WAIT)
   else $error("unexpected chain done");
+
+  a_lbist_accept_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lbist_accept |-> !run_ok && !reload_ok && !(lbist_ok && lbist_poweron_ok))
+  else $error("logic BIST session accepted with another command");
+
+  a_lbist_accept_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lbist_accept |=> o_busy)
+  else $error("BUSY low after a logic BIST session was accepted");
+
+  a_lbist_accept_settings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lbist_accept && !o_lbist_poweron |-> i_lbist_cfg_ok && !i_fuse_busy && !o_busy)
+  else $error("logic BIST session accepted against the command checks");
+
+  a_lbist_start_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lbist_start |-> $past(
+      o_lbist_accept
+  ) || $past(
+      state_q == ST_ONL_STOP
+  ))
+  else $error("logic BIST start without an accepted session");
+
+  a_lbist_start_ports_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lbist_start |-> !o_func_en && o_busy && state_q == ST_LBIST_RUN)
+  else $error("logic BIST start with the ports enabled");
+
+  a_lbist_offline_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lbist_quiet |-> (!o_func_en || lbist_end_q) && !o_act.valid && !o_act.clear &&
+                      !o_march_start && !o_run_start && !o_run_end && !o_chain_load &&
+                      !o_fuse_load && !o_img_clear && !o_res_clear)
+  else $error("offline step or ports enabled during a logic BIST session");
+
+  a_lbist_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lbist_done |-> state_q == ST_LBIST_RUN)
+  else $error("unexpected logic BIST done");
+
+  a_lbist_end_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_q == ST_LBIST_RUN && i_lbist_done && flow_q == FLOW_LBIST
+    |=> !o_busy && o_func_en == lbist_func_en_q)
+  else $error("BUSY or the ports not back in the cycle after the session ends");
+
+  a_lbist_end_poweron :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_q == ST_LBIST_RUN && i_lbist_done && flow_q == FLOW_POWERON
+    |=> o_busy && !o_func_en ##1 state_q == ST_START_PASS)
+  else $error("power-on flow did not go on after its logic BIST session");
+
+  a_lbist_poweron_after_fuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lbist_poweron |-> rt_state_q == RT_DONE && flow_q == FLOW_POWERON)
+  else $error("power-on logic BIST session before the fuse load ended");
+
+  a_lbist_strap_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strap_seen_q |=> $stable(
+      {bist_strap, lbist_strap}
+  ))
+  else $error("straps changed after the first cycle out of reset");
 
   a_poweron_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,4 +1,5 @@
 rtl/cnm_pkg.sv
+rtl/cnm_lbist_pkg.sv
 rtl/cnm_ra_pkg.sv
 rtl/cnm_online_pkg.sv
 rtl/cnm_sync.sv
@@ -26,5 +27,8 @@ rtl/cnm_ra_final.sv
 rtl/cnm_ra.sv
 rtl/cnm_repair_dist.sv
 rtl/cnm_fuse_ctrl.sv
+rtl/cnm_tp_ctrl.sv
+rtl/cnm_tp_obs.sv
+rtl/cnm_lbist.sv
 rtl/cnm_mbist_core.sv
 rtl/cnm_mbist_factory.sv

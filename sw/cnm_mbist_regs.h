@@ -28,6 +28,7 @@
 #define CNM_REG_IRQ_ENABLE  0x084u
 #define CNM_REG_ONL_BASE    0x100u
 #define CNM_REG_REC_BASE    0x180u
+#define CNM_REG_LBIST_BASE  0x200u
 #define CNM_UNIT_BLOCK_SIZE 0x080u
 
 #define CNM_ID_VALUE        0xC0A70100u
@@ -36,6 +37,7 @@
 #define CNM_CTRL_RUN        (1u << 0)
 #define CNM_CTRL_FUSE_PROG  (1u << 1)
 #define CNM_CTRL_RELOAD     (1u << 2)
+#define CNM_CTRL_LBIST      (1u << 3)
 
 /* STATUS, sticky bits are cleared by writing 1 */
 #define CNM_ST_BUSY          (1u << 0)
@@ -65,7 +67,8 @@
 #define CNM_IRQ_ONL_ERROR    (1u << 9)
 #define CNM_IRQ_REC_TRIGGER  (1u << 10)
 #define CNM_IRQ_REC_FROZEN   (1u << 11)
-#define CNM_NUM_IRQ          12u
+#define CNM_IRQ_LBIST_DONE   (1u << 12)
+#define CNM_NUM_IRQ          13u
 
 /* BUDGET */
 #define CNM_BUDGET_MASK      0x3Fu
@@ -190,6 +193,39 @@
 #define CNM_RECORD_COUNT_LSB  32u
 #define CNM_RECORD_EVT_LSB    44u
 #define CNM_RECORD_LOSS       63u
+
+/* Logic BIST block, in both builds */
+#define CNM_LBIST_CTRL      0x200u
+#define CNM_LBIST_SHIFT     0x204u
+#define CNM_LBIST_PATTERNS  0x208u
+#define CNM_LBIST_SEED      0x20Cu
+#define CNM_LBIST_MASK      0x210u
+#define CNM_LBIST_EXPECT    0x214u
+#define CNM_LBIST_SIG1      0x218u
+#define CNM_LBIST_SIG2      0x21Cu
+#define CNM_LBIST_STATUS    0x220u
+
+#define CNM_LBIST_CTRL_CAPTURES_MASK 0x3u
+#define CNM_LBIST_CTRL_TP_EN         (1u << 2)
+#define CNM_LBIST_CTRL_REPEAT        (1u << 3)
+#define CNM_LBIST_CTRL_DIV_LSB       4u
+#define CNM_LBIST_CTRL_DIV_MASK      (0x3u << 4)
+#define CNM_LBIST_CTRL_DEAD_LSB      8u
+#define CNM_LBIST_CTRL_DEAD_MASK     (0xFu << 8)
+#define CNM_LBIST_CTRL_RST_LEN_LSB   16u
+#define CNM_LBIST_CTRL_RST_LEN_MASK  (0xFFu << 16)
+#define CNM_LBIST_SHIFT_MASK         0x7FFu
+#define CNM_LBIST_SHIFT_MAX          1024u
+#define CNM_LBIST_PATTERNS_MASK      0xFFFFu
+
+#define CNM_LBIST_ST_BUSY      (1u << 0)
+#define CNM_LBIST_ST_DONE      (1u << 1)
+#define CNM_LBIST_ST_PASS      (1u << 2)
+#define CNM_LBIST_ST_FAIL      (1u << 3)
+#define CNM_LBIST_ST_HARD      (1u << 4)
+#define CNM_LBIST_ST_UNSTABLE  (1u << 5)
+#define CNM_LBIST_ST_REPEATED  (1u << 6)
+#define CNM_LBIST_ST_POWERON   (1u << 7)
 
 /* Event fields, bit positions within the record's event field */
 #define CNM_EVT_OWN_LSB       0u

@@ -16,13 +16,13 @@ set_false_path -from [get_ports i_trst_n] -to [get_clocks clk]
 set_false_path -from [get_ports i_rst_n] -to [get_clocks tck]
 
 # Port groups
-set clk_inputs [get_ports {i_rst_n i_bist_on_reset i_dat_req* i_tag_req* i_sf_req* i_efuse* i_apb_req* i_lock_gnt* i_coh_evt*}]
-set clk_outputs [get_ports {o_func_ready o_dat_ready* o_dat_rdata* o_tag_ready* o_tag_rdata* o_sf_ready* o_sf_rdata* o_efuse* o_apb_rsp* o_irq o_lock_req*}]
+set clk_inputs [get_ports {i_rst_n i_bist_on_reset i_lbist_on_reset i_cc_scan_out* i_dat_req* i_tag_req* i_sf_req* i_efuse* i_apb_req* i_lock_gnt* i_coh_evt*}]
+set clk_outputs [get_ports {o_func_ready o_cc_* o_dat_ready* o_dat_rdata* o_tag_ready* o_tag_rdata* o_sf_ready* o_sf_rdata* o_efuse* o_apb_rsp* o_irq o_lock_req*}]
 set tck_inputs [get_ports {i_trst_n i_tms i_tdi}]
 set tck_outputs [get_ports {o_tdo o_tdo_oe}]
 
-# The cache controller (data, tag and snoop-filter ports, way lock and
-# coherence events), the eFuse interface, the board's APB master and the
+# The cache controller (data, tag and snoop-filter ports, scan paths, way lock
+# and coherence events), the eFuse interface, the board's APB master and the
 # interrupt controller launch from their own registers and capture in their
 # own registers. We give each side a fifth of the period for its
 # clock-to-output or setup time and its share of the wire. The minimum delays

@@ -45,6 +45,7 @@ module tb_access;
   logic cmd_run;
   logic cmd_fuse_prog;
   logic cmd_reload;
+  logic cmd_lbist;
 
   // Status sources driven by the testbench
   logic src_busy = 1'b0;
@@ -61,6 +62,8 @@ module tb_access;
   logic res_rvalid;
   img_req_t img_req;
   img_rsp_t img_rsp;
+  reg_req_t lbist_req;
+  reg_rsp_t lbist_rsp;
 
   int unsigned errors = 0;
   string first_error = "";
@@ -104,6 +107,7 @@ module tb_access;
     .cmd_run            (cmd_run),
     .cmd_fuse_prog      (cmd_fuse_prog),
     .cmd_reload         (cmd_reload),
+    .cmd_lbist          (cmd_lbist),
     .src_busy           (src_busy),
     .src_func_ready     (src_func_ready),
     .src_poweron_done   (src_poweron_done),
@@ -117,6 +121,8 @@ module tb_access;
     .res_rvalid         (res_rvalid),
     .img_req            (img_req),
     .img_rsp            (img_rsp),
+    .lbist_req          (lbist_req),
+    .lbist_rsp          (lbist_rsp),
     .acc_valid          (acc_valid),
     .acc_status         (acc_status),
     .reg_req            (reg_req),
@@ -232,6 +238,7 @@ module tb_access;
   int unsigned run_pulses = 0;
   int unsigned fuse_prog_pulses = 0;
   int unsigned reload_pulses = 0;
+  int unsigned lbist_pulses = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -250,6 +257,35 @@ module tb_access;
     if (rst_n && cmd_run) run_pulses++;
     if (rst_n && cmd_fuse_prog) fuse_prog_pulses++;
     if (rst_n && cmd_reload) reload_pulses++;
+    if (rst_n && cmd_lbist) lbist_pulses++;
+  end
+
+  // Stand-in for the logic BIST block, which the factory build forwards to:
+  // nine words, and err for the offsets the block does not list
+  localparam int unsigned LBIST_WORDS = 9;
+  logic [31:0] lbist_mem [LBIST_WORDS];
+  int unsigned lbist_wait = 0;
+  int unsigned lbist_bad_addr = 0;
+
+  initial begin
+    foreach (lbist_mem[i]) lbist_mem[i] = 32'h0C00_0000 | i;
+  end
+
+  always @(posedge clk) begin
+    lbist_rsp <= '0;
+    if (!rst_n || !lbist_req.valid || lbist_rsp.ack) begin
+      lbist_wait <= $urandom_range(4, 0);
+    end else if (lbist_wait == 0) begin
+      if (lbist_req.addr >= REG_ADDR_W'(1 << UNIT_REG_W)) lbist_bad_addr++;
+      lbist_rsp.ack <= 1'b1;
+      lbist_rsp.err <= lbist_req.addr >= REG_ADDR_W'(LBIST_WORDS);
+      if (lbist_req.addr < REG_ADDR_W'(LBIST_WORDS)) begin
+        lbist_rsp.rdata <= lbist_mem[lbist_req.addr];
+        if (lbist_req.write) lbist_mem[lbist_req.addr] <= lbist_req.wdata;
+      end
+    end else begin
+      lbist_wait <= lbist_wait - 1;
+    end
   end
 
   // Accesses of one kind in a range of issue indices
@@ -295,6 +331,8 @@ module tb_access;
   int unsigned m_run;
   int unsigned m_fuse_prog;
   int unsigned m_reload;
+  int unsigned m_lbist;
+  logic [31:0] m_lbist_mem [LBIST_WORDS];
 
   function automatic void model_reset();
     m_budget    = 6'd16;
@@ -311,7 +349,8 @@ module tb_access;
   endfunction
 
   function automatic bit model_known(input logic [REG_ADDR_W-1:0] addr);
-    return (addr <= 12'h00C) || (addr >= 12'h010 && addr <= 12'h01F);
+    return (addr <= 12'h00C) || (addr >= 12'h010 && addr <= 12'h01F) ||
+           (addr >= REG_LBIST_BASE && addr < REG_LBIST_BASE + 12'(LBIST_WORDS));
   endfunction
 
   // The element table is locked while BUSY: such a write is refused with err
@@ -323,12 +362,14 @@ module tb_access;
     case (addr)
       12'h001: begin
         if (data[0]) m_run++;
-        // fuse programming is refused while an offline operation or programming runs
+        // fuse programming is refused while an offline operation or programming
+        // runs, and when the same write starts another command
         if (data[1]) begin
-          if (!src_busy && !src_fuse_busy && !data[0] && !data[2]) m_fuse_prog++;
+          if (!src_busy && !src_fuse_busy && !data[0] && !data[2] && !data[3]) m_fuse_prog++;
           else m_sticky[12] = 1'b1;
         end
         if (data[2]) m_reload++;
+        if (data[3]) m_lbist++;
       end
       12'h002: m_sticky = m_sticky & ~data;
       12'h003: begin
@@ -350,6 +391,9 @@ module tb_access;
       12'h009: m_sel = data[7:0];
       default: begin
         if (addr >= 12'h010 && addr <= 12'h01F && !src_busy) m_elem[addr-12'h010] = data;
+        if (addr >= REG_LBIST_BASE && addr < REG_LBIST_BASE + 12'(LBIST_WORDS)) begin
+          m_lbist_mem[addr-REG_LBIST_BASE] = data;
+        end
       end
     endcase
   endfunction
@@ -371,7 +415,10 @@ module tb_access;
       12'h00A: return result_of(m_sel);
       12'h00B: return image[31:0];
       12'h00C: return image[63:32];
-      default: return m_elem[addr-12'h010];
+      default: begin
+        if (addr >= REG_LBIST_BASE) return m_lbist_mem[addr-REG_LBIST_BASE];
+        return m_elem[addr-12'h010];
+      end
     endcase
   endfunction
 
@@ -387,9 +434,12 @@ module tb_access;
     for (int i = 0; i < NUM_ELEM_REGS; i++) begin
       check(elems[i] == m_elem[i], $sformatf("%s: o_elems[%0d] %h, model %h", where, i, elems[i], m_elem[i]));
     end
-    check(run_pulses == m_run && fuse_prog_pulses == m_fuse_prog && reload_pulses == m_reload,
-          $sformatf("%s: command pulses %0d/%0d/%0d, model %0d/%0d/%0d", where, run_pulses,
-                    fuse_prog_pulses, reload_pulses, m_run, m_fuse_prog, m_reload));
+    check(run_pulses == m_run && fuse_prog_pulses == m_fuse_prog && reload_pulses == m_reload &&
+          lbist_pulses == m_lbist,
+          $sformatf("%s: command pulses %0d/%0d/%0d/%0d, model %0d/%0d/%0d/%0d", where, run_pulses,
+                    fuse_prog_pulses, reload_pulses, lbist_pulses, m_run, m_fuse_prog, m_reload,
+                    m_lbist));
+    check(lbist_bad_addr == 0, $sformatf("%s: logic BIST block saw an offset past its block", where));
   endtask
 
   task automatic read_check(input logic [REG_ADDR_W-1:0] addr, input string where);
@@ -628,8 +678,25 @@ module tb_access;
 
     // Commands
     for (int i = 0; i < 12; i++) begin
-      write_model(REG_CTRL, (i < 3) ? (32'(1) << i) : $urandom);
+      write_model(REG_CTRL, (i < 4) ? (32'(1) << i) : $urandom);
       check_outputs($sformatf("command %0d", i));
+    end
+
+    // Fuse programming in the same write as a logic BIST session is refused
+    write_model(REG_CTRL, 32'h0000_000A);
+    read_check(REG_STATUS, "fuse programming with a session");
+    write_model(REG_STATUS, 32'(1) << ST_CMD_ERR);
+    check_outputs("fuse programming with a session");
+
+    // The logic BIST block is passed on with its word offset in both builds
+    for (int i = 0; i < 1 << UNIT_REG_W; i++) begin
+      write_model(REG_LBIST_BASE + 12'(i), $urandom);
+      u_bfm.reg_read(REG_LBIST_BASE + 12'(i), data, !model_known(REG_LBIST_BASE + 12'(i)));
+      if (model_known(REG_LBIST_BASE + 12'(i))) begin
+        check(data == model_read(REG_LBIST_BASE + 12'(i)),
+              $sformatf("logic BIST offset %0d read %h, model %h", i, data,
+                        model_read(REG_LBIST_BASE + 12'(i))));
+      end
     end
 
     // Sticky status bits, set by events and cleared by writing 1
@@ -1044,6 +1111,8 @@ module tb_access;
     m_run = 0;
     m_fuse_prog = 0;
     m_reload = 0;
+    m_lbist = 0;
+    foreach (m_lbist_mem[i]) m_lbist_mem[i] = 32'h0C00_0000 | i;
     test_stopped_tck_powerup();
     test_instructions();
     test_registers();

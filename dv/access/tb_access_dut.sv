@@ -22,6 +22,7 @@ module tb_access_dut
   output logic                        cmd_run,
   output logic                        cmd_fuse_prog,
   output logic                        cmd_reload,
+  output logic                        cmd_lbist,
 
   input  logic                        src_busy,
   input  logic                        src_func_ready,
@@ -37,6 +38,8 @@ module tb_access_dut
   input  logic                        res_rvalid,
   output img_req_t                    img_req,
   input  img_rsp_t                    img_rsp,
+  output reg_req_t                    lbist_req,
+  input  reg_rsp_t                    lbist_rsp,
 
   // Internal handshakes, observed by the testbench
   output logic                        acc_valid,
@@ -100,6 +103,7 @@ module tb_access_dut
     .o_cmd_run        (cmd_run),
     .o_cmd_fuse_prog  (cmd_fuse_prog),
     .o_cmd_reload     (cmd_reload),
+    .o_cmd_lbist      (cmd_lbist),
     .i_busy           (src_busy),
     .i_func_ready     (src_func_ready),
     .i_poweron_done   (src_poweron_done),
@@ -121,6 +125,9 @@ module tb_access_dut
     .i_res_rvalid     (res_rvalid),
     .o_img_req        (img_req),
     .i_img_rsp        (img_rsp),
+    .o_lbist_req      (lbist_req),
+    .i_lbist_rsp      (lbist_rsp),
+    .i_lbist_done     (1'b0),
     .o_onl_req        (),
     .i_onl_rsp        ('0),
     .o_rec_req        (),

@@ -28,6 +28,12 @@ module tb_chain_top;
   sf_rdata_t  [NUM_BANKS-1:0] sf_rdata;
   efuse_req_t efuse_req;
   efuse_rsp_t efuse_rsp;
+  logic cc_test_mode;
+  logic cc_clk_en;
+  logic cc_scan_en;
+  logic cc_tp_en;
+  logic [NUM_SCAN_PATHS-1:0] cc_scan_in;
+  logic cc_rst;
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
@@ -52,7 +58,15 @@ module tb_chain_top;
     .o_tdo           (tdo),
     .o_tdo_oe        (tdo_oe),
     .i_bist_on_reset (1'b0),
+    .i_lbist_on_reset(1'b0),
     .o_func_ready    (func_ready),
+    .o_cc_test_mode  (cc_test_mode),
+    .o_cc_clk_en     (cc_clk_en),
+    .o_cc_scan_en    (cc_scan_en),
+    .o_cc_tp_en      (cc_tp_en),
+    .o_cc_scan_in    (cc_scan_in),
+    .i_cc_scan_out   ('0),
+    .o_cc_rst        (cc_rst),
     .i_dat_req       (dat_req),
     .o_dat_ready     (dat_ready),
     .o_dat_rdata     (dat_rdata),
@@ -88,6 +102,16 @@ module tb_chain_top;
       $display("chain_top: %s", what);
     end
   endtask
+
+  // No session runs here, so the controller ports keep their idle values
+  // once the power-on flow is done
+  always @(negedge clk) begin
+    if (rst_n && func_ready) begin
+      check(cc_clk_en === 1'b1 && cc_test_mode === 1'b0 && cc_scan_en === 1'b0 &&
+            cc_tp_en === 1'b0 && cc_rst === 1'b0 && !$isunknown(cc_scan_in),
+            "cache controller test ports not idle outside a session");
+    end
+  end
 
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);

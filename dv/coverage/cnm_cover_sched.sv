@@ -3,7 +3,11 @@ module cnm_cover_sched (
     input logic       i_clk,
     input logic       i_rst_n,
     input logic       i_session_start,
-    input logic [5:0] i_budget
+    input logic [5:0] i_budget,
+    input logic       i_lbist_accept,
+    input logic       i_lbist_poweron,
+    input logic       i_lbist_start,
+    input logic       i_onl_stop
 );
 
   c_budget_1 :
@@ -15,6 +19,15 @@ module cnm_cover_sched (
   c_budget_32 :
   cover property (@(posedge i_clk) i_rst_n && i_session_start && i_budget == 6'd32);
 
+  c_lbist_command :
+  cover property (@(posedge i_clk) i_rst_n && i_lbist_accept && !i_lbist_poweron);
+
+  c_lbist_poweron :
+  cover property (@(posedge i_clk) i_rst_n && i_lbist_accept && i_lbist_poweron);
+
+  c_lbist_after_slice :
+  cover property (@(posedge i_clk) i_rst_n && i_lbist_start && $past(i_onl_stop));
+
 endmodule
 
 // An unknown name in a connection is an error, not a new net
@@ -24,7 +37,11 @@ bind cnm_sched cnm_cover_sched u_cover_sched (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_session_start(o_march_start),
-    .i_budget       (6'(budget_q))
+    .i_budget       (6'(budget_q)),
+    .i_lbist_accept (o_lbist_accept),
+    .i_lbist_poweron(o_lbist_poweron),
+    .i_lbist_start  (o_lbist_start),
+    .i_onl_stop     (o_onl_stop)
 );
 
 `default_nettype wire

@@ -64,13 +64,23 @@ module tb_cnm_sched;
   logic run_done;
   logic cmd_err;
   logic onl_stop;
+  logic onl_hold;
   logic onl_idle;
   logic sched_reload;
+  logic lbist_on_reset;
+  logic cmd_lbist;
+  logic lbist_cfg_ok;
+  logic lbist_accept;
+  logic lbist_poweron;
+  logic lbist_start;
+  logic lbist_done;
+  logic lbist_quiet;
 
   cnm_sched dut (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_bist_on_reset  (bist_on_reset),
+    .i_lbist_on_reset (lbist_on_reset),
     .i_budget         (budget),
     .i_alg            (cfg_alg),
     .i_row_fast       (cfg_row_fast),
@@ -79,10 +89,11 @@ module tb_cnm_sched;
     .i_range_last     (range_last),
     .i_cmd_run        (cmd_run),
     .i_cmd_reload     (cmd_reload),
+    .i_cmd_lbist      (cmd_lbist),
     .i_fuse_busy      (fuse_busy),
     .o_func_en        (func_en),
     .o_onl_stop       (onl_stop),
-    .o_onl_hold       (),
+    .o_onl_hold       (onl_hold),
     .i_onl_idle       (onl_idle),
     .o_reload         (sched_reload),
     .o_act            (act),
@@ -110,6 +121,12 @@ module tb_cnm_sched;
     .o_chain_load     (chain_load),
     .i_chain_done     (chain_done),
     .i_chain_err      (chain_err),
+    .i_lbist_cfg_ok   (lbist_cfg_ok),
+    .o_lbist_accept   (lbist_accept),
+    .o_lbist_poweron  (lbist_poweron),
+    .o_lbist_start    (lbist_start),
+    .i_lbist_done     (lbist_done),
+    .o_lbist_quiet    (lbist_quiet),
     .o_busy           (busy),
     .o_poweron_done   (poweron_done),
     .o_poweron_cycles (poweron_cycles),
@@ -396,6 +413,92 @@ module tb_cnm_sched;
     end
   end
 
+  // Logic BIST controller stand-in. o_done comes lbist_len cycles after
+  // cycle 0, in the last cycle of the controller reset pulse (R x T_run +
+  // RST_LEN). Cycle numbers here count falling edges.
+  int lbist_len = 40;
+  bit lbist_running;
+  longint lb_cycle = 0;
+  longint lb_start_cycle = -1;
+  longint lb_done_cycle = -1;
+  longint lb_accept_cycle = -1;
+  longint lb_first_clear = -1;
+  longint lb_img_clear_cycle = -1;
+  longint lb_fuse_done_cycle = -1;
+  int lbist_accepts = 0;
+  int lbist_poweron_accepts = 0;
+  int lbist_starts = 0;
+  int lbist_dones = 0;
+  int lbist_quiet_cycles = 0;
+
+  initial begin
+    lbist_done = 1'b0;
+    lbist_cfg_ok = 1'b1;
+    lbist_on_reset = 1'b0;
+    cmd_lbist = 1'b0;
+  end
+
+  // Acceptance is combinational, so it is counted on the rising edge
+  always @(posedge clk) begin
+    if (rst_n && lbist_accept) begin
+      lbist_accepts++;
+      lb_accept_cycle = lb_cycle;
+      if (lbist_poweron) begin
+        lbist_poweron_accepts++;
+        if (!fuse_loaded) fail("power-on logic BIST session before the fuse load ended");
+      end else begin
+        if (!cmd_lbist || cmd_run || cmd_reload || fuse_busy || !lbist_cfg_ok || busy) begin
+          fail("logic BIST session accepted against the command rules");
+        end
+        if (!onl_hold) fail("online engine not held in the acceptance cycle");
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    bit quiet_expected;
+    lb_cycle++;
+    lbist_done = 1'b0;
+    if (!rst_n) begin
+      lbist_running = 0;
+      lb_done_cycle = -1;
+      lb_first_clear = -1;
+      lb_img_clear_cycle = -1;
+      lb_fuse_done_cycle = -1;
+    end else begin
+      if (img_clear && lb_img_clear_cycle < 0) lb_img_clear_cycle = lb_cycle;
+      if (fuse_load_done) lb_fuse_done_cycle = lb_cycle;
+      if (act.clear && lb_first_clear < 0) lb_first_clear = lb_cycle;
+      if (lbist_start) begin
+        if (lbist_running) fail("logic BIST start during a session");
+        if (func_en || !busy) fail("logic BIST start with the ports up or BUSY low");
+        lbist_running = 1;
+        lb_start_cycle = lb_cycle;
+        lbist_starts++;
+      end
+      if (lbist_running && lb_cycle == lb_start_cycle + lbist_len) begin
+        lbist_done = 1'b1;
+        lbist_running = 0;
+        lb_done_cycle = lb_cycle;
+        lbist_dones++;
+      end
+      if (lbist_running && (act.valid || act.clear || march_start || run_start || run_end ||
+                            chain_load || fuse_load || img_clear || res_clear || func_en)) begin
+        fail("offline step or ports up during a logic BIST session");
+      end
+      if (act.clear && poweron_flow && lbist_on_reset && lb_done_cycle < 0) begin
+        fail("session before the power-on logic BIST session ended");
+      end
+
+      // Quiet from cycle 0 to the cycle in which the results are set
+      quiet_expected = lbist_running || (lb_done_cycle >= 0 && lb_cycle <= lb_done_cycle + 1);
+      if (lbist_quiet != quiet_expected) begin
+        fail($sformatf("logic BIST quiet %0d, expected %0d", lbist_quiet, quiet_expected));
+      end
+      if (lbist_quiet) lbist_quiet_cycles++;
+    end
+  end
+
   always @(negedge clk) begin
     cycles++;
     if (cycles > WATCHDOG_CYCLES) begin
@@ -524,6 +627,7 @@ module tb_cnm_sched;
 
   int stat_retests;
   int stat_reruns;
+  longint first_clear_delay = -1;
   int cross_window_pairs = 0;
   int lane_checks = 0;
 
@@ -710,10 +814,12 @@ module tb_cnm_sched;
       if (events.size() != 0) fail($sformatf("%s: %0d unexpected sessions after the flow", ctx, events.size()));
     endtask
 
-    static task do_reset(input bit bist, input int bud);
+    static task do_reset(input bit bist, input int bud, input bit lbist = 0);
       @(negedge clk);
       rst_n = 1'b0;
       bist_on_reset = bist;
+      lbist_on_reset = lbist;
+      cmd_lbist = 0;
       budget = 6'(bud);
       cmd_run = 0;
       cmd_reload = 0;
@@ -724,16 +830,47 @@ module tb_cnm_sched;
       rst_n = 1'b1;
     endtask
 
-    static task poweron(input bit bist, input int bud, input string ctx);
+    static task poweron(input bit bist, input int bud, input string ctx, input bit lbist = 0);
       int t0;
       int sessions_before;
+      int accepts_before;
+      int poweron_accepts_before;
+      int starts_before;
+      int dones_before;
+      longint start_pass;
       sessions_before = sessions_seen;
+      accepts_before = lbist_accepts;
+      poweron_accepts_before = lbist_poweron_accepts;
+      starts_before = lbist_starts;
+      dones_before = lbist_dones;
       stat_retests = 0;
       stat_reruns = 0;
-      do_reset(bist, bud);
+      do_reset(bist, bud, lbist);
       if (!busy || func_en || poweron_done) fail({ctx, ": state in the first cycle after reset"});
       ref_flow(0, 175, bud, bist, bist ? ALG_MARCH_CM : ALG_INIT, 1'b0, NUM_BG'(1));
       wait_idle(ctx);
+
+      // One power-on logic BIST session with the strap, none without, and
+      // the pass starts in the cycle after its results are set. Without the
+      // session the pass starts in cycle 0 without BIST and in the cycle
+      // after the fuse load with it, and the steps to the first activation
+      // take the same time in every case.
+      if (lbist_accepts - accepts_before != int'(lbist) ||
+          lbist_poweron_accepts - poweron_accepts_before != int'(lbist) ||
+          lbist_starts - starts_before != int'(lbist) || lbist_dones - dones_before != int'(lbist)) begin
+        fail($sformatf("%s: %0d logic BIST sessions accepted, %0d at power-on, %0d started, %0d done", ctx,
+                       lbist_accepts - accepts_before, lbist_poweron_accepts - poweron_accepts_before,
+                       lbist_starts - starts_before, lbist_dones - dones_before));
+      end
+      if (lbist && lb_start_cycle != lb_accept_cycle + 1) fail({ctx, ": start not in the cycle after acceptance"});
+      if (lbist) start_pass = lb_done_cycle + 2;
+      else if (bist) start_pass = lb_fuse_done_cycle + 1;
+      else start_pass = lb_img_clear_cycle - 1;
+      if (first_clear_delay < 0) first_clear_delay = lb_first_clear - start_pass;
+      else if (lb_first_clear - start_pass != first_clear_delay) begin
+        fail($sformatf("%s: first activation %0d cycles after the pass start, %0d in other flows", ctx,
+                       lb_first_clear - start_pass, first_clear_delay));
+      end
       poweron_flow = 0;
       if (!poweron_done) fail({ctx, ": poweron_done low"});
       if (run_done_count != 0) fail({ctx, ": run_done during power-on"});
@@ -750,17 +887,24 @@ module tb_cnm_sched;
 
     // Command pulse, with its error expectation
     static task command(input bit run, input bit reload, input bit expect_err, input string ctx,
-                        input bit only_if_busy = 0);
+                        input bit only_if_busy = 0, input bit lbist = 0);
       int err_before;
+      int accepts_before;
       err_before = cmd_err_count;
+      accepts_before = lbist_accepts;
       @(negedge clk);
       if (only_if_busy && !busy) return;
       cmd_run = run;
       cmd_reload = reload;
+      cmd_lbist = lbist;
       @(negedge clk);
       cmd_run = 0;
       cmd_reload = 0;
+      cmd_lbist = 0;
       @(negedge clk);
+      if (lbist && (run || reload || expect_err) && lbist_accepts != accepts_before) begin
+        fail({ctx, ": logic BIST session accepted"});
+      end
       if (expect_err && cmd_err_count != err_before + 1) fail({ctx, ": no command error"});
       if (!expect_err && cmd_err_count != err_before) fail({ctx, ": unexpected command error"});
     endtask
@@ -776,6 +920,7 @@ module tb_cnm_sched;
       end
       command(1, 0, 1, {ctx, " second run"});
       command(0, 1, 1, {ctx, " second reload"});
+      command(0, 0, 1, {ctx, " logic BIST session"}, 0, 1);
       if (!func_en || !onl_stop) fail({ctx, ": ports stopped before the slice ended"});
       if (events.size() != 0) fail({ctx, ": session before the slice ended"});
       onl_idle = 1'b1;
@@ -785,7 +930,7 @@ module tb_cnm_sched;
 
     static task on_demand(input int first, input int last, input int bud, input march_alg_e a,
                           input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
-                          input bit with_reload = 0, input int hold = 0);
+                          input bit with_reload = 0, input int hold = 0, input bit with_lbist = 0);
       int done_before;
       @(negedge clk);
       range_first = 8'(first);
@@ -796,7 +941,7 @@ module tb_cnm_sched;
       cfg_bg_mask = bg;
       done_before = run_done_count;
       if (hold > 0) onl_idle = 1'b0;
-      command(1, with_reload, 0, ctx);
+      command(1, with_reload, with_lbist, ctx, 0, with_lbist);
       if (hold > 0) hold_online(hold, 1'b0, ctx);
       if (func_en || !busy) fail({ctx, ": run did not start"});
       // Registers change during the run, the scheduler must keep its copy
@@ -812,6 +957,7 @@ module tb_cnm_sched;
           repeat ($urandom_range(5, 200)) @(negedge clk);
           command(1, 0, 1, {ctx, " run while busy"}, 1);
           command(0, 1, 1, {ctx, " reload while busy"}, 1);
+          command(0, 0, 1, {ctx, " logic BIST session while busy"}, 1, 1);
         end
       join
       wait_idle(ctx);
@@ -819,12 +965,12 @@ module tb_cnm_sched;
       if (run_done_count != done_before + 1) fail({ctx, ": run_done count"});
     endtask
 
-    static task reload(input string ctx, input int hold = 0);
+    static task reload(input string ctx, input int hold = 0, input bit with_lbist = 0);
       sess_t s;
       int done_before;
       done_before = run_done_count;
       if (hold > 0) onl_idle = 1'b0;
-      command(0, 1, 0, ctx);
+      command(0, 1, with_lbist, ctx, 0, with_lbist);
       if (hold > 0) hold_online(hold, 1'b1, ctx);
       if (func_en || !busy) fail({ctx, ": reload did not start"});
       next_event(s);
@@ -834,30 +980,130 @@ module tb_cnm_sched;
       if (run_done_count != done_before + 1) fail({ctx, ": run_done count after a reload"});
     endtask
 
+    // An accepted logic BIST session of len cycles from cycle 0 to o_done,
+    // optionally held by an online slice that ends hold cycles after the
+    // command. Cycle 0 is the cycle after acceptance, or the cycle after the
+    // slice has ended. BUSY falls and the ports come back as they were in the
+    // cycle after o_done, and the quiet span ends with that cycle.
+    static task lbist_session(input int len, input int hold, input string ctx,
+                              input bit refuse_inside = 1);
+      bit func_before;
+      int err_before;
+      int accepts_before;
+      int done_before;
+      int events_before;
+      lbist_len = len;
+      func_before = func_en;
+      err_before = cmd_err_count;
+      accepts_before = lbist_accepts;
+      done_before = run_done_count;
+      events_before = sessions_seen;
+      if (busy) fail({ctx, ": scheduler busy before the session"});
+      if (hold > 0) onl_idle = 1'b0;
+      @(negedge clk);
+      cmd_lbist = 1;
+      #1;
+      if (!lbist_accept || lbist_poweron || !onl_hold) begin
+        fail($sformatf("%s: acceptance cycle shows accept %0d poweron %0d hold %0d", ctx, lbist_accept,
+                       lbist_poweron, onl_hold));
+      end
+      @(negedge clk);
+      cmd_lbist = 0;
+      if (!busy) fail({ctx, ": BUSY low in the cycle after acceptance"});
+      if (hold > 0) begin
+        if (lbist_start || lbist_quiet || func_en != func_before) fail({ctx, ": session started under a slice"});
+        hold_online(hold, 1'b0, ctx);
+      end
+
+      // Cycle 0
+      if (!lbist_start || func_en || !busy || !lbist_quiet) begin
+        fail($sformatf("%s: cycle 0 shows start %0d func_en %0d busy %0d quiet %0d", ctx, lbist_start,
+                       func_en, busy, lbist_quiet));
+      end
+
+      // Cycles 1 to len, with the other commands refused inside
+      fork
+        for (int k = 1; k <= len; k++) begin
+          @(negedge clk);
+          if (lbist_start || func_en || !busy || !lbist_quiet) begin
+            fail($sformatf("%s: cycle %0d shows start %0d func_en %0d busy %0d quiet %0d", ctx, k,
+                           lbist_start, func_en, busy, lbist_quiet));
+          end
+        end
+        if (refuse_inside) begin
+          repeat (2) @(negedge clk);
+          command(1, 0, 1, {ctx, ": run during the session"});
+          command(0, 1, 1, {ctx, ": reload during the session"});
+          command(0, 0, 1, {ctx, ": second session"}, 0, 1);
+        end
+      join
+
+      // Results set, BUSY down, ports back
+      @(negedge clk);
+      if (lb_done_cycle != lb_start_cycle + len) fail({ctx, ": o_done not in the expected cycle"});
+      if (busy || func_en != func_before || !lbist_quiet) begin
+        fail($sformatf("%s: cycle after o_done shows busy %0d func_en %0d quiet %0d", ctx, busy, func_en,
+                       lbist_quiet));
+      end
+      @(negedge clk);
+      if (lbist_quiet || busy) fail({ctx, ": quiet or BUSY two cycles after o_done"});
+      if (lbist_accepts != accepts_before + 1) fail({ctx, ": session not accepted once"});
+      if (cmd_err_count != err_before + (refuse_inside ? 3 : 0) + (hold > 0 ? 3 : 0)) begin
+        fail({ctx, ": command error count"});
+      end
+      if (run_done_count != done_before) fail({ctx, ": RUN_DONE after a logic BIST session"});
+      if (sessions_seen != events_before) fail({ctx, ": March session during a logic BIST session"});
+    endtask
+
+    // A refused session changes nothing
+    static task lbist_refused(input string ctx);
+      bit func_before;
+      int accepts_before;
+      int starts_before;
+      func_before = func_en;
+      accepts_before = lbist_accepts;
+      starts_before = lbist_starts;
+      command(0, 0, 1, ctx, 0, 1);
+      repeat (2) @(negedge clk);
+      if (busy || func_en != func_before || lbist_accepts != accepts_before ||
+          lbist_starts != starts_before || lbist_quiet) begin
+        fail({ctx, ": refused session changed the scheduler"});
+      end
+    endtask
+
   endclass
 
   // Flow steps by their short names for the test program below
-  task automatic do_reset(input bit bist, input int bud);
-    sched_steps::do_reset(bist, bud);
+  task automatic do_reset(input bit bist, input int bud, input bit lbist = 0);
+    sched_steps::do_reset(bist, bud, lbist);
   endtask
 
-  task automatic poweron(input bit bist, input int bud, input string ctx);
-    sched_steps::poweron(bist, bud, ctx);
+  task automatic poweron(input bit bist, input int bud, input string ctx, input bit lbist = 0);
+    sched_steps::poweron(bist, bud, ctx, lbist);
   endtask
 
   task automatic command(input bit run, input bit reload, input bit expect_err, input string ctx,
-                         input bit only_if_busy = 0);
-    sched_steps::command(run, reload, expect_err, ctx, only_if_busy);
+                         input bit only_if_busy = 0, input bit lbist = 0);
+    sched_steps::command(run, reload, expect_err, ctx, only_if_busy, lbist);
   endtask
 
   task automatic on_demand(input int first, input int last, input int bud, input march_alg_e a,
                            input bit rf, input bit [NUM_BG-1:0] bg, input string ctx,
-                           input bit with_reload = 0, input int hold = 0);
-    sched_steps::on_demand(first, last, bud, a, rf, bg, ctx, with_reload, hold);
+                           input bit with_reload = 0, input int hold = 0, input bit with_lbist = 0);
+    sched_steps::on_demand(first, last, bud, a, rf, bg, ctx, with_reload, hold, with_lbist);
   endtask
 
-  task automatic reload(input string ctx, input int hold = 0);
-    sched_steps::reload(ctx, hold);
+  task automatic reload(input string ctx, input int hold = 0, input bit with_lbist = 0);
+    sched_steps::reload(ctx, hold, with_lbist);
+  endtask
+
+  task automatic lbist_session(input int len, input int hold, input string ctx,
+                               input bit refuse_inside = 1);
+    sched_steps::lbist_session(len, hold, ctx, refuse_inside);
+  endtask
+
+  task automatic lbist_refused(input string ctx);
+    sched_steps::lbist_refused(ctx);
   endtask
 
   initial begin
@@ -922,7 +1168,7 @@ module tb_cnm_sched;
       end
       forced_rt = '0;
 
-      // Heavy overflow, and a command while the power-on flow is busy
+      // Heavy overflow, and commands while the power-on flow is busy
       p_ovf = 40;
       p_retest = 60;
       fork
@@ -930,6 +1176,7 @@ module tb_cnm_sched;
         begin
           repeat (300) @(negedge clk);
           command(1, 0, 1, "run during power-on");
+          command(0, 0, 1, "logic BIST session during power-on", 0, 1);
         end
       join
       p_ovf = 8;
@@ -1041,10 +1288,39 @@ module tb_cnm_sched;
       on_demand(20, 60, 16, ALG_MARCH_X, 1'b0, 13'h1, "run held by an online slice", 1'b0, 37);
       reload("reload held by an online slice", 12);
 
+      // Logic BIST sessions, alone and held by an online slice
+      lbist_session(25, 0, "logic BIST session");
+      lbist_session(3, 0, "shortest logic BIST session", 0);
+      lbist_session(60, 23, "logic BIST session held by an online slice");
+      lbist_session(18, 1, "logic BIST session held for one cycle");
+
+      // Refusals: settings, fuse programming, and a write that also starts a
+      // RUN or RELOAD, which goes ahead by its own rules
+      lbist_cfg_ok = 1'b0;
+      lbist_refused("session with settings that fail the checks");
+      lbist_cfg_ok = 1'b1;
+      fuse_busy = 1;
+      lbist_refused("session while fuse programming");
+      fuse_busy = 0;
+      range_first = 8'd20;
+      range_last = 8'd10;
+      command(1, 0, 1, "session with a refused run", 0, 1);
+      range_first = 8'd0;
+      range_last = 8'd175;
+      if (busy || !func_en) fail("session with a refused run: scheduler not idle");
+      on_demand(30, 45, 8, ALG_MARCH_X, 1'b0, 13'h1, "session with a run", 1'b0, 0, 1'b1);
+      reload("session with a reload", 0, 1'b1);
+      on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "session with a run and a reload", 1'b1, 0,
+                1'b1);
+      lbist_session($urandom_range(14, 300), 0, "random logic BIST session");
+      on_demand(0, 40, 16, ALG_MATS_PLUS, 1'b0, 13'h1, "run after a logic BIST session");
+      lbist_session($urandom_range(14, 100), $urandom_range(2, 30), "random held logic BIST session");
+
       // Chain check failure keeps the ports off until a good reload
       chain_fail = 1;
       on_demand(128, 140, 4, ALG_MARCH_X, 1'b0, 13'h1, "run with chain error");
       chain_fail = 0;
+      lbist_session(20, 0, "logic BIST session with the ports off after a chain error");
       reload("reload after chain error");
       chain_fail = 1;
       poweron(1'b0, 16, "power-on with chain error");
@@ -1057,6 +1333,45 @@ module tb_cnm_sched;
         repeat ($urandom_range(1, 3000)) @(negedge clk);
         poweron(1'($urandom()), budgets[i], $sformatf("power-on after mid-flow reset %0d", i));
       end
+      // Power-on logic BIST session before the initialization sweep and before
+      // March C-, with commands refused during it
+      lbist_len = 150;
+      poweron(1'b0, 16, "init power-on with a logic BIST session", 1'b1);
+      lbist_len = 1000;
+      poweron(1'b1, 16, "bist power-on with a logic BIST session", 1'b1);
+      lbist_len = 400;
+      fork
+        poweron(1'b1, 7, "power-on session with commands", 1'b1);
+        begin
+          do @(negedge clk); while (!lbist_running);
+          repeat (20) @(negedge clk);
+          command(0, 0, 1, "session during the power-on session", 0, 1);
+          command(1, 0, 1, "run during the power-on session");
+          command(0, 1, 1, "reload during the power-on session");
+        end
+      join
+      fuse_cycles = 5000;
+      lbist_len = 40;
+      poweron(1'b0, 16, "power-on session after a slow fuse load", 1'b1);
+      fuse_cycles = 0;
+      lbist_session(30, 0, "logic BIST session after a power-on session");
+
+      // Reset in a power-on session and in a command session: the session
+      // ends and the next power-on has none
+      lbist_len = 600;
+      do_reset(1'b1, 16, 1'b1);
+      do @(negedge clk); while (!lbist_running);
+      repeat ($urandom_range(1, 500)) @(negedge clk);
+      poweron(1'b0, 16, "power-on after a reset in a power-on session");
+      @(negedge clk);
+      cmd_lbist = 1'b1;
+      @(negedge clk);
+      cmd_lbist = 1'b0;
+      repeat ($urandom_range(1, 500)) @(negedge clk);
+      if (!lbist_quiet || !lbist_running) fail("command session not running before the reset");
+      poweron(1'b1, 16, "power-on after a reset in a command session");
+      lbist_len = 40;
+
       p_ovf = 20;
       on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
       range_first = 8'd0;

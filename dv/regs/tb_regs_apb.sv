@@ -20,6 +20,9 @@ module tb_regs_apb;
   localparam int unsigned EVT_ONL_ERROR = 17;
   localparam int unsigned EVT_REC_TRIGGER = 18;
   localparam int unsigned EVT_REC_FROZEN = 19;
+  localparam int unsigned EVT_LBIST_DONE = 20;
+  localparam logic [31:0] UNIT_EVENTS = 32'h001F_0000;
+  localparam logic [31:0] IRQ_ALL = (32'd1 << NUM_IRQ) - 1;
 
   localparam logic [31:0] STICKY_BITS = 32'h0000_1F78;
 
@@ -38,6 +41,8 @@ module tb_regs_apb;
   logic [4:0] num_elems;
   logic cmd_run;
   logic cmd_reload;
+  logic cmd_fuse_prog;
+  logic cmd_lbist;
 
   logic src_busy = 1'b0;
   logic src_poweron_done = 1'b0;
@@ -49,6 +54,8 @@ module tb_regs_apb;
   img_req_t img_req;
   img_rsp_t img_rsp;
 
+  reg_req_t lbist_req;
+  reg_rsp_t lbist_rsp;
   reg_req_t onl_req;
   reg_rsp_t onl_rsp;
   reg_req_t rec_req;
@@ -77,6 +84,8 @@ module tb_regs_apb;
     .num_elems        (num_elems),
     .cmd_run          (cmd_run),
     .cmd_reload       (cmd_reload),
+    .cmd_fuse_prog    (cmd_fuse_prog),
+    .cmd_lbist        (cmd_lbist),
     .src_busy         (src_busy),
     .src_poweron_done (src_poweron_done),
     .src_event        (src_event),
@@ -85,6 +94,8 @@ module tb_regs_apb;
     .res_rvalid       (res_rvalid),
     .img_req          (img_req),
     .img_rsp          (img_rsp),
+    .lbist_req        (lbist_req),
+    .lbist_rsp        (lbist_rsp),
     .onl_req          (onl_req),
     .onl_rsp          (onl_rsp),
     .rec_req          (rec_req),
@@ -167,13 +178,45 @@ module tb_regs_apb;
   // Unit register blocks: 32 words each, offsets from 24 up answer err
   logic [31:0] onl_mem[UNIT_WORDS];
   logic [31:0] rec_mem[UNIT_WORDS];
+  logic [31:0] lbist_mem[UNIT_WORDS];
   int unsigned onl_wait = 0;
   int unsigned rec_wait = 0;
+  int unsigned lbist_wait = 0;
   int unsigned unit_bad_addr = 0;
 
   initial begin
     foreach (onl_mem[i]) onl_mem[i] = 32'h0A00_0000 | i;
     foreach (rec_mem[i]) rec_mem[i] = 32'h0B00_0000 | i;
+    foreach (lbist_mem[i]) lbist_mem[i] = 32'h0C00_0000 | i;
+  end
+
+  always @(posedge clk) begin
+    lbist_rsp <= '0;
+    if (!rst_n || !lbist_req.valid || lbist_rsp.ack) begin
+      lbist_wait <= $urandom_range(4, 0);
+    end else if (lbist_wait == 0) begin
+      if (lbist_req.addr >= REG_ADDR_W'(UNIT_WORDS)) unit_bad_addr++;
+      lbist_rsp.ack <= 1'b1;
+      lbist_rsp.err <= lbist_req.addr >= REG_ADDR_W'(UNIT_ERR_FROM);
+      lbist_rsp.rdata <= lbist_mem[lbist_req.addr[UNIT_REG_W-1:0]];
+      if (lbist_req.write && lbist_req.addr < REG_ADDR_W'(UNIT_ERR_FROM)) begin
+        lbist_mem[lbist_req.addr[UNIT_REG_W-1:0]] <= lbist_req.wdata;
+      end
+    end else begin
+      lbist_wait <= lbist_wait - 1;
+    end
+  end
+
+  // Command pulses
+  int unsigned run_pulses = 0;
+  int unsigned reload_pulses = 0;
+  int unsigned fuse_prog_pulses = 0;
+  int unsigned lbist_pulses = 0;
+  always @(posedge clk) begin
+    if (rst_n && cmd_run) run_pulses++;
+    if (rst_n && cmd_reload) reload_pulses++;
+    if (rst_n && cmd_fuse_prog) fuse_prog_pulses++;
+    if (rst_n && cmd_lbist) lbist_pulses++;
   end
 
   always @(posedge clk) begin
@@ -226,6 +269,7 @@ module tb_regs_apb;
   logic [NUM_IRQ-1:0] m_irq_enable;
   logic [31:0] m_onl[UNIT_WORDS];
   logic [31:0] m_rec[UNIT_WORDS];
+  logic [31:0] m_lbist[UNIT_WORDS];
 
   function automatic void model_reset();
     m_budget     = 6'd16;
@@ -245,11 +289,11 @@ module tb_regs_apb;
 
   function automatic bit model_known(input logic [REG_ADDR_W-1:0] addr);
     return (addr <= 12'h00C) || (addr >= 12'h010 && addr <= 12'h021) ||
-           (addr >= 12'h040 && addr <= 12'h07F);
+           (addr >= 12'h040 && addr <= 12'h09F);
   endfunction
 
   function automatic bit unit_err(input logic [REG_ADDR_W-1:0] addr);
-    return (addr >= 12'h040 && addr <= 12'h07F) && (addr[4:0] >= UNIT_ERR_FROM);
+    return (addr >= 12'h040 && addr <= 12'h09F) && (addr[4:0] >= UNIT_ERR_FROM);
   endfunction
 
   // Outcome of one access as the specification gives it: err, and the
@@ -282,6 +326,7 @@ module tb_regs_apb;
           if (addr >= 12'h010 && addr <= 12'h01F) m_elem[addr-12'h010] = data;
           if (addr >= 12'h040 && addr <= 12'h05F) m_onl[addr[4:0]] = data;
           if (addr >= 12'h060 && addr <= 12'h07F) m_rec[addr[4:0]] = data;
+          if (addr >= 12'h080 && addr <= 12'h09F) m_lbist[addr[4:0]] = data;
         end
       endcase
     end else begin
@@ -302,6 +347,7 @@ module tb_regs_apb;
           if (addr >= 12'h010 && addr <= 12'h01F) rdata = m_elem[addr-12'h010];
           if (addr >= 12'h040 && addr <= 12'h05F) rdata = m_onl[addr[4:0]];
           if (addr >= 12'h060 && addr <= 12'h07F) rdata = m_rec[addr[4:0]];
+          if (addr >= 12'h080 && addr <= 12'h09F) rdata = m_lbist[addr[4:0]];
         end
       endcase
     end
@@ -384,7 +430,7 @@ module tb_regs_apb;
   endtask
 
   task automatic read_all(input string where);
-    for (int a = 0; a < 12'h080; a++) begin
+    for (int a = 0; a < 12'h0A0; a++) begin
       if (model_known(12'(a)) && !unit_err(12'(a))) read_check(12'(a), where);
     end
     check(budget == m_budget, $sformatf("%s: o_budget %0d, model %0d", where, budget, m_budget));
@@ -450,6 +496,7 @@ module tb_regs_apb;
     bits[IRQ_ONL_ERROR]    = mask[EVT_ONL_ERROR];
     bits[IRQ_REC_TRIGGER]  = mask[EVT_REC_TRIGGER];
     bits[IRQ_REC_FROZEN]   = mask[EVT_REC_FROZEN];
+    bits[IRQ_LBIST_DONE]   = mask[EVT_LBIST_DONE];
     return bits;
   endfunction
 
@@ -484,6 +531,7 @@ module tb_regs_apb;
     write_check(REG_IRQ_ENABLE, 32'hFFFF_FFFF, "irq enable");
     for (int i = 0; i < 24; i++) write_check(REG_ONL_BASE + 12'(i), $urandom, "online block");
     for (int i = 0; i < 24; i++) write_check(REG_REC_BASE + 12'(i), $urandom, "recorder block");
+    for (int i = 0; i < 24; i++) write_check(REG_LBIST_BASE + 12'(i), $urandom, "logic BIST block");
     read_all("after writes");
     write_check(REG_IRQ_ENABLE, 32'h0, "irq enable off");
   endtask
@@ -492,7 +540,7 @@ module tb_regs_apb;
     logic [31:0] data;
     bit slverr;
     int unsigned waits;
-    logic [REG_ADDR_W-1:0] unknown[] = '{12'h00D, 12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h080,
+    logic [REG_ADDR_W-1:0] unknown[] = '{12'h00D, 12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0,
                                          12'h7FF, 12'hFFF};
     int unsigned takes;
 
@@ -502,6 +550,7 @@ module tb_regs_apb;
     end
     write_check(REG_ONL_BASE + 12'd30, 32'h1, "online block error");
     read_check(REG_REC_BASE + 12'd25, "recorder block error");
+    write_check(REG_LBIST_BASE + 12'd31, 32'h1, "logic BIST block error");
 
     // Refused in the slave: nothing reaches the register bus
     takes = bus_takes;
@@ -564,10 +613,53 @@ module tb_regs_apb;
     read_all("after busy");
   endtask
 
+  // Every combination of the four CTRL commands, idle and busy. FUSE_PROG
+  // is refused with CMD_ERR while busy and when the write also starts a RUN,
+  // RELOAD or logic BIST session. The other pulses are judged by the
+  // scheduler.
+  task automatic test_commands();
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int bits = 0; bits < 16; bits++) begin
+        int unsigned runs;
+        int unsigned reloads;
+        int unsigned fuse_progs;
+        int unsigned lbists;
+        bit fuse_ok;
+        runs = run_pulses;
+        reloads = reload_pulses;
+        fuse_progs = fuse_prog_pulses;
+        lbists = lbist_pulses;
+        @(negedge clk);
+        src_busy = 1'(busy);
+        write_check(REG_CTRL, 32'(bits) | ($urandom & 32'hFFFF_FFF0), "command write");
+        repeat (2) @(negedge clk);
+        fuse_ok = bits[CTRL_FUSE_PROG] && !busy && bits[3:0] == (4'd1 << CTRL_FUSE_PROG);
+        check(run_pulses - runs == 32'(bits[CTRL_RUN]) &&
+              reload_pulses - reloads == 32'(bits[CTRL_RELOAD]) &&
+              lbist_pulses - lbists == 32'(bits[CTRL_LBIST]) &&
+              fuse_prog_pulses - fuse_progs == 32'(fuse_ok),
+              $sformatf("CTRL %b busy %0d: pulses run %0d reload %0d fuse %0d lbist %0d", 4'(bits),
+                        busy, run_pulses - runs, reload_pulses - reloads,
+                        fuse_prog_pulses - fuse_progs, lbist_pulses - lbists));
+        if (bits[CTRL_FUSE_PROG] && !fuse_ok) begin
+          m_sticky[ST_CMD_ERR] = 1'b1;
+          m_irq_status[IRQ_CMD_ERR] = 1'b1;
+        end
+        read_check(REG_STATUS, $sformatf("status after CTRL %b busy %0d", 4'(bits), busy));
+        read_check(REG_IRQ_STATUS, $sformatf("irq status after CTRL %b busy %0d", 4'(bits), busy));
+        write_check(REG_STATUS, 32'd1 << ST_CMD_ERR, "clear CMD_ERR");
+        write_check(REG_IRQ_STATUS, IRQ_ALL, "clear interrupts");
+      end
+    end
+    @(negedge clk);
+    src_busy = 1'b0;
+    read_all("after commands");
+  endtask
+
   task automatic test_irq();
     bit slverr;
     logic [31:0] every;
-    every = STICKY_BITS | (32'hF << EVT_ONL_REPAIR);
+    every = STICKY_BITS | UNIT_EVENTS;
 
     // Status bits set with the line disabled
     pulse_events(every);
@@ -586,7 +678,7 @@ module tb_regs_apb;
 
     // Clear all, then the line stays low
     write_check(REG_IRQ_STATUS, 32'hFFFF_FFFF, "irq clear");
-    write_check(REG_IRQ_ENABLE, 32'hFFF, "irq enable all");
+    write_check(REG_IRQ_ENABLE, IRQ_ALL, "irq enable all");
     @(negedge clk);
     check(!irq, "interrupt high after clearing every status bit");
     read_check(REG_IRQ_STATUS, "irq status after clear");
@@ -640,7 +732,7 @@ module tb_regs_apb;
       check(irq && u_dut.u_regs.irq_status_r[IRQ_ONL_REPAIR],
             $sformatf("event %0d cycles into a clearing write was lost", lag));
       m_irq_status[IRQ_ONL_REPAIR] = 1'b1;
-      write_check(REG_IRQ_STATUS, 32'hFFF, "irq clear all");
+      write_check(REG_IRQ_STATUS, IRQ_ALL, "irq clear all");
       m_sticky = '0;
       write_check(REG_STATUS, 32'hFFFF_FFFF, "status clear all");
     end
@@ -713,11 +805,11 @@ module tb_regs_apb;
       logic [REG_ADDR_W-1:0] addr;
       int unsigned pick = $urandom_range(99, 0);
       if (pick < 40) addr = 12'($urandom_range(12'h021, 0));
-      else if (pick < 70) addr = 12'($urandom_range(12'h07F, 12'h040));
+      else if (pick < 70) addr = 12'($urandom_range(12'h09F, 12'h040));
       else if (pick < 75) addr = 12'($urandom);
       else addr = 12'($urandom_range(12'h01F, 12'h010));
       if (addr == REG_CTRL) addr = REG_SEL;
-      if ($urandom_range(9, 0) == 0) pulse_events($urandom & (STICKY_BITS | 32'h000F_0000));
+      if ($urandom_range(9, 0) == 0) pulse_events($urandom & (STICKY_BITS | UNIT_EVENTS));
       if ($urandom_range(19, 0) == 0) begin
         @(negedge clk);
         src_busy = ~src_busy;
@@ -805,6 +897,7 @@ module tb_regs_apb;
     automatic string name = "regs_apb";
     foreach (m_onl[i]) m_onl[i] = 32'h0A00_0000 | i;
     foreach (m_rec[i]) m_rec[i] = 32'h0B00_0000 | i;
+    foreach (m_lbist[i]) m_lbist[i] = 32'h0C00_0000 | i;
     model_reset();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -812,6 +905,7 @@ module tb_regs_apb;
     test_basic();
     test_errors();
     test_table_lock();
+    test_commands();
     test_irq();
     test_collisions();
     test_random();

@@ -18,6 +18,8 @@ module tb_regs_dut
   output logic [           4:0] num_elems,
   output logic                  cmd_run,
   output logic                  cmd_reload,
+  output logic                  cmd_fuse_prog,
+  output logic                  cmd_lbist,
 
   input logic        src_busy,
   input logic        src_poweron_done,
@@ -29,6 +31,8 @@ module tb_regs_dut
   output img_req_t            img_req,
   input  img_rsp_t            img_rsp,
 
+  output reg_req_t lbist_req,
+  input  reg_rsp_t lbist_rsp,
   output reg_req_t onl_req,
   input  reg_rsp_t onl_rsp,
   output reg_req_t rec_req,
@@ -44,7 +48,6 @@ module tb_regs_dut
   logic [NUM_BG-1:0] bg_mask;
   logic [ARRAY_ID_W-1:0] range_first;
   logic [ARRAY_ID_W-1:0] range_last;
-  logic cmd_fuse_prog;
 
   cnm_apb u_apb (
     .i_clk     (clk),
@@ -84,6 +87,7 @@ module tb_regs_dut
     .o_cmd_run         (cmd_run),
     .o_cmd_fuse_prog   (cmd_fuse_prog),
     .o_cmd_reload      (cmd_reload),
+    .o_cmd_lbist       (cmd_lbist),
     .i_busy            (src_busy),
     .i_func_ready      (1'b1),
     .i_poweron_done    (src_poweron_done),
@@ -105,6 +109,9 @@ module tb_regs_dut
     .i_res_rvalid      (res_rvalid),
     .o_img_req         (img_req),
     .i_img_rsp         (img_rsp),
+    .o_lbist_req       (lbist_req),
+    .i_lbist_rsp       (lbist_rsp),
+    .i_lbist_done      (src_event[20]),
     .o_onl_req         (onl_req),
     .i_onl_rsp         (onl_rsp),
     .o_rec_req         (rec_req),

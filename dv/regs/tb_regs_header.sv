@@ -112,6 +112,25 @@ module tb_regs_header;
     return 4 * (REG_REC_BASE + offset);
   endfunction
 
+  function automatic int unsigned lbist_reg(input logic [UNIT_REG_W-1:0] offset);
+    return 4 * (REG_LBIST_BASE + offset);
+  endfunction
+
+  function automatic logic [31:0] lbist_ctrl_mask(input string field);
+    lbist_ctrl_t ctrl;
+    ctrl = '0;
+    case (field)
+      "captures": ctrl.captures = '1;
+      "tp_en":    ctrl.tp_en = 1'b1;
+      "repeat":   ctrl.repeat_run = 1'b1;
+      "div":      ctrl.div = '1;
+      "dead":     ctrl.dead = '1;
+      "rst_len":  ctrl.rst_len = '1;
+      default:    ;
+    endcase
+    return 32'(ctrl);
+  endfunction
+
   function automatic logic [63:0] image_mask(input string field, input int spare);
     img_entry_t entry;
     entry = '0;
@@ -156,12 +175,14 @@ module tb_regs_header;
       "CNM_REG_IRQ_ENABLE":                return 4 * REG_IRQ_ENABLE;
       "CNM_REG_ONL_BASE":                  return 4 * REG_ONL_BASE;
       "CNM_REG_REC_BASE":                  return 4 * REG_REC_BASE;
+      "CNM_REG_LBIST_BASE":                return 4 * REG_LBIST_BASE;
       "CNM_UNIT_BLOCK_SIZE":               return 4 * (1 << UNIT_REG_W);
       "CNM_REG_WORD(CNM_REG_IRQ_ENABLE)":  return REG_IRQ_ENABLE;
       "CNM_ID_VALUE":                      return REG_ID_VALUE;
       "CNM_CTRL_RUN":                      return bit_of(CTRL_RUN);
       "CNM_CTRL_FUSE_PROG":                return bit_of(CTRL_FUSE_PROG);
       "CNM_CTRL_RELOAD":                   return bit_of(CTRL_RELOAD);
+      "CNM_CTRL_LBIST":                    return bit_of(CTRL_LBIST);
       "CNM_ST_BUSY":                       return bit_of(ST_BUSY);
       "CNM_ST_FUNC_READY":                 return bit_of(ST_FUNC_READY);
       "CNM_ST_POWERON_DONE":               return bit_of(ST_POWERON_DONE);
@@ -187,6 +208,7 @@ module tb_regs_header;
       "CNM_IRQ_ONL_ERROR":                 return bit_of(IRQ_ONL_ERROR);
       "CNM_IRQ_REC_TRIGGER":               return bit_of(IRQ_REC_TRIGGER);
       "CNM_IRQ_REC_FROZEN":                return bit_of(IRQ_REC_FROZEN);
+      "CNM_IRQ_LBIST_DONE":                return bit_of(IRQ_LBIST_DONE);
       "CNM_NUM_IRQ":                       return NUM_IRQ;
       "CNM_BUDGET_MASK":                   return (1 << BUDGET_FIELD_W) - 1;
       "CNM_BUDGET_MAX":                    return BUDGET_LIMIT;
@@ -300,6 +322,35 @@ module tb_regs_header;
       "CNM_EVT_SET_LSB":                   return lsb_of(64'(event_mask("set")));
       "CNM_EVT_KIND_LSB":                  return lsb_of(64'(event_mask("kind")));
       "CNM_EVT_BANK_LSB":                  return lsb_of(64'(event_mask("bank")));
+      "CNM_LBIST_CTRL":                    return lbist_reg(LBIST_CTRL);
+      "CNM_LBIST_SHIFT":                   return lbist_reg(LBIST_SHIFT);
+      "CNM_LBIST_PATTERNS":                return lbist_reg(LBIST_PATTERNS);
+      "CNM_LBIST_SEED":                    return lbist_reg(LBIST_SEED);
+      "CNM_LBIST_MASK":                    return lbist_reg(LBIST_MASK);
+      "CNM_LBIST_EXPECT":                  return lbist_reg(LBIST_EXPECT);
+      "CNM_LBIST_SIG1":                    return lbist_reg(LBIST_SIG1);
+      "CNM_LBIST_SIG2":                    return lbist_reg(LBIST_SIG2);
+      "CNM_LBIST_STATUS":                  return lbist_reg(LBIST_STATUS);
+      "CNM_LBIST_CTRL_CAPTURES_MASK":      return lbist_ctrl_mask("captures");
+      "CNM_LBIST_CTRL_TP_EN":              return lbist_ctrl_mask("tp_en");
+      "CNM_LBIST_CTRL_REPEAT":             return lbist_ctrl_mask("repeat");
+      "CNM_LBIST_CTRL_DIV_LSB":            return lsb_of(64'(lbist_ctrl_mask("div")));
+      "CNM_LBIST_CTRL_DIV_MASK":           return lbist_ctrl_mask("div");
+      "CNM_LBIST_CTRL_DEAD_LSB":           return lsb_of(64'(lbist_ctrl_mask("dead")));
+      "CNM_LBIST_CTRL_DEAD_MASK":          return lbist_ctrl_mask("dead");
+      "CNM_LBIST_CTRL_RST_LEN_LSB":        return lsb_of(64'(lbist_ctrl_mask("rst_len")));
+      "CNM_LBIST_CTRL_RST_LEN_MASK":       return lbist_ctrl_mask("rst_len");
+      "CNM_LBIST_SHIFT_MASK":              return (1 << LBIST_SHIFT_W) - 1;
+      "CNM_LBIST_SHIFT_MAX":               return LBIST_SHIFT_MAX;
+      "CNM_LBIST_PATTERNS_MASK":           return (1 << LBIST_PATTERNS_W) - 1;
+      "CNM_LBIST_ST_BUSY":                 return bit_of(LBIST_ST_BUSY);
+      "CNM_LBIST_ST_DONE":                 return bit_of(LBIST_ST_DONE);
+      "CNM_LBIST_ST_PASS":                 return bit_of(LBIST_ST_PASS);
+      "CNM_LBIST_ST_FAIL":                 return bit_of(LBIST_ST_FAIL);
+      "CNM_LBIST_ST_HARD":                 return bit_of(LBIST_ST_HARD);
+      "CNM_LBIST_ST_UNSTABLE":             return bit_of(LBIST_ST_UNSTABLE);
+      "CNM_LBIST_ST_REPEATED":             return bit_of(LBIST_ST_REPEATED);
+      "CNM_LBIST_ST_POWERON":              return bit_of(LBIST_ST_POWERON);
       default: begin
         found = 1'b0;
         return 0;
@@ -315,7 +366,9 @@ module tb_regs_header;
     "CNM_REG_IRQ_STATUS", "CNM_REG_IRQ_ENABLE", "CNM_REG_ONL_BASE", "CNM_REG_REC_BASE",
     "CNM_ST_CMD_ERR", "CNM_IRQ_REC_FROZEN", "CNM_NUM_IRQ", "CNM_ELEM_PAUSE_LEN_LSB",
     "CNM_RES_FAIL_COUNT_LSB", "CNM_IMG_SPIO_RETIRED", "CNM_ONL_CTRL", "CNM_ONL_LOG",
-    "CNM_REC_CTRL", "CNM_REC_RD_HI", "CNM_RECORD_LOSS", "CNM_EVT_BANK_LSB"
+    "CNM_REC_CTRL", "CNM_REC_RD_HI", "CNM_RECORD_LOSS", "CNM_EVT_BANK_LSB", "CNM_REG_LBIST_BASE",
+    "CNM_CTRL_LBIST", "CNM_IRQ_LBIST_DONE", "CNM_LBIST_CTRL", "CNM_LBIST_STATUS",
+    "CNM_LBIST_CTRL_RST_LEN_MASK", "CNM_LBIST_ST_POWERON"
   };
 
   initial begin
