@@ -1164,8 +1164,9 @@ Address Name             Reset        Fields
                                       15. [23:16] RST_LEN, controller reset cycles,
                                       2 to 255. Other bits read 0.
 0x081   LBIST_SHIFT      parameter    [10:0] SHIFT, 1 to 1,024, at least the longest
-                                      scan path
-0x082   LBIST_PATTERNS   parameter    [15:0] PATTERNS, 1 to 65,535
+                                      scan path. Other bits read 0.
+0x082   LBIST_PATTERNS   parameter    [15:0] PATTERNS, 1 to 65,535. Other bits
+                                      read 0.
 0x083   LBIST_SEED       parameter    PRPG seed, nonzero
 0x084   LBIST_MASK       parameter    bit *c* masks path *c* out of the signature
 0x085   LBIST_EXPECT     parameter    expected signature
@@ -1178,8 +1179,9 @@ Address Name             Reset        Fields
 ======= ================ ============ ===============================================
 
 The settings registers store what is written, so a refused value reads back
-as written. A session copies LBIST_CTRL to LBIST_EXPECT in the cycle in which
-it is accepted and uses the copy to its end, its second run included. A write
+as written. A session copies the six settings registers (LBIST_CTRL up to
+and including LBIST_EXPECT) in the cycle in which it is accepted and uses the
+copy to its end, its second run included. A write
 during a session is stored and used from the next session, so it changes
 neither the signature nor the length of the running one.
 
