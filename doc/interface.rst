@@ -1499,8 +1499,8 @@ the flow writes every word. A later CTRL.RUN overwrites every word, so it
 clears every bit, in the cycle after FUNC_READY falls. Software sets bits
 again through ``ONL_INIT`` once it has rewritten a way. Writing ``ONL_INIT``
 in that cycle is not useful, since the RUN wins. A CTRL.RELOAD keeps the
-contents (see `Offline commands during a slice`_), so it leaves every bit as
-it is.
+contents (see `Offline commands during a slice`_), and so does a logic BIST
+session, which writes no word, so both leave every bit as it is.
 
 Transparent algorithms
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -806,7 +806,10 @@ module cnm_sched
   // The engine must not take an array in the cycle a command is accepted,
   // because the command has already seen it idle
   assign o_onl_hold = run_ok || reload_ok || lbist_ok;
-  assign o_reload = (flow_q == FLOW_RELOAD);
+
+  // A reload and a logic BIST session leave every array word as it was, so
+  // the online engine keeps its initialized vector through them
+  assign o_reload = (flow_q == FLOW_RELOAD) || (flow_q == FLOW_LBIST);
   assign o_act = act_q;
   assign o_type = type_q;
   assign o_march_start = march_start_q;
