@@ -1,4 +1,6 @@
 // Simulation model of the fakeregfile_32x46 macro: one read and one write port
+// Follows the platform's model: read data unknown after a cycle with ren_in low, and every word
+// spoiled by an unknown write enable or address. A read of the word being written is unknown too.
 module fakeregfile_32x46 (
   input  logic        rclk,
   input  logic        wclk,
@@ -11,17 +13,53 @@ module fakeregfile_32x46 (
   input  logic [45:0] wmask_in
 );
 
-  logic [45:0] mem [32];
+  localparam int unsigned DEPTH = 32;
+  localparam int unsigned WIDTH = 46;
 
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
+  logic [WIDTH-1:0] mem [DEPTH];
+
+  // Unknown read data. A two-state simulator gets a new pseudo-random word
+  // each time instead, from a generator of the model's own: in Verilator the
+  // testbench draws from the same $urandom, and calls here would shift its
+  // stimulus.
+  bit [63:0] noise;
+
+  function automatic bit [63:0] seed_of(input string path);
+    bit [63:0] seed = 64'h9e37_79b9_7f4a_7c15;
+    foreach (path[i]) seed = seed * 64'd31 + 64'(path[i]);
+    return seed;
+  endfunction
+
+  function automatic logic [WIDTH-1:0] unknown_word();
+    logic [WIDTH-1:0] word = 'x;
+    if ($isunknown(word)) return word;
+    noise ^= noise << 13;
+    noise ^= noise >> 7;
+    noise ^= noise << 17;
+    return WIDTH'(noise);
+  endfunction
+
+  initial begin
+    noise = seed_of($sformatf("%m"));
+  end
+
+  // Write port
+  always @(posedge wclk) begin
+    if ($isunknown({wen_in, waddr_in})) begin
+      for (int a = 0; a < DEPTH; a++) mem[a] <= 'x;
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= (wen_in && waddr_in == raddr_in) ? 'x : mem[raddr_in];
+  // Read port
+  always @(posedge rclk) begin
+    if (ren_in !== 1'b1) begin
+      rdata_out <= unknown_word();
+    end else if (wen_in !== 1'b0 && waddr_in == raddr_in) begin
+      rdata_out <= unknown_word();
+    end else begin
+      rdata_out <= mem[raddr_in];
     end
   end
 
