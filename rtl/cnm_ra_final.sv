@@ -75,9 +75,9 @@ module cnm_ra_final
   logic ws_unrep;
 
   // The lane's state and its first-run copy are used straight from the
-  // register files' read ports, which hold their word until the next read.
-  // Nothing else reads either file during the final allocation, and the
-  // first-run write at its end leaves the read port alone.
+  // register files' read ports. A macro's read data is good only in the
+  // cycle after a read, so both files read the lane again every cycle until
+  // F_WRITE has used it. Nothing else reads or writes either file meanwhile.
   assign ws = i_state;
   assign first_run = i_first;
 
@@ -590,8 +590,13 @@ module cnm_ra_final
     end
   end
 
-  assign o_rd_en = (fstate_r == F_READ) & ~img_pending_r & (remaining_r != '0);
-  assign o_rd_lane = next_lane;
+  // Read port, held on the lane while its word is in use
+  logic lane_held;
+
+  assign lane_held = (fstate_r == F_LATCH) | (fstate_r == F_CAND) | (fstate_r == F_MAP) |
+                     (fstate_r == F_CLASS);
+  assign o_rd_en = ((fstate_r == F_READ) & ~img_pending_r & (remaining_r != '0)) | lane_held;
+  assign o_rd_lane = lane_held ? lane_r : next_lane;
   assign o_first_wr_en = first_wr_en_r;
   assign o_first_wr_lane = lane_r;
   assign o_first_wr_state = first_wr_state_r;
@@ -620,6 +625,13 @@ module cnm_ra_final
     fstate_r == F_WRITE && !overflow && first_lost_r |-> i_second && !unrep);
   a_done_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !img_pending_r);
+  a_lane_read_before_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fstate_r inside {F_CAND, F_MAP, F_CLASS, F_WRITE} |-> $past(
+      o_rd_en
+  ) && $past(
+      o_rd_lane
+  ) == lane_r);
 
   // Reads only the spare entries
   /* verilator lint_off UNUSEDSIGNAL */
