@@ -132,6 +132,14 @@ simulator as well where that adds a check: the unit tests, and a few
 top-level tests that reach every unit in a four-state run, as the comments
 in the test lists say.
 
+The SRAM models in `dv/models/` are no looser than the platform's own
+models. Read data is unknown after a cycle in which the macro was not read
+(chip or read enable low), and after a write or a read of the word being
+written. In Verilator it is a new pseudo-random word each time, so a unit
+that uses a macro's read data later than the cycle after the read fails in
+both simulators. The analysis keeps the register-file read enabled on the
+lane while its final allocation uses the word.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -147,7 +155,7 @@ in the test lists say.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | 99.3% (3,605 of 3,632), every module at least 96% | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,505 of 1,539), every module at least 93% | `make coverage` |
-| Planted bugs (40 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 33 killed, 4 proved equivalent (m22, m25, m30, m45), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
+| Planted bugs (41 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 34 killed (m47 run on its own), 4 proved equivalent (m22, m25, m30, m45), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
 | CI time on 2 cores | at most 60 minutes | 67 minutes, 260 passed, 0 failed (missed, see Known issues) | `.ci/run` with NPROC=2 |
 
 The power-on, snoop, aliasing and coverage figures come from the tests of
@@ -155,7 +163,24 @@ the 2-core `.ci/run` of this version (the aliasing figures from the
 simulator's run; Verilator's gave 6.17% and 0.374%). The coverage figures
 merge every Verilator run, and every cover point of the test plan is hit.
 The repair-map figure was measured again after this version's last change
-to the analysis.
+to the analysis, on the stricter SRAM models.
+
+Once the SRAM models returned unknown data after a cycle without a read,
+these were run again and pass: every test of `dv/ra`, `dv/repair`,
+`dv/recorder`, `dv/online`, `dv/array`, `dv/chain` and `dv/vinfra` in each
+simulator its line names, `make repair-maps`, and the top-level tests
+`top_main_short`, `top_poweron_cycles` (94,822 cycles, as before),
+`top_poweron_cycles_column`, `vinfra_faults`, `field_offline`,
+`field_rec_basic`, `online_clean` and `online_respare`. The other
+top-level tests, coverage, the proofs and the full CI run were not
+repeated. Planted bug m47 was added then and run on its own
+(`make mutants MUTANT_ARGS="--only m47"`). It leaves one cycle out of the
+analysis's held read, so the final allocation uses a register-file word one
+cycle after its read, and `ra_directed` kills it. The first check to fail is
+the new assertion `a_lane_read_before_use`, but with that assertion taken out
+the testbench's own checks still catch the bug in both simulators. On the old
+register-file model, which held its read data, that version passes
+`ra_directed` and `ra_random`.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2:
@@ -170,6 +195,15 @@ against the plan's budget for the field build, in um2:
 | Online engine | 1,700 | | 1,510 |
 | Recorder | 1,300 | | 894 |
 | APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
+
+`make synth` was run again for the factory build after the analysis began
+to hold its register-file read, with three synthesis threads. The analysis
+measured 897 um2 again (896.7), its latest path keeps +223 ps, and its
+register-file read address is not among the 40 latest paths of `clk`. That
+run gave 17,786 um2 (3.83%) for the whole build and +83 ps on `clk`, on a
+path inside the fail lanes (`col_pend_r` to `rr_mask_r`), which did not
+change. The table above and the figures of the results table come from the
+earlier runs. The field build was not synthesized again.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -298,9 +332,6 @@ it has ended. Writes, grants, time-outs and compare results are free.
   runs does). A row that fails in the excluded column and exactly one other
   column is judged by row or by cell depending on the order of its fails,
   and the specification allows either.
-- The analysis reads lane state straight from its register file's read
-  ports and relies on the register file holding its read data while it is
-  not read, as the simulation model does.
 - `online_clean_all` (a slice on every data array) is left out of CI and
   run by `make online-all`, in the simulator only. CI runs
   `online_clean_banks`, one array per bank covering every value of way
