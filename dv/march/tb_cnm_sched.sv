@@ -1012,7 +1012,8 @@ module tb_cnm_sched;
       if (!busy) fail({ctx, ": BUSY low in the cycle after acceptance"});
       if (hold > 0) begin
         if (lbist_start || lbist_quiet || func_en != func_before) fail({ctx, ": session started under a slice"});
-        hold_online(hold, 1'b0, ctx);
+        // A session keeps the array contents, as a reload does
+        hold_online(hold, 1'b1, ctx);
       end
 
       // Cycle 0
