@@ -719,6 +719,12 @@ module cnm_mbist_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lbist_quiet |-> !test_op.valid && !chain_shift && !fuse_prog_busy)
   else $error("March, chain or fuse work during a logic BIST session");
+
+  a_lbist_test_mode_ports_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cc_test_mode |-> !func_en && bp_dat_ready == '0 && o_dat_ready == '0 &&
+                       o_tag_ready == '0 && o_sf_ready == '0)
+  else $error("a bank port is ready while the cache controller is in test mode");
 `endif
 
 endmodule
