@@ -1,4 +1,7 @@
 `timescale 1ns / 1ps
+`ifndef CNM_NETLIST
+`include "cc_poweron.svh"
+`endif
 // Factory build with its models, clocks, watchdog and TAP server, for tb_factory
 module cnm_factory_harness
   import cnm_pkg::*;
@@ -21,6 +24,7 @@ module cnm_factory_harness
   logic                                     tdo;
   logic                                     tdo_oe;
   logic                                     bist_on_reset;
+  logic                                     lbist_on_reset;
   logic                                     func_ready;
 
   // Bank ports
@@ -41,33 +45,73 @@ module cnm_factory_harness
   initial begin
     rst_n = 1'b0;
     bist_on_reset = 1'b1;
+    lbist_on_reset = 1'b0;
   end
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
 
-  cnm_mbist_factory u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_tck          (tck),
-      .i_trst_n       (trst_n),
-      .i_tms          (tms),
-      .i_tdi          (tdi),
-      .o_tdo          (tdo),
-      .o_tdo_oe       (tdo_oe),
-      .i_bist_on_reset(bist_on_reset),
-      .o_func_ready   (func_ready),
-      .i_dat_req      (dat_req),
-      .o_dat_ready    (dat_ready),
-      .o_dat_rdata    (dat_rdata),
-      .i_tag_req      (tag_req),
-      .o_tag_ready    (tag_ready),
-      .o_tag_rdata    (tag_rdata),
-      .i_sf_req       (sf_req),
-      .o_sf_ready     (sf_ready),
-      .o_sf_rdata     (sf_rdata),
-      .o_efuse        (efuse_req),
-      .i_efuse        (efuse_rsp)
+  // Logic BIST of the cache controller model
+  logic cc_test_mode;
+  logic cc_clk_en;
+  logic cc_scan_en;
+  logic cc_tp_en;
+  logic [NUM_SCAN_PATHS-1:0] cc_scan_in;
+  logic [NUM_SCAN_PATHS-1:0] cc_scan_out;
+  logic cc_rst;
+
+  // Requests of the cache BFM before the model takes its share of bank 0
+  dat_req_t [NUM_BANKS-1:0] bfm_dat_req;
+  logic [NUM_BANKS-1:0] bfm_dat_ready;
+  tag_req_t [NUM_BANKS-1:0] bfm_tag_req;
+  logic [NUM_BANKS-1:0] bfm_tag_ready;
+
+  // The power-on session of the testbench is short, so the settings come from
+  // the model's own file. A netlist keeps the settings it was built with.
+  cnm_mbist_factory #(
+`ifndef CNM_NETLIST
+      .LBIST_SEED    (`CNM_CC_LBIST_SEED),
+      .LBIST_PATTERNS(`CNM_CC_LBIST_PATTERNS),
+      .LBIST_SHIFT   (`CNM_CC_LBIST_SHIFT),
+      .LBIST_DIV     (`CNM_CC_LBIST_DIV),
+      .LBIST_DEAD    (`CNM_CC_LBIST_DEAD),
+      .LBIST_CAPTURES(`CNM_CC_LBIST_CAPTURES),
+      .LBIST_RST_LEN (`CNM_CC_LBIST_RST_LEN),
+      .LBIST_TP_EN   (`CNM_CC_LBIST_TP_EN),
+      .LBIST_REPEAT  (`CNM_CC_LBIST_REPEAT),
+      .LBIST_MASK    (`CNM_CC_LBIST_MASK),
+      .LBIST_EXPECT  (`CNM_CC_LBIST_EXPECT)
+`endif
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_tck           (tck),
+      .i_trst_n        (trst_n),
+      .i_tms           (tms),
+      .i_tdi           (tdi),
+      .o_tdo           (tdo),
+      .o_tdo_oe        (tdo_oe),
+      .i_bist_on_reset (bist_on_reset),
+      .i_lbist_on_reset(lbist_on_reset),
+      .o_func_ready    (func_ready),
+      .o_cc_test_mode  (cc_test_mode),
+      .o_cc_clk_en     (cc_clk_en),
+      .o_cc_scan_en    (cc_scan_en),
+      .o_cc_tp_en      (cc_tp_en),
+      .o_cc_scan_in    (cc_scan_in),
+      .i_cc_scan_out   (cc_scan_out),
+      .o_cc_rst        (cc_rst),
+      .i_dat_req       (dat_req),
+      .o_dat_ready     (dat_ready),
+      .o_dat_rdata     (dat_rdata),
+      .i_tag_req       (tag_req),
+      .o_tag_ready     (tag_ready),
+      .o_tag_rdata     (tag_rdata),
+      .i_sf_req        (sf_req),
+      .o_sf_ready      (sf_ready),
+      .o_sf_rdata      (sf_rdata),
+      .o_efuse         (efuse_req),
+      .i_efuse         (efuse_rsp)
   );
 
   cnm_tap_bfm u_tap (
@@ -89,17 +133,42 @@ module cnm_factory_harness
   cnm_cache_bfm u_bfm (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .o_dat_req   (dat_req),
-      .i_dat_ready (dat_ready),
+      .o_dat_req   (bfm_dat_req),
+      .i_dat_ready (bfm_dat_ready),
       .i_dat_rdata (dat_rdata),
-      .o_tag_req   (tag_req),
-      .i_tag_ready (tag_ready),
+      .o_tag_req   (bfm_tag_req),
+      .i_tag_ready (bfm_tag_ready),
       .i_tag_rdata (tag_rdata),
       .o_sf_req    (sf_req),
       .i_sf_ready  (sf_ready),
       .i_sf_rdata  (sf_rdata),
       .i_write_hold('0),
       .o_write_busy(write_busy)
+  );
+
+  cnm_cc_hookup u_cc_hookup (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cc_test_mode (cc_test_mode),
+      .i_cc_clk_en    (cc_clk_en),
+      .i_cc_scan_en   (cc_scan_en),
+      .i_cc_tp_en     (cc_tp_en),
+      .i_cc_scan_in   (cc_scan_in),
+      .o_cc_scan_out  (cc_scan_out),
+      .i_cc_rst       (cc_rst),
+      .i_func_ready   (func_ready),
+      .i_bfm_dat_req  (bfm_dat_req),
+      .o_bfm_dat_ready(bfm_dat_ready),
+      .i_bfm_tag_req  (bfm_tag_req),
+      .o_bfm_tag_ready(bfm_tag_ready),
+      .o_dat_req      (dat_req),
+      .i_dat_ready    (dat_ready),
+      .i_dat_rdata    (dat_rdata),
+      .o_tag_req      (tag_req),
+      .i_tag_ready    (tag_ready),
+      .i_tag_rdata    (tag_rdata),
+      .i_sf_ready     (sf_ready),
+      .i_sf_rdata     (sf_rdata)
   );
 
   // Test bookkeeping

@@ -537,6 +537,7 @@ module tb_factory;
 `include "march_tests.svh"
 `include "fault_tests.svh"
 `include "release_tests.svh"
+`include "lbist_tests.svh"
 `endif
 
   initial begin
@@ -563,6 +564,8 @@ module tb_factory;
       fault_tests::run_test();
     end else if (name == "release_fused_spare_retire") begin
       release_tests::release_fused_spare_retire();
+    end else if (name.substr(0, 5) == "lbist_") begin
+      lbist_tests::run(name);
     end else begin
       top_tests::run(name);
     end
