@@ -1,4 +1,7 @@
 `timescale 1ns / 1ps
+`ifndef CNM_NETLIST
+`include "cc_poweron.svh"
+`endif
 // Field build with its models, monitors and port scoreboard, for the field testbenches
 module cnm_field_harness
   import cnm_pkg::*;
@@ -24,9 +27,15 @@ module cnm_field_harness
   logic                                     tdo;
   logic                                     tdo_oe;
   logic                                     bist_on_reset;
+  logic                                     lbist_on_reset;
   logic                                     func_ready;
 
-  // Bank ports
+  // Bank ports, with the requests and ready of the cache BFM on their own
+  // nets, because the controller model shares bank 0's data and tag ports
+  dat_req_t   [NUM_BANKS-1:0]               bfm_dat_req;
+  logic       [NUM_BANKS-1:0]               bfm_dat_ready;
+  tag_req_t   [NUM_BANKS-1:0]               bfm_tag_req;
+  logic       [NUM_BANKS-1:0]               bfm_tag_ready;
   dat_req_t   [NUM_BANKS-1:0]               dat_req;
   logic       [NUM_BANKS-1:0]               dat_ready;
   dat_rdata_t [NUM_BANKS-1:0]               dat_rdata;
@@ -50,42 +59,84 @@ module cnm_field_harness
   logic       [NUM_BANKS-1:0]               lock_gnt;
   coh_evt_t   [NUM_BANKS-1:0]               coh_evt;
 
+  // Grants a test raises on its own, without a request
+  logic       [NUM_BANKS-1:0]               lock_gnt_extra = '0;
+  logic       [NUM_BANKS-1:0]               lock_gnt_dut;
+
+  // Logic BIST ports of the cache controller
+  logic                                     cc_test_mode;
+  logic                                     cc_clk_en;
+  logic                                     cc_scan_en;
+  logic                                     cc_tp_en;
+  logic       [NUM_SCAN_PATHS-1:0]          cc_scan_in;
+  logic       [NUM_SCAN_PATHS-1:0]          cc_scan_out;
+  logic                                     cc_rst;
+
+  assign lock_gnt_dut = lock_gnt | lock_gnt_extra;
+
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
 
   initial begin
     rst_n = 1'b0;
     bist_on_reset = 1'b1;
+    lbist_on_reset = 1'b0;
   end
 
+  // The power-on settings of the logic BIST are those of the controller
+  // model. A synthesized netlist keeps the defaults of the top module.
+`ifndef CNM_NETLIST
+  cnm_mbist_field #(
+      .LBIST_SEED    (`CNM_CC_LBIST_SEED),
+      .LBIST_PATTERNS(`CNM_CC_LBIST_PATTERNS),
+      .LBIST_SHIFT   (`CNM_CC_LBIST_SHIFT),
+      .LBIST_DIV     (`CNM_CC_LBIST_DIV),
+      .LBIST_DEAD    (`CNM_CC_LBIST_DEAD),
+      .LBIST_CAPTURES(`CNM_CC_LBIST_CAPTURES),
+      .LBIST_RST_LEN (`CNM_CC_LBIST_RST_LEN),
+      .LBIST_TP_EN   (`CNM_CC_LBIST_TP_EN),
+      .LBIST_REPEAT  (`CNM_CC_LBIST_REPEAT),
+      .LBIST_MASK    (`CNM_CC_LBIST_MASK),
+      .LBIST_EXPECT  (`CNM_CC_LBIST_EXPECT)
+  ) u_dut (
+`else
   cnm_mbist_field u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_tck          (tck),
-      .i_trst_n       (trst_n),
-      .i_tms          (tms),
-      .i_tdi          (tdi),
-      .o_tdo          (tdo),
-      .o_tdo_oe       (tdo_oe),
-      .i_bist_on_reset(bist_on_reset),
-      .o_func_ready   (func_ready),
-      .i_dat_req      (dat_req),
-      .o_dat_ready    (dat_ready),
-      .o_dat_rdata    (dat_rdata),
-      .i_tag_req      (tag_req),
-      .o_tag_ready    (tag_ready),
-      .o_tag_rdata    (tag_rdata),
-      .i_sf_req       (sf_req),
-      .o_sf_ready     (sf_ready),
-      .o_sf_rdata     (sf_rdata),
-      .o_efuse        (efuse_req),
-      .i_efuse        (efuse_rsp),
-      .i_apb_req      (apb_req),
-      .o_apb_rsp      (apb_rsp),
-      .o_irq          (irq),
-      .o_lock_req     (lock_req),
-      .i_lock_gnt     (lock_gnt),
-      .i_coh_evt      (coh_evt)
+`endif
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_tck           (tck),
+      .i_trst_n        (trst_n),
+      .i_tms           (tms),
+      .i_tdi           (tdi),
+      .o_tdo           (tdo),
+      .o_tdo_oe        (tdo_oe),
+      .i_bist_on_reset (bist_on_reset),
+      .o_func_ready    (func_ready),
+      .i_lbist_on_reset(lbist_on_reset),
+      .o_cc_test_mode  (cc_test_mode),
+      .o_cc_clk_en     (cc_clk_en),
+      .o_cc_scan_en    (cc_scan_en),
+      .o_cc_tp_en      (cc_tp_en),
+      .o_cc_scan_in    (cc_scan_in),
+      .i_cc_scan_out   (cc_scan_out),
+      .o_cc_rst        (cc_rst),
+      .i_dat_req       (dat_req),
+      .o_dat_ready     (dat_ready),
+      .o_dat_rdata     (dat_rdata),
+      .i_tag_req       (tag_req),
+      .o_tag_ready     (tag_ready),
+      .o_tag_rdata     (tag_rdata),
+      .i_sf_req        (sf_req),
+      .o_sf_ready      (sf_ready),
+      .o_sf_rdata      (sf_rdata),
+      .o_efuse         (efuse_req),
+      .i_efuse         (efuse_rsp),
+      .i_apb_req       (apb_req),
+      .o_apb_rsp       (apb_rsp),
+      .o_irq           (irq),
+      .o_lock_req      (lock_req),
+      .i_lock_gnt      (lock_gnt_dut),
+      .i_coh_evt       (coh_evt)
   );
 
   cnm_tap_bfm u_tap (
@@ -113,17 +164,42 @@ module cnm_field_harness
   cnm_cache_bfm u_cache (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .o_dat_req   (dat_req),
-      .i_dat_ready (dat_ready),
+      .o_dat_req   (bfm_dat_req),
+      .i_dat_ready (bfm_dat_ready),
       .i_dat_rdata (dat_rdata),
-      .o_tag_req   (tag_req),
-      .i_tag_ready (tag_ready),
+      .o_tag_req   (bfm_tag_req),
+      .i_tag_ready (bfm_tag_ready),
       .i_tag_rdata (tag_rdata),
       .o_sf_req    (sf_req),
       .i_sf_ready  (sf_ready),
       .i_sf_rdata  (sf_rdata),
       .i_write_hold(write_hold),
       .o_write_busy(write_busy)
+  );
+
+  cnm_cc_hookup u_cc_hookup (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cc_test_mode (cc_test_mode),
+      .i_cc_clk_en    (cc_clk_en),
+      .i_cc_scan_en   (cc_scan_en),
+      .i_cc_tp_en     (cc_tp_en),
+      .i_cc_scan_in   (cc_scan_in),
+      .o_cc_scan_out  (cc_scan_out),
+      .i_cc_rst       (cc_rst),
+      .i_func_ready   (func_ready),
+      .i_bfm_dat_req  (bfm_dat_req),
+      .o_bfm_dat_ready(bfm_dat_ready),
+      .i_bfm_tag_req  (bfm_tag_req),
+      .o_bfm_tag_ready(bfm_tag_ready),
+      .o_dat_req      (dat_req),
+      .i_dat_ready    (dat_ready),
+      .i_dat_rdata    (dat_rdata),
+      .o_tag_req      (tag_req),
+      .i_tag_ready    (tag_ready),
+      .i_tag_rdata    (tag_rdata),
+      .i_sf_ready     (sf_ready),
+      .i_sf_rdata     (sf_rdata)
   );
 
   cnm_efuse_model u_efuse (
@@ -693,6 +769,24 @@ module cnm_field_harness
   a_no_lock_in_reset :
   assert property (p_no_lock_in_reset)
   else fail("a lock request is up in the cycle after a reset cycle");
+
+  // Logic BIST ports out of reset, and idle whenever the ports are functional
+  property p_cc_known;
+    @(posedge clk) rst_n |-> !$isunknown(
+        {cc_test_mode, cc_clk_en, cc_scan_en, cc_tp_en, cc_rst}
+    );
+  endproperty
+  a_cc_known :
+  assert property (p_cc_known)
+  else fail("a logic BIST control output is unknown out of reset");
+
+  property p_cc_idle;
+    @(posedge clk) rst_n && func_ready |->
+        cc_clk_en && !cc_test_mode && !cc_scan_en && !cc_tp_en && !cc_rst;
+  endproperty
+  a_cc_idle :
+  assert property (p_cc_idle)
+  else fail("the logic BIST ports are not idle while func_ready is high");
 
   // Online test never stalls the tag and snoop-filter ports
   property p_tag_sf_ready;

@@ -308,6 +308,7 @@ module tb_field;
   `include "online_tests.svh"
   `include "repair_tests.svh"
   `include "release_tests.svh"
+  `include "lbist_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -405,6 +406,11 @@ module tb_field;
       "field_release_reload_unrepairable": release_tests::release_reload_unrepairable();
       "field_release_settings_wait": release_tests::release_settings_wait();
       "field_release_fuse_map_retire": release_tests::release_fuse_map_retire();
+      "field_lbist_apb": lbist_tests::test_apb();
+      "field_lbist_slice": lbist_tests::test_slice();
+      "field_lbist_quiet": lbist_tests::test_quiet();
+      "field_lbist_refusals": lbist_tests::test_refusals();
+      "field_lbist_poweron": lbist_tests::test_poweron();
       default: u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
