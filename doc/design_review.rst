@@ -7,7 +7,8 @@ they could show. A second review of the plan added R12 to R17, and a review of
 the shared compare slots and gated repair registers added R18 to R20. A review
 of three later changes (failing cells in the repeat-run rule, offline commands
 during an online slice, and soft repair next to fuse programming) added R21 to
-R28. The proof of the online slice bound raised R29 and R30. Each row gives
+R28. The proof of the online slice bound raised R29 and R30, and the review
+of the logic BIST plan added R31 to R35. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -393,3 +394,63 @@ Findings
      - ``online_unit_offline_lock_pin`` (``req`` must fall in the cycle
        after the stop, the pinned word written back, no log entry) and
        ``online_unit_offline_lock``.
+   * - R31
+     - A session is shifting when ``i_rst_n`` alone falls. The outputs go
+       idle, but the controller's reset was only a pulse after a session,
+       which a synchronous reset forgets, so the controller would run the
+       whole power-on flow on a pseudo-random scan state facing the host.
+     - high
+     - ``o_cc_rst`` is high from the first edge of every ``i_rst_n`` reset
+       until RST_LEN cycles after it, and at a normal session end it rises on
+       the same edge that enables the clock and drops test mode.
+     - ``lbist_unit_reset`` (a reset in every phase of both runs, the idle
+       outputs from the first reset edge and ``o_cc_rst`` until
+       RST_LEN cycles after it), ``lbist_reset`` (the same at the top
+       level, then the model's lookups work again), the proof
+       ``lbist_idle`` and ``sched_flow``.
+   * - R32
+     - DEAD of 0 changes scan enable between two running edges on a net the
+       controller times as a multicycle path. RST_LEN of 0 lets
+       ``o_func_ready`` rise while the controller holds a scan pattern. A
+       write to PATTERNS during a session changes it while it runs.
+     - medium
+     - CMD_ERR also for DEAD 0, CAPTURES other than 1 or 2 and RST_LEN below
+       2. The settings are copied when the session is accepted, and
+       elaboration fails for power-on parameters outside the same limits.
+     - ``lbist_unit_refused`` and ``lbist_refusals``,
+       ``field_lbist_refusals`` (every refused value, CMD_ERR and
+       nothing else changed), ``lbist_unit_writes`` and
+       ``field_lbist_apb`` (writes to every LBIST register during a
+       session leave its signature and length unchanged), and the
+       elaboration checks of the top modules.
+   * - R33
+     - The area budget already totalled 23,200 um2, so 350 um2 more on paper
+       gave 5.07% for the field build, and the controller's register decode
+       had no line.
+     - medium
+     - The 350 um2 line includes the decode and read-back, taken from the
+       measured slack of release 1.0 (22,523 um2, 694 under 5%).
+     - ``make synth`` and ``make synth BUILD=field``, with a logic BIST row
+       in the area by unit.
+   * - R34
+     - Grading about 8,000 stuck-at faults one at a time through whole
+       sessions, judged only at the final signature, is about 1.8 x 10^9
+       gate-level cycles: hours at unit level and days at the top level.
+     - medium
+     - Grading runs at unit level against the fault-free MISR states, drops a
+       fault at the first pattern boundary where its MISR differs (aliasing
+       about 2^-32), splits the faults over parallel runs, and runs outside
+       CI as ``make lbist-faults``, with a fixed sample in CI.
+     - ``make lbist-faults`` with its run time, and the fixed sample
+       ``lbist_fault_sample`` in CI.
+   * - R35
+     - With all-zero read data in a session, the stuck-at-0 faults on the read
+       side of the 16 tag compares can never be seen, and nothing captures
+       the request outputs, so several hundred faults stay undetected.
+     - medium
+     - The coverage aim is over the faults not proved untestable, and the
+       figure over all faults is reported beside it. The model has a
+       test-mode bypass at its tag read inputs and observation points on its
+       tag request.
+     - ``make lbist-faults`` reports all three figures and the untestable
+       faults by cause, with a proof for each.

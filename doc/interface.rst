@@ -1283,13 +1283,13 @@ load *p* (first load, *p* 0)  N x DIV       shift     1         1
 dead gap before capture       DEAD          0         0         1
 capture                       CAPTURES      1         0         1
 dead gap after capture        DEAD          0         1         1
-(load, gaps and capture repeat for each pattern)
 final unload                  N x DIV       shift     1         1
 end gap                       DEAD          0         0         1
 check                         1             0         0         1
 ============================= ============= ========= ========= ==============
 
-In a load, ``o_cc_clk_en`` is 1 in the last cycle of every group of DIV
+The load, the two dead gaps around it and the capture repeat for each of
+the PATTERNS patterns before the final unload. In a load, ``o_cc_clk_en`` is 1 in the last cycle of every group of DIV
 cycles and 0 in the others, so a load has exactly N shift edges, the first
 one at the end of its DIV-th cycle. Two capture pulses are consecutive, so the
 second is at speed and launches from the first (launch on capture). ``o_cc_tp_en`` equals

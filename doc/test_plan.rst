@@ -198,6 +198,72 @@ vinfra_*                  Self-tests of the SRAM fault models against their sema
                           cache controller model (write hold, snoop latency)
 ========================= ============================================================
 
+Logic BIST
+~~~~~~~~~~
+
+The logic BIST tests run the controller against the cache controller model
+of ``dv/lbist`` (see the Cache controller model for logic BIST document). The
+reference model ``dv/ref/cnm_ref_lbist_pkg.sv`` shifts the PRPG, the phase
+shifter, the boundary registers, the paths and the MISR pulse by pulse, and
+gives the expected port values of every cycle of a session. It takes the
+controller's capture function from a class: a small stub in the unit
+testbench, and ``dv/ref/cnm_ref_cc_pkg.sv``, a behavioural description of the
+model written apart from its scan netlist, everywhere else. At the top level
+the model's tag and data requests go to bank 0's ports, so capture cycles
+really present requests that the ports must refuse.
+
+======================== ==============================================================
+Test                     What it shows
+======================== ==============================================================
+lbist_unit_*             ``cnm_lbist`` with the stub controller: signatures for several
+                         seeds and masks, CAPTURES 1 and 2 with control points off and
+                         on, the same signature at every DIV and at DEAD 1 and 15,
+                         SHIFT 1 and 1,024, PATTERNS 1, 150 and 65,535, the phase of
+                         every output in every cycle and the session length against
+                         the formula, every refused setting, HARD and UNSTABLE,
+                         writes to every register during a session, reset values of
+                         both parameter sets, and a reset in every phase of both
+                         runs followed by a full session
+cc_*                     The model's scan netlist against its behavioural reference:
+                         stitch and path lengths, one and two captures from random
+                         states with control points off and on, random functional
+                         and reset steps, whole sessions, host lookups against a tag
+                         memory, stuck-at nets forced in the netlist and set in the
+                         reference, and the committed power-on signature
+lbist_poweron            Power-on with the strap: PASS, POWERON and SIG1, and the
+                         power-on cycles with and without the strap
+lbist_tap                A TAP session with its own settings: outputs in every cycle,
+                         ``o_func_ready`` low for exactly the specified time, a write
+                         during the session unused, traffic and model lookups after it
+lbist_stuck              ``hit`` and ``eq[5]`` stuck at 1: FAIL, HARD and the
+                         reference's faulty signature twice
+lbist_unstable           MASK 0 over the X paths, and a fault in the first run only:
+                         UNSTABLE
+lbist_masked, lbist_tp   Masked X paths pass, and control points off and on give the
+                         reference's two signatures
+lbist_ports              No request of the model or the cache BFM is taken during a
+                         session, and all read data is zero
+lbist_refusals           Every refused setting, a session during RUN, FUSE_PROG and a
+                         session, and RUN, RELOAD and FUSE_PROG during one
+lbist_reset              ``i_rst_n`` in a load and in the reset pulse: idle outputs from
+                         the first reset edge, ``o_cc_rst`` for RST_LEN cycles, the
+                         power-on flow again and the model working afterwards
+lbist_long               The one long session, 2,000 patterns
+lbist_4state             In the simulator, with the model's X sources really unknown:
+                         the masked power-on and register sessions give the
+                         reference's signatures
+field_lbist_apb          An APB session: PASS, a hard fail and a plain fail, BUSY,
+                         LBIST_DONE and ``o_irq``, writes during the session, traffic
+field_lbist_slice        A session command during an online test pass: the slice ends
+                         and restores first, and the initialized vector is kept
+field_lbist_quiet        Events on every bank and lock grants during a session are
+                         ignored, and the recorder's records and sequence numbers run
+                         on unbroken around the session
+field_lbist_refusals     The refusals of ``lbist_refusals`` through the APB
+field_lbist_poweron      Power-on with the strap in the field build, a passing
+                         session and one with a stuck-at fault, and no strap
+======================== ==============================================================
+
 Online test
 ~~~~~~~~~~~
 
@@ -440,6 +506,21 @@ cycle. The memory macros are replaced by formal views that hold their first
        ungranted request ends within ``ONL_TIMEOUT`` cycles.
      - The engine's lock unit, with any grant on every bank
      - k-induction, depth 8
+   * - ``lbist_idle``
+     - Outside a session (from a reset until the start, and from the cycle after
+       the end of the reset pulse), ``o_cc_clk_en`` is high and scan enable,
+       test mode and the control points are low, ``o_cc_rst`` is high exactly in
+       the first RST_LEN cycles after a reset, and ``o_cc_scan_in`` is 0 after a
+       reset and held after a session.
+     - ``cnm_lbist`` at its default settings, register writes and the
+       scheduler's handshake free
+     - k-induction, depth 20
+   * - ``lbist_ports``
+     - While test mode is high, no bank port is ready and none enables a macro
+       for a functional request.
+     - Scheduler and controller as in the core, one field-build bank port with 2
+       data ways of 8 words, every other input free
+     - k-induction, depth 8 steps (4 cycles)
 
 The remap proof lets the repair chain shift any bits while the ports are
 off, and takes the registers as a checked load of the repair image when the
