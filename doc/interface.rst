@@ -1288,12 +1288,13 @@ end gap                       DEAD          0         0         1
 check                         1             0         0         1
 ============================= ============= ========= ========= ==============
 
-The load, the two dead gaps around it and the capture repeat for each of
-the PATTERNS patterns before the final unload. In a load, ``o_cc_clk_en`` is 1 in the last cycle of every group of DIV
-cycles and 0 in the others, so a load has exactly N shift edges, the first
-one at the end of its DIV-th cycle. Two capture pulses are consecutive, so the
-second is at speed and launches from the first (launch on capture). ``o_cc_tp_en`` equals
-TP_EN in every cycle in which ``o_cc_test_mode`` is 1. A run therefore takes
+The load, the capture and the two dead gaps around the capture repeat for
+each of the PATTERNS patterns before the final unload. In a load, ``o_cc_clk_en`` is 1 in
+the last cycle of every group of DIV cycles and 0 in the others, so a load has
+exactly N shift edges, the first one at the end of its DIV-th cycle. Two
+capture pulses are consecutive, so the second is at speed and launches from
+the first (launch on capture). ``o_cc_tp_en`` equals TP_EN in every cycle in
+which ``o_cc_test_mode`` is 1. A run therefore takes
 
     T_run = (PATTERNS + 1) x N x DIV + PATTERNS x (2 x DEAD + CAPTURES) + 2 x DEAD + 1
 
