@@ -140,7 +140,32 @@ def read_operators(path):
     return names
 
 
-def candidate_lines(root, operators, units=None):
+def added_lines(root, commit):
+    """Line numbers per file that the work tree adds to rtl/ since commit."""
+    added = {}
+    diff = subprocess.run(["git", "diff", "--no-color", "--no-ext-diff", "-U0", commit, "--", "rtl"],
+                          cwd=root, capture_output=True, text=True, check=True).stdout
+    relative = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            relative = line[6:] if line.startswith("+++ b/") else None
+            continue
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match and relative:
+            first = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            added.setdefault(relative, set()).update(range(first, first + count))
+
+    # Files not yet known to git are new as a whole
+    untracked = subprocess.run(["git", "ls-files", "--others", "--exclude-standard", "rtl"],
+                               cwd=root, capture_output=True, text=True, check=True).stdout
+    for relative in untracked.split():
+        with open(os.path.join(root, relative)) as handle:
+            added[relative] = set(range(1, len(handle.readlines()) + 1))
+    return added
+
+
+def candidate_lines(root, operators, units=None, lines=None):
     """(file, line number, text, unit, class) of every line an operator applies to."""
     candidates = []
     for path in sorted(glob.glob(os.path.join(root, "rtl", "*.sv"))):
@@ -173,6 +198,8 @@ def candidate_lines(root, operators, units=None):
                 if RESET_OR_SINK.search(code):
                     continue
                 if not any(OPERATORS[name](code) for name in operators):
+                    continue
+                if lines is not None and number not in lines.get(relative, ()):
                     continue
                 kind = "control" if CONTROL.search(code) else "data"
                 candidates.append((relative, number, code, unit, kind))
@@ -249,6 +276,8 @@ def main():
     parser.add_argument("--source", default="build/mutants/random-source.bin",
                         help="random source file, written from a fixed seed")
     parser.add_argument("--units", help="draw only from units whose name matches this pattern")
+    parser.add_argument("--since", metavar="COMMIT",
+                        help="draw only from lines that the work tree adds to rtl/ since this commit")
     args = parser.parse_args()
 
     operators = read_operators(os.path.join(args.root, args.operators))
@@ -265,7 +294,8 @@ def main():
     taken = {(row[1], row[2]) for row in rows}
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
 
-    candidates = [item for item in candidate_lines(args.root, operators, args.units)
+    lines = added_lines(args.root, args.since) if args.since else None
+    candidates = [item for item in candidate_lines(args.root, operators, args.units, lines)
                   if (item[0], str(item[1])) not in taken]
     control = shuffled([item for item in candidates if item[4] == "control"], args.source)
     data = shuffled([item for item in candidates if item[4] == "data"], args.source)
