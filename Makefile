@@ -217,7 +217,8 @@ PNR_SDC := pnr/block.sdc
 
 # Blocks: top module, parameters and file list of each
 PNR_BLOCKS ?= bank_factory bank_field ra fail_lanes sched march repair_dist fuse_ctrl \
-  tap tck_cdc regs_factory regs_field result_file online online_port recorder apb reg_arb
+  tap tck_cdc regs_factory regs_field result_file online online_port recorder apb reg_arb \
+  lbist
 bank_factory_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=0 rtl/factory.f
 bank_field_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=1 rtl/field.f
 ra_BLOCK := cnm_ra - rtl/factory.f
@@ -236,6 +237,7 @@ online_port_BLOCK := cnm_online_port BANK=0 rtl/field.f
 recorder_BLOCK := cnm_recorder - rtl/field.f
 apb_BLOCK := cnm_apb - rtl/field.f
 reg_arb_BLOCK := cnm_reg_arb - rtl/field.f
+lbist_BLOCK := cnm_lbist - rtl/field.f
 
 block_top = $(word 1,$($(1)_BLOCK))
 block_params = $(word 2,$($(1)_BLOCK))
@@ -271,6 +273,27 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 pnr-figures:
 	python3 scripts/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block))
 
+# A whole build in one run of the stock flow, outside make pnr, from the same
+# config and constraints, with the macros placed by the flow's macro placer.
+# The flow is stopped after WHOLE_TIMEOUT seconds of wall-clock time.
+WHOLE_BLOCKS := whole_factory whole_field
+whole_factory_BLOCK := cnm_mbist_factory - rtl/factory.f
+whole_field_BLOCK := cnm_mbist_field - rtl/field.f
+WHOLE_TIMEOUT ?= 3600
+
+.PHONY: $(addprefix pnr-,$(WHOLE_BLOCKS))
+
+$(addprefix pnr-,$(WHOLE_BLOCKS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@echo "layout $*: synthesis"
+	$(call BLOCK_SYNTH_CMD,$(call block_top,$*),$(call block_params,$*),$(call block_files,$*),$(PNR_SDC),$(PNR_DIR)/$*/synth) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1
+	@echo "layout $*: flow, at most $(WHOLE_TIMEOUT) s"
+	/usr/bin/time -f '%e' -o $(PNR_DIR)/$*/flow.seconds \
+	  timeout $(WHOLE_TIMEOUT) bash -c '$(call LAYOUT_CMD,$(PNR_CONFIG),$*,$(call block_top,$*),$(abspath $(PNR_DIR)/$*/synth),$(abspath $(PNR_DIR)/$*/flow),$(PNR_SDC))' \
+	  > $(PNR_DIR)/$*/flow.log 2>&1
+	python3 scripts/pnr_figures.py $(PNR_DIR)/$*
+
 equivalence:
 	@failed=0; \
 	for block in $(PNR_BLOCKS); do \
@@ -285,7 +308,10 @@ $(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
 	  echo "FAIL equivalence $*, see $(PNR_DIR)/$*/equivalence/check.log"; exit 1; \
 	fi
 
-# Gate-level tests on the full-size netlists of make synth
+# Gate-level tests on the full-size netlists of make synth. The field netlist
+# also runs the logic BIST sessions of field_lbist_apb, which write their
+# settings through the APB, because the netlist keeps the top's default
+# LBIST_* parameters.
 gls: gls-factory gls-field
 
 gls-factory:
@@ -301,9 +327,17 @@ gls-factory:
 gls-field:
 	$(MAKE) --no-print-directory synth BUILD=field SYNTH_THREADS=$(PNR_THREADS)
 	@mkdir -p $(PNR_DIR)/gls
-	@if $(call GLS_CMD,dv/gls/field.f,$(BUILD_DIR)/synth-field/netlist.v,tb_field,+TEST=field_regs,$(PNR_DIR)/gls/field.log) \
+	@failed=0; \
+	if $(call GLS_CMD,dv/gls/field.f,$(BUILD_DIR)/synth-field/netlist.v,tb_field,+TEST=field_regs,$(PNR_DIR)/gls/field.log) \
 	  && grep -q '^PASS field_regs' $(PNR_DIR)/gls/field.log; then \
 	  echo "PASS gate-level field field_regs"; \
 	else \
-	  echo "FAIL gate-level field field_regs, see $(PNR_DIR)/gls/field.log"; exit 1; \
-	fi
+	  echo "FAIL gate-level field field_regs, see $(PNR_DIR)/gls/field.log"; failed=1; \
+	fi; \
+	if $(call GLS_CMD,dv/gls/field.f,$(BUILD_DIR)/synth-field/netlist.v,tb_field,+TEST=field_lbist_apb,$(PNR_DIR)/gls/field_lbist.log) \
+	  && grep -q '^PASS field_lbist_apb' $(PNR_DIR)/gls/field_lbist.log; then \
+	  echo "PASS gate-level field field_lbist_apb"; \
+	else \
+	  echo "FAIL gate-level field field_lbist_apb, see $(PNR_DIR)/gls/field_lbist.log"; failed=1; \
+	fi; \
+	exit $$failed

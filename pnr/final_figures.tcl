@@ -8,11 +8,17 @@ foreach corner $::env(CORNERS) {
   puts $handle "hold_ws $corner [worst_slack -min -corner $corner]"
 }
 
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+puts $handle "die_width_um [expr {[$die dx] / double($micron)}]"
+puts $handle "die_height_um [expr {[$die dy] / double($micron)}]"
+
 puts $handle "clock_gates [llength [get_cells -hierarchical -quiet -filter {ref_name =~ ICG*}]]"
 
 set unrouted 0
 set signal_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }

@@ -39,7 +39,7 @@ def block_figures(folder):
         for kind in ("setup_ws", "hold_ws"):
             if f"{kind} {corner}" not in figures:
                 raise Missing(f"{kind} {corner} is missing from 6_figures.rpt")
-    for key in ("clock_gates", "unrouted_nets", "signal_nets"):
+    for key in ("clock_gates", "unrouted_nets", "signal_nets", "die_width_um", "die_height_um"):
         if key not in figures:
             raise Missing(f"{key} is missing from 6_figures.rpt")
 
@@ -66,7 +66,7 @@ def block_figures(folder):
 def main(folders):
     failed = False
     print(f"{'block':<14} {'cells':>6} {'macros':>6} {'corner':<6} {'setup ps':>9} {'hold ps':>9} "
-          f"{'DRC':>5} {'unrouted':>8} {'gates':>7} {'flow s':>7} result")
+          f"{'DRC':>5} {'unrouted':>8} {'gates':>7} {'die um':>15} {'flow s':>7} result")
     for folder in map(Path, folders):
         try:
             figures, drc, gates_in, cells, macros, seconds = block_figures(folder)
@@ -75,6 +75,7 @@ def main(folders):
             failed = True
             continue
         gates = f"{int(figures['clock_gates'])}/{gates_in}"
+        die = f"{figures['die_width_um']:.1f} x {figures['die_height_um']:.1f}"
         for corner in CORNERS:
             setup = figures[f"setup_ws {corner}"]
             hold = figures[f"hold_ws {corner}"]
@@ -92,7 +93,8 @@ def main(folders):
             result = "pass" if not misses else "FAIL " + ",".join(misses)
             failed |= bool(misses)
             print(f"{folder.name:<14} {cells:>6} {macros:>6} {corner:<6} {setup:>9.1f} {hold:>9.1f} "
-                  f"{drc:>5} {int(figures['unrouted_nets']):>8} {gates:>7} {seconds:>7.0f} {result}")
+                  f"{drc:>5} {int(figures['unrouted_nets']):>8} {gates:>7} {die:>15} {seconds:>7.0f} "
+                  f"{result}")
     return 1 if failed else 0
 
 

@@ -33,11 +33,18 @@ UNITS = [
     ("u_online_port", "online bank state"),
     ("u_apb", "APB4 slave"),
     ("u_reg_arb", "APB4 slave"),
+    ("u_lbist", "logic BIST"),
 ]
 UNIT_ORDER = ["collars", "bank ports", "redundancy analysis", "fail lanes",
               "March engine", "scheduler", "repair distribution", "fuse controller",
               "access path", "online engine", "online bank state", "recorder",
-              "APB4 slave", "core wiring"]
+              "APB4 slave", "logic BIST", "core wiring"]
+
+# Area lines of the plan that the summary checks, in um2. The logic BIST
+# line holds the controller with its own register decode.
+UNIT_LINES = {
+    "logic BIST": 350.0,
+}
 
 
 def read_tsv(path):
@@ -150,7 +157,13 @@ def main():
     if unit_area:
         for unit in UNIT_ORDER:
             area = unit_area.get(unit, 0.0)
-            out.append(f"  {unit:24} {area:12,.1f} {100 * area / logic:6.1f} %")
+            line = f"  {unit:24} {area:12,.1f} {100 * area / logic:6.1f} %"
+            if unit in UNIT_LINES:
+                limit = UNIT_LINES[unit]
+                if area == 0.0:
+                    missing.append(f"area of {unit}")
+                line += f"  line {limit:,.0f}, {'met' if area <= limit else 'over'}"
+            out.append(line)
             if unit == "collars":
                 for kind in ("dat", "tag", "sf"):
                     count = len(collar_count[kind])

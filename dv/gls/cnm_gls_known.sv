@@ -12,7 +12,12 @@ module cnm_gls_known
     input logic i_trst_n,
     input logic o_tdo_oe,
     input efuse_req_t o_efuse,
-    input apb_rsp_t o_apb_rsp
+    input apb_rsp_t o_apb_rsp,
+    input logic o_cc_test_mode,
+    input logic o_cc_clk_en,
+    input logic o_cc_scan_en,
+    input logic o_cc_tp_en,
+    input logic o_cc_rst
 );
 
   // Checked only once each domain has seen its reset, since the test
@@ -27,6 +32,13 @@ module cnm_gls_known
   assert property (@(posedge i_clk) clk_reset_seen && i_rst_n |->
                    !$isunknown({o_efuse.req, o_efuse.prog}))
   else $error("eFuse request unknown out of reset");
+
+  // The controller outputs take their idle values at the first reset edge
+  // and hold the controller in reset, so they are checked in reset as well
+  a_known_cc :
+  assert property (@(posedge i_clk) clk_reset_seen |->
+                   !$isunknown({o_cc_test_mode, o_cc_clk_en, o_cc_scan_en, o_cc_tp_en, o_cc_rst}))
+  else $error("cache controller test control unknown after the first reset edge");
 
   a_known_tdo_oe :
   assert property (@(negedge i_tck) tck_reset_seen && i_trst_n |-> !$isunknown(o_tdo_oe))
