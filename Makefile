@@ -198,6 +198,14 @@ formal:
 	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_TIMEOUT)
 
+# Stuck-at fault grading of the logic BIST on the cache controller model's
+# gate netlist, outside CI. LBIST_FAULTS_ARGS=--write-sample draws the CI
+# sample of dv/lbist/fault_sample.tsv again from this grading.
+.PHONY: lbist-faults
+
+lbist-faults:
+	python3 scripts/lbist_faults.py --build $(BUILD_DIR)/faults --jobs $(NPROC) $(LBIST_FAULTS_ARGS)
+
 # Online test of all 128 data arrays, for a release
 .PHONY: online-all
 

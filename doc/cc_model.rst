@@ -195,6 +195,9 @@ While the logic BIST runs, the bank ports are not ready and return zero read
 data, so ``i_tag_ready`` is 0, ``rd[w]`` is 0 and ``i_dat_rdata`` is 0, and
 ``tm`` holds the host inputs at 0. A capture therefore applies the next values
 above with those inputs. Some faults cannot be seen in a session by
-construction: the read-data side of the compares, which the bypass replaces,
-the ``pop`` logic, the byte fold into ``rdsum``, and whatever reaches only
-``xcap`` and ``xrd``. The fault grading lists them by cause.
+construction: the stuck-at-0 faults of the tag read data, which the bypass
+replaces at the compares, of the ``pop`` logic and of the byte fold into
+``rdsum``, because those inputs are 0 in a session, and every fault that
+reaches only ``xcap`` and ``xrd``. Their stuck-at-1 faults are seen through
+``byp``, ``lk`` and ``rdsum``. The fault grading lists the untestable faults
+by cause.
