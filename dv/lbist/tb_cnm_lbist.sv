@@ -822,9 +822,16 @@ module tb_cnm_lbist
   task automatic test_refused();
     lbist_settings_t s;
     lbist_settings_t bad;
+    logic [31:0] rdata;
     s = short_settings();
     write_settings(s);
     expect_cfg_ok(1'b1, "short settings");
+
+    // Reads leave the check alone
+    for (int unsigned offset = 0; offset <= LBIST_STATUS; offset++) begin
+      reg_read(5'(offset), rdata);
+      expect_cfg_ok(1'b1, $sformatf("after a read of offset %0d", offset));
+    end
     check_setting(s, LBIST_SEED, '0, "SEED 0");
     check_setting(s, LBIST_SHIFT, 0, "SHIFT 0");
     check_setting(s, LBIST_SHIFT, 1025, "SHIFT 1025");
