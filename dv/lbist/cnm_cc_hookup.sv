@@ -163,15 +163,19 @@ module cnm_cc_hookup
   end
 
   // Session window
-  // Cycle 0 of a session is the cycle before test mode rises, so the read
-  // data of each cycle is kept for one cycle and judged when the rise comes.
-  // The window ends when func_ready rises or the clk domain is reset.
+  // Read data must be zero from cycle 1 of a session, where test mode rises,
+  // to the cycle in which its results are set, the first cycle after the
+  // controller's reset pulse. A read taken just before cycle 0 still returns
+  // its data in cycle 0. A power-on session is followed by March C- or the
+  // sweep with the ports still off, so the window does not wait for
+  // func_ready.
   logic armed = 1'b0;
   logic test_mode_q = 1'b0;
+  logic cc_rst_q = 1'b0;
   logic any_ready;
   logic any_rdata;
-  logic any_rdata_q = 1'b0;
   logic in_session = 1'b0;
+  logic session_end;
   longint unsigned sessions_seen = 0;
   longint unsigned zero_checks = 0;
 
@@ -180,11 +184,13 @@ module cnm_cc_hookup
     any_rdata = (i_dat_rdata != '0) || (i_tag_rdata != '0) || (i_sf_rdata != '0);
   end
 
+  assign session_end = in_session && cc_rst_q && i_cc_rst !== 1'b1;
+
   always @(posedge i_clk) begin
     if (!i_rst_n) armed <= 1'b1;
     test_mode_q <= i_cc_test_mode === 1'b1;
-    any_rdata_q <= any_rdata !== 1'b0;
-    if (i_rst_n !== 1'b1 || i_func_ready === 1'b1) begin
+    cc_rst_q <= i_cc_rst === 1'b1;
+    if (i_rst_n !== 1'b1 || session_end) begin
       in_session <= 1'b0;
     end else if (i_cc_test_mode === 1'b1 && !test_mode_q) begin
       in_session <= 1'b1;
@@ -204,12 +210,7 @@ module cnm_cc_hookup
                  i_tag_ready,
                  i_sf_ready
                  ));
-      if (i_rst_n === 1'b1 && i_cc_test_mode === 1'b1 && !test_mode_q) begin
-        zero_checks++;
-        if (any_rdata_q)
-          u_h.fail("bank port read data not zero in cycle 0 of a logic BIST session");
-      end
-      if (i_rst_n === 1'b1 && i_func_ready !== 1'b1 && (in_session || i_cc_test_mode === 1'b1)) begin
+      if (i_rst_n === 1'b1 && (in_session || i_cc_test_mode === 1'b1)) begin
         zero_checks++;
         if (any_rdata !== 1'b0)
           u_h.fail("bank port read data not zero during a logic BIST session");
