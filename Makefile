@@ -119,7 +119,7 @@ ci-coverage: ci-test
 poweron:
 	python3 scripts/run_tests.py --tests 'dv/top/tests.txt' --build $(BUILD_DIR)/poweron \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --only top_poweron_cycles --only top_poweron_cycles_column
+	  --only top_poweron_cycles --only top_poweron_cycles_column --only top_poweron_cycles_lbist
 
 repair-maps:
 	python3 scripts/run_tests.py --tests 'dv/ra/tests.txt' --build $(BUILD_DIR)/repair-maps \

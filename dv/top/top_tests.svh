@@ -648,19 +648,35 @@ class top_tests;
     if (data[ST_PORT_ERR] !== 1'b0) fail("PORT_ERR not cleared by writing 1");
   endtask
 
-  // Cycles of the power-on flow with a stated population
+  // Cycles of the power-on flow with a stated population. With +LBIST the
+  // flow also runs the logic BIST session of the strap, whose cycles the
+  // 150,000-cycle limit does not cover, so they are reported beside it.
   static task test_poweron_cycles();
     string population;
     int ids[$];
+    bit lbist;
+    logic [31:0] data;
     if (!$value$plusargs("POP=%s", population)) population = "stated";
+    lbist = $test$plusargs("LBIST");
     populate(population == "column");
     show_population(population);
     faulty_ids(ids);
     u_h.u_efuse.erase_all();
+    u_h.lbist_on_reset = lbist;
     power_on(1'b1, "power-on");
-    $display("POWERON cycles=%0d population=%s", poweron_cycles, population);
-    if (poweron_cycles > POWERON_LIMIT)
+    $display("POWERON cycles=%0d population=%s%s", poweron_cycles, population,
+             lbist ? " with the logic BIST session" : "");
+    if (!lbist && poweron_cycles > POWERON_LIMIT)
       fail($sformatf("power-on took %0d cycles, limit %0d", poweron_cycles, POWERON_LIMIT));
+    if (lbist) begin
+      reg_read(REG_LBIST_BASE + REG_ADDR_W'(LBIST_STATUS), data);
+      if (data !== (32'h1 << LBIST_ST_DONE | 32'h1 << LBIST_ST_PASS | 32'h1 << LBIST_ST_POWERON))
+        fail($sformatf("LBIST_STATUS %08h after the power-on session", data));
+      reg_read(REG_LBIST_BASE + REG_ADDR_W'(LBIST_SIG1), data);
+      if (data !== `CNM_CC_LBIST_EXPECT)
+        fail($sformatf("SIG1 %08h after the power-on session, expected %08h", data,
+                       `CNM_CC_LBIST_EXPECT));
+    end
     check_status_after_power_on(1'b1, "power-on");
     check_array_list(ids, "power-on");
     traffic_on(ids);
@@ -1256,7 +1272,8 @@ class top_tests;
 
     case (name)
       "top_main", "top_main_short": test_main();
-      "top_poweron_cycles", "top_poweron_cycles_column": test_poweron_cycles();
+      "top_poweron_cycles", "top_poweron_cycles_column", "top_poweron_cycles_lbist":
+      test_poweron_cycles();
       "top_fused_no_refuse": test_fused_no_refuse();
       "top_row_map_override": test_row_map_override();
       "top_fuse_program": test_fuse_program();
