@@ -267,7 +267,6 @@ module cnm_tck_cdc
       trst_mark <= 1'b0;
     end
   end
-`endif
 
   property p_payload_stable;
     @(posedge i_tck) disable iff (!i_trst_n) req_r |=> !req_r || $stable(
@@ -296,6 +295,7 @@ module cnm_tck_cdc
   endproperty
   a_req_fall :
   assert property (p_req_fall);
+`endif
 
   // clk assertions
   property p_valid_held;
