@@ -603,4 +603,17 @@ Cover point               Event
 ``budget_1``,             A session started under a budget of 1, 16 and 32
 ``budget_16``,
 ``budget_32``
+``lbist_reset_<phase>``   ``i_rst_n`` asserted in each phase of a logic BIST
+                          session: entry gap, load, gap before capture,
+                          capture, gap after capture, final unload, end gap,
+                          check, second run and reset pulse
+``lbist_div_<n>``         A load ended at DIV 1, 2, 4 and 8
+``lbist_captures_<n>``    A capture of one and of two pulses
+``lbist_pass``,           A session ending with PASS, FAIL without a second
+``lbist_fail``,           run, HARD and UNSTABLE
+``lbist_hard``,
+``lbist_unstable``
+``lbist_command``,        A session accepted by command, at power-on and
+``lbist_poweron``,        after an online slice ended for it
+``lbist_after_slice``
 ========================= ==================================================

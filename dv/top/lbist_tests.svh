@@ -709,8 +709,11 @@ class lbist_tests;
     if (takes != 0) fail($sformatf("%0d model requests taken during the session", takes));
     if (watch_bfm_offers == 0) fail("no BFM request waited during the session");
     if (watch_takes != 0) fail($sformatf("%0d port requests taken during the session", watch_takes));
-    if (checks != watch_end)
-      fail($sformatf("read data judged in %0d cycles of the session, expected %0d", checks, watch_end));
+    // Judged from cycle 1 to the cycle the results are set, one cycle fewer
+    // than func_ready is low
+    if (checks != watch_end - 1)
+      fail($sformatf("read data judged in %0d cycles of the session, expected %0d", checks,
+                     watch_end - 1));
     top_tests::drain_ports();
     check_lookups(6, "after the session");
     top_tests::report_traffic("traffic");
