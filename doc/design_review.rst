@@ -442,7 +442,7 @@ Findings
        about 2^-32), splits the faults over parallel runs, and runs outside
        CI as ``make lbist-faults``, with a fixed sample in CI.
      - ``make lbist-faults`` with its run time, and the fixed sample
-       ``lbist_fault_sample`` in CI.
+       ``lbist_faults_sample`` in CI.
    * - R35
      - With all-zero read data in a session, the stuck-at-0 faults on the read
        side of the 16 tag compares can never be seen, and nothing captures
