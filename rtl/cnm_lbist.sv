@@ -11,18 +11,18 @@ module cnm_lbist
     parameter lbist_cfg_t RESET_CFG = '{
         ctrl: '{
             reserved1: '0,
-            rst_len: LBIST_RST_LEN_W'(16),
+            rst_len: LBIST_RST_LEN_W'(LBIST_DEFAULT_RST_LEN),
             reserved0: '0,
-            dead: LBIST_DEAD_W'(4),
+            dead: LBIST_DEAD_W'(LBIST_DEFAULT_DEAD),
             reserved: '0,
-            div: 2'd0,
-            repeat_run: 1'b1,
-            tp_en: 1'b1,
-            captures: 2'd1
+            div: 2'($clog2(LBIST_DEFAULT_DIV)),
+            repeat_run: LBIST_DEFAULT_REPEAT,
+            tp_en: LBIST_DEFAULT_TP_EN,
+            captures: 2'(LBIST_DEFAULT_CAPTURES)
         },
-        shift: LBIST_SHIFT_W'(1024),
-        patterns: LBIST_PATTERNS_W'(256),
-        seed: LBIST_W'(1),
+        shift: LBIST_SHIFT_W'(LBIST_DEFAULT_SHIFT),
+        patterns: LBIST_PATTERNS_W'(LBIST_DEFAULT_PATTERNS),
+        seed: LBIST_DEFAULT_SEED,
         mask: '0,
         expect_sig: '0
     }

@@ -2,15 +2,15 @@
 module cnm_mbist_factory
   import cnm_pkg::*;
 #(
-  parameter logic [LBIST_W-1:0] LBIST_SEED = LBIST_W'(1),
-  parameter int unsigned LBIST_PATTERNS = 256,
-  parameter int unsigned LBIST_SHIFT = 1024,
-  parameter int unsigned LBIST_DIV = 1,
-  parameter int unsigned LBIST_DEAD = 4,
-  parameter int unsigned LBIST_CAPTURES = 1,
-  parameter int unsigned LBIST_RST_LEN = 16,
-  parameter bit LBIST_TP_EN = 1'b1,
-  parameter bit LBIST_REPEAT = 1'b1,
+  parameter logic [LBIST_W-1:0] LBIST_SEED = LBIST_DEFAULT_SEED,
+  parameter int unsigned LBIST_PATTERNS = LBIST_DEFAULT_PATTERNS,
+  parameter int unsigned LBIST_SHIFT = LBIST_DEFAULT_SHIFT,
+  parameter int unsigned LBIST_DIV = LBIST_DEFAULT_DIV,
+  parameter int unsigned LBIST_DEAD = LBIST_DEFAULT_DEAD,
+  parameter int unsigned LBIST_CAPTURES = LBIST_DEFAULT_CAPTURES,
+  parameter int unsigned LBIST_RST_LEN = LBIST_DEFAULT_RST_LEN,
+  parameter bit LBIST_TP_EN = LBIST_DEFAULT_TP_EN,
+  parameter bit LBIST_REPEAT = LBIST_DEFAULT_REPEAT,
   parameter logic [NUM_SCAN_PATHS-1:0] LBIST_MASK = '0,
   parameter logic [LBIST_W-1:0] LBIST_EXPECT = '0
 ) (

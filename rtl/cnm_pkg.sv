@@ -557,6 +557,17 @@ package cnm_pkg;
   localparam int unsigned LBIST_RST_LEN_W = 8;
   localparam int unsigned LBIST_RST_LEN_MIN = 2;
 
+  // Power-on settings the top modules take when the integrator gives none
+  localparam logic [LBIST_W-1:0] LBIST_DEFAULT_SEED = LBIST_W'(1);
+  localparam int unsigned LBIST_DEFAULT_PATTERNS = 256;
+  localparam int unsigned LBIST_DEFAULT_SHIFT = 1024;
+  localparam int unsigned LBIST_DEFAULT_DIV = 1;
+  localparam int unsigned LBIST_DEFAULT_DEAD = 4;
+  localparam int unsigned LBIST_DEFAULT_CAPTURES = 1;
+  localparam int unsigned LBIST_DEFAULT_RST_LEN = 16;
+  localparam bit LBIST_DEFAULT_TP_EN = 1'b1;
+  localparam bit LBIST_DEFAULT_REPEAT = 1'b1;
+
   // LBIST_CTRL fields
   typedef struct packed {
     logic [7:0] reserved1;  // [31:24]
