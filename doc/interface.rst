@@ -102,6 +102,7 @@ Type             Count Logical           Physical           Array id
 data             128   512 x 128         516 x 129          ``bank*16 + way``
 tag              32    128 x 104         132 x 105          ``128 + bank*4 + t``
 snoop filter     16    128 x 60          132 x 61           ``160 + bank*2 + s``
+spare data       4     512 x 128         516 x 129          ``176 + pair``
 ================ ===== ================= ================== ========================
 
 A tag array holds four ways of 26 bits. Physical rows at and above the logical
@@ -114,7 +115,9 @@ Each bank has four compare slots, and slot *k* of bank *b* is fail lane
 *t* on lane ``4*b + t`` and snoop-filter array *s* on lane ``4*b + s``. A lane
 therefore serves four data arrays, one tag array and at most one snoop-filter
 array. For example, lane 5 serves data arrays 17, 21, 25 and 29 (bank 1, ways
-1, 5, 9 and 13), tag array 133 and snoop-filter array 163.
+1, 5, 9 and 13), tag array 133 and snoop-filter array 163. Spare array *p* of
+the pair of banks 2\ *p* and 2\ *p* + 1 is on lane ``8*p`` (see `Shared spare
+arrays`_).
 
 Bank ports
 ----------
@@ -204,6 +207,10 @@ Field           Meaning
 ``row``         logical row for entry ``spare``
 ``clear``       also clear entry ``clear_spare`` (valid 0, retired 0)
 ``clear_spare`` entry to clear
+``to_spare``    the spare entries above belong to the spare array of the
+                pair of ``bank``, not to (``bank``, ``way``)
+``map_load``    also set the map of the pair's spare array to ``map``
+``map``         the new map (``spare_map_t``)
 =============== ============================================================
 
 The bank port registers the load and the addressed collar's entries change at
@@ -451,7 +458,7 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
 3. if ``i_lbist_on_reset`` is 1, runs a logic BIST session of the cache
    controller with the power-on settings (see `Logic BIST`_),
 4. if ``i_bist_on_reset`` is 1, runs March C- with the solid background over all
-   176 arrays in the sessions of the Offline test section, with the analysis,
+   180 arrays in the sessions of the Offline test section, with the analysis,
    the retest sessions and the overflow reruns; if it is 0, writes 0 to every
    word of every array in the same first-run sessions, without analysis,
 5. loads the repair image into the collars through the serial chain and reads it
@@ -480,9 +487,12 @@ array. The worst case without overflow, with every first-run session followed
 by its retest, is therefore 22 sessions and 90,480 cycles of March operations.
 The chain load and check add about 17,600 cycles, the fuse load about 700, and
 the analysis about 35 cycles per array at the end of each run, which gives
-about 122,000 cycles in all. An overflow rerun of data arrays adds a session
-of 5,160 cycles and, if it needs one, a retest of the same length, so in that
-worst case the limit leaves room for two such reruns.
+about 122,000 cycles in all. The spare arrays add one session of 5,160
+cycles and its retest, and their chain segments about 500 cycles of load and
+check, so the worst case without overflow is about 133,000 cycles. An
+overflow rerun of data arrays adds a session of 5,160 cycles and, if it needs
+one, a retest of the same length, so in that worst case the limit leaves room
+for one such rerun.
 
 Result file
 -----------
@@ -505,14 +515,18 @@ Bits      Field            Meaning
 14        spio_bad         a cell of the spare I/O failed
 15        hard             the run added at least one fuse candidate
 23:16     fail_count       failing reads of the kept run, saturating at 255
-31:24     reserved         0
+24        replaced         data array: replaced by its pair's spare array
+26:25     spare            data array: index of the spare array that replaces it
+27        in_use           spare array: its map is valid
+31:28     reserved         0
 ========= ================ ======================================================
 
 Repair image
 ------------
 
-One 64-bit entry per array (``img_entry_t``), the master copy of the repair.
-It is read through SEL, IMAGE_LO and IMAGE_HI.
+One 64-bit entry per array (``img_entry_t``), ids 0 to 179, the master copy
+of the repair, followed by the four map words of the spare arrays (see `Shared
+spare arrays`_). It is read through SEL, IMAGE_LO and IMAGE_HI.
 
 ========= ================ ======================================================
 Bits      Field            Meaning
@@ -543,7 +557,7 @@ cleared.
 Bits      Field     Meaning
 ========= ========= =============================================================
 31        seal      programmed last, 1 marks a complete record
-30:29     kind      1 row map, 2 column map, 3 retire, 0 not used
+30:29     kind      1 row map, 2 column map, 3 retire, 0 array map
 28:21     id        array id
 20:19     spare     spare row index
 18:10     addr      logical row (row map), failing I/O (column map). For a
@@ -570,8 +584,9 @@ that is sealed, has a good check and a known kind is applied to the image:
   cleared.
 
 A later record for the same spare wins. A row map of a tag or snoop-filter
-array uses the low 7 bits of ``addr``. Any other non-blank slot is bad,
-including one whose ``id`` is 176 or above. Bad
+array uses the low 7 bits of ``addr``. Array-map records are described in
+`Shared spare arrays`_. Any other non-blank slot is bad,
+including one whose ``id`` is 180 or above. Bad
 slots are counted (FUSE register), skipped and never reused. New records are
 appended after the last non-blank slot.
 
@@ -602,6 +617,217 @@ blow bit ``bit_sel`` of it. A read request carries ``bit_sel`` 0, and every
 field of a request is known. ``busy`` is high from the next cycle until the
 operation ends, for at least one cycle. After a read, ``rdata`` holds the word
 from the first cycle in which ``busy`` is low again until the next request.
+
+Shared spare arrays
+-------------------
+
+An array whose defects exceed its own spare rows and spare I/O (a dead macro,
+a bit-line cluster) would cost the cache a way for good. Four spare data
+arrays replace such arrays whole. Spare array *p* (id ``176 + p``, *p* = 0 to
+3) serves the pair of banks 2\ *p* and 2\ *p* + 1 and can replace any one of
+the pair's 32 data arrays. It is an ordinary data array with its own collar,
+spare rows, spare I/O and repair register, so it is tested, analysed, repaired
+and fused like any other array.
+
+Map
+~~~
+
+Each spare collar holds a map (``spare_map_t``) above its repair register:
+
+========= ======= ===========================================================
+Bits      Field   Meaning
+========= ======= ===========================================================
+5         valid   the spare replaces (``bank``, ``way``)
+4         bank    0 for bank 2\ *p*, 1 for bank 2\ *p* + 1
+3:0       way     way of the replaced data array
+========= ======= ===========================================================
+
+The spare collar's chain segment has 58 bits: the 52 bits of a data repair
+register and the map above them, so the map's ``valid`` bit is the first to
+enter and the last to leave. The four spare segments follow the snoop-filter
+segments in the chain, spare 0 first, each behind one pipeline flop like the
+other segments. The chain loads a map with ``valid & ~bad`` of its image word.
+
+With a valid map, bank *b* = 2\ *p* + ``bank`` sends every data request for
+``way`` to the spare array, with the spare's row remap and I/O shift, and
+never enables the replaced array's macros. The other bank of the pair and the
+other ways are unaffected. The spare's read word joins the bank's way
+selection, so read data still appears in the next cycle. A map changes only
+at a chain load or, in the field build, at an entry load, and requests use a
+new map from the second cycle after an entry load, as for spare rows.
+
+In functional mode the spare array takes its requests from bank
+2\ *p* + ``bank`` whether or not ``valid`` is set, so the online engine can
+reach the spare through that bank before the map is valid (see `Migration
+(field build)`_). In offline test it takes them from bank 2\ *p*.
+
+Offline test
+~~~~~~~~~~~~
+
+Spare array *p* is tested through bank 2\ *p* on lane ``8*p`` (slot 0 of bank
+2\ *p*). The spares are a type of their own, walked between data and tag, so
+the type order of a run is data, spare, tag, snoop filter. Spare positions
+follow the id, and the four spare lanes are distinct, so the spares form one
+session at any budget of 4 or more. A session never holds two arrays on one
+lane. The analysis treats a spare like a data array, and the original array of
+a valid map is still tested in every run that covers it. RANGE runs to 179,
+and the power-on flow covers ids 0 to 179.
+
+Allocation
+~~~~~~~~~~
+
+After the last run, retest and rerun of a pass (a power-on flow with BIST or
+a RUN) and before the chain load, each pair's spare is given to at most one
+data array. A data array of the pair needs the spare when its kept result is
+unrepairable, its range covered it in this pass and it is not already
+replaced. Its need is *hard* when the first run was unrepairable too, and
+*kept only* otherwise. The spare is free when its map is not valid, it is not
+bad, and its own kept result since the last power-on is tested and not
+unrepairable.
+
+=============================================== ==============================
+Case                                            Outcome
+=============================================== ==============================
+one array needs a free spare, hard              mapped, map fuse candidate
+one array needs a free spare, kept only         mapped, not a candidate, the
+                                                array's transient flag set
+two or more arrays need it                      a hard need wins over a kept
+                                                only need, the lower id wins
+                                                between equal needs, the others
+                                                stay unrepairable
+spare map already valid (from fuses or an       the map stays, whatever the
+earlier pass)                                   replaced array does later, and
+                                                the needing array stays
+                                                unrepairable
+spare bad, untested since power-on, or its own  no map, the array stays
+kept result unrepairable                        unrepairable
+mapped spare whose own later result is          the map stays, and the way is
+unrepairable                                    unrepairable (STATUS.IN_USE_UNREP)
+=============================================== ==============================
+
+A replaced array's own new allocations, in the pass that maps it and in every
+later one, are never fuse candidates, so they spend no fuse slots. Its result
+entry still shows what its run found.
+
+The result entry of a replaced data array has ``replaced`` set and ``spare`` =
+*p*, and the spare's entry has ``in_use`` set. STATUS.IN_USE_UNREP (bit 13,
+sticky) is set at the end of a pass when an array in use is unrepairable: a
+data array that is not replaced, a spare with a valid map, or any tag or
+snoop-filter array. STATUS.UNREPAIRABLE keeps its meaning and is set by any
+unrepairable result.
+
+Image and fuses
+~~~~~~~~~~~~~~~
+
+Image words 180 to 183 hold the maps of spares 0 to 3 (``img_map_t``):
+
+========= ======= ===========================================================
+Bits      Field   Meaning
+========= ======= ===========================================================
+5:0       map     valid, bank and way as in the collar
+6         fused   the map comes from a fuse record
+7         cand    fuse candidate: a map record, or a bad-marking record when
+                  ``bad`` is set
+8         bad     the spare is never used
+63:9      -       0
+========= ======= ===========================================================
+
+An array-map record has kind 0 and the seal set, so an all-zero slot is still
+blank. ``spare`` is *p*, ``id`` is the replaced data array, which must lie in
+banks 2\ *p* and 2\ *p* + 1, and ``addr`` is 0. A map record with ``addr[8]``
+= 1 and ``id`` 0 marks spare *p* bad and clears its map. Any other kind-0
+record is bad. At power-on the records are applied in order and a later
+record for the same spare wins, so a map after a bad-marking record maps the
+spare again. A loaded map or bad mark is fused and not a candidate. FUSE_PROG
+appends a record for each candidate map word after the records of the 180
+arrays, spare 0 first, and then marks the word fused and not a candidate.
+
+Migration (field build)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The online engine moves a live way onto its pair's spare in two cases: a
+slice finds a hard fault whose soft repair has no usable spare row left, and
+software writes ONL_MIGRATE naming a bank and way. The migration runs in the
+engine's stolen cycles like a slice and counts as a slice for
+``ONL_STATUS`` bit 11, the offline commands and the interval. Its steps:
+
+0. The engine reads the spare's map word from the image, which takes the image
+   as soft repair does (it waits while fuse programming is busy), and holds it
+   to the end. A valid or bad map, or a spare that is not free (see
+   `Allocation`_), stops the migration here with ``MIGRATE_REFUSED``.
+1. Spare test. One entry load sets the map to {valid 0, ``bank``, ``way``},
+   which steers the spare's requests to bank *b*. The engine runs a
+   destructive March C- on the spare through bank *b*'s data port in the
+   logical domain, with the spare's repair, with the solid background. Each
+   read XORed with its expected word is folded into the online MISR, which
+   must end at zero. A failure marks the spare bad (image ``bad`` and
+   ``cand``), logs ``SPARE_BAD`` with address 1 and ends the migration.
+2. Copy. The engine requests the way lock for (*b*, *w*) as a slice does.
+   After the grant it reads every word of the way, writes it to the spare and
+   folds the word into the prediction MISR. It then reads the spare back into
+   the test MISR. Reads and snoops go on meanwhile and are served by the
+   original way. A signature mismatch marks the spare bad, logs ``SPARE_BAD``
+   with address 2 and releases the lock. The lock timeout counts from the
+   request as in a slice and logs ``LOCK_TIMEOUT``.
+3. Switch. One entry load sets the map valid. The image map word is written
+   valid and a fuse candidate, the repair event pulses, ``MIGRATED`` is logged
+   and the lock is released.
+
+After a soft repair that gave up, the engine releases the way lock before
+step 1, as its slice would, and keeps any pinned word: reads of that word are
+served from the pin and writes update it through steps 1 and 2, and the pinned
+value is written to the spare and folded into the prediction MISR in place of
+the word read. The pin is released from the second cycle after the switch, or
+written back as at a slice end if the migration stops early. No
+``UNREPAIRABLE`` entry is written when the migration follows.
+
+================================ =============================================
+Meets                            Outcome
+================================ =============================================
+FUSE_PROG accepted before step 0 programming first, the migration waits at
+reads the image                  step 0 and requests no lock meanwhile
+FUSE_PROG accepted from step 0   accepted, programming starts after the
+to the switch                    migration has written the map word, so its
+                                 records include a new map
+RUN, RELOAD or LBIST accepted in the migration stops at once, the lock is
+step 0, 1 or 2                   released, the pin is written back, the map
+                                 word is written back unchanged and
+                                 ``MIGRATE_STOPPED`` is logged with the step;
+                                 the command then runs
+RUN, RELOAD or LBIST accepted    the switch completes, then the command runs
+after the switch entry load
+``i_rst_n`` in any step          the migration ends at once, the map comes
+                                 back from the image at the chain load
+write hit in step 1              no abort, the spare holds no live data
+write to the way in step 2       held by the controller under the lock
+second ONL_MIGRATE while one is  refused with ``err``
+pending or running
+================================ =============================================
+
+A slice of a replaced way tests the spare, because the bank sends the way's
+requests there. Its soft repair reads and writes the spare's image entry
+(id ``176 + p``), and its entry loads set ``to_spare``, so they change the
+spare collar's entries.
+
+Registers
+~~~~~~~~~
+
+======= ============== ===== ======================================================
+Address Name           Reset Fields
+======= ============== ===== ======================================================
+0x00D   SPARE_MAP      0     read-only, both builds. Byte *p* for spare *p*: [3:0]
+                             way, [4] bank, [5] valid, [6] fuse candidate, [7] bad
+0x04E   ONL_MIGRATE    0     field build. Write: [3:0] way, [6:4] bank starts a
+                             migration. Read: [0] pending or running, [2:1] step
+                             (0 to 3), [7:4] way, [10:8] bank of the last command
+======= ============== ===== ======================================================
+
+SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI. The online
+log kind field widens to [27:24], and the new kinds are ``MIGRATED`` (7),
+``SPARE_BAD`` (8, address 1 spare test, 2 read-back), ``MIGRATE_REFUSED`` (9,
+address 1 map valid, 2 spare bad, 3 spare not free) and ``MIGRATE_STOPPED``
+(10, address the step). The array field holds the replaced way's id. ONL_STATUS
+state codes 12, 13 and 14 are the spare test, the copy and the switch.
 
 Signature unit
 --------------
@@ -753,14 +979,17 @@ Address Name        Reset  Fields
 0x004   ALGO        2      [2:0] algorithm code, [3] row-fast, [8:4] table
                            elements (1 to 16)
 0x005   BGSEL       1      [12:0] backgrounds, bit = code
-0x006   RANGE       0xAF00 [7:0] first array id, [15:8] last array id
+0x006   RANGE       0xB300 [7:0] first array id, [15:8] last array id
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
 0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
-0x009   SEL         0      [7:0] array id for RESULT and IMAGE (above 175
-                           they read undefined values)
+0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
+                           183 for a map word (above 183 they read
+                           undefined values)
 0x00A   RESULT      -      result entry of SEL (read-only)
 0x00B   IMAGE_LO    -      image entry of SEL, bits 31:0 (read-only)
 0x00C   IMAGE_HI    -      image entry of SEL, bits 63:32 (read-only)
+0x00D   SPARE_MAP   0      maps of the spare arrays (read-only, see `Shared
+                           spare arrays`_)
 0x010+e ELEMe       0      table element *e* = 0 to 15, layout below
 0x020   IRQ_STATUS  0      [12:0] interrupt status, write 1 to clear (field
                            build, see `Interrupt`_)
@@ -796,6 +1025,7 @@ Bit  Name             Set when
 10   FUSE_FULL        no fuse slot was left
 11   PORT_ERR         a tag or snoop-filter request had more than one strobe
 12   CMD_ERR          a command was refused
+13   IN_USE_UNREP     a pass ended with an array in use unrepairable
 ==== ================ =========================================================
 
 Element layout (``march_elem_t``): [2:0] number of operations (1 to 6), [4:3]
@@ -808,7 +1038,7 @@ arrays RANGE first to last, in sessions at BUDGET, with the analysis and the
 repeat-run rule. The ports are not ready from the command until the repair has
 been reloaded and checked at its end. RUN_DONE is set at the end. The command
 is refused with CMD_ERR while BUSY or FUSE_BUSY is set, or when first > last or
-last > 175. CTRL.RELOAD loads and checks the chain only. CTRL.FUSE_PROG is
+last > 179. CTRL.RELOAD loads and checks the chain only. CTRL.FUSE_PROG is
 refused while BUSY or FUSE_BUSY is set.
 
 In the field build a RUN or RELOAD that is accepted while the online engine is

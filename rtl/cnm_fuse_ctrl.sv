@@ -266,7 +266,7 @@ module cnm_fuse_ctrl
 
   assign crc_run = (state_r == ST_LOAD_CRC) || (state_r == ST_PROG_CRC);
   assign crc_good = (crc_state == rec_r.crc);
-  assign rec_good = rec_r.seal && crc_good && (rec_r.kind != FREC_NONE) &&
+  assign rec_good = rec_r.seal && crc_good && (rec_r.kind != FREC_MAP) &&
                     (int'(rec_r.id) < NUM_ARRAYS);
 
   always_ff @(posedge i_clk) begin

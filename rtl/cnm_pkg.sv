@@ -18,6 +18,15 @@ package cnm_pkg;
   localparam int unsigned SF_ID_BASE = NUM_DAT_ARRAYS + NUM_TAG_ARRAYS;  // 160
   localparam int unsigned ARRAY_ID_W = 8;
 
+  // Shared spare arrays: spare p (id 176 + p) serves banks 2p and 2p + 1 and
+  // is tested through bank 2p. Image words 180 to 183 hold the four maps.
+  localparam int unsigned NUM_SPARE_ARRAYS = NUM_BANKS / 2;
+  localparam int unsigned PAIR_W = $clog2(NUM_SPARE_ARRAYS);
+  localparam int unsigned SPARE_ID_BASE = NUM_ARRAYS;  // 176
+  localparam int unsigned NUM_ALL_ARRAYS = NUM_ARRAYS + NUM_SPARE_ARRAYS;  // 180
+  localparam int unsigned IMG_MAP_BASE = NUM_ALL_ARRAYS;  // 180
+  localparam int unsigned NUM_IMG_WORDS = IMG_MAP_BASE + NUM_SPARE_ARRAYS;  // 184
+
   // Fail lanes. Each bank has four compare slots and slot k of bank b is
   // lane b*4 + k. It serves data ways k, k+4, k+8, k+12, tag array k and
   // snoop-filter array k of the bank.
@@ -59,13 +68,15 @@ package cnm_pkg;
   typedef enum logic [1:0] {
     ARR_DAT = 2'd0,
     ARR_TAG = 2'd1,
-    ARR_SF  = 2'd2
+    ARR_SF  = 2'd2,
+    ARR_SPARE = 2'd3
   } arr_type_e;
 
   function automatic arr_type_e array_type(input logic [ARRAY_ID_W-1:0] id);
     if (int'(id) < TAG_ID_BASE) return ARR_DAT;
     if (int'(id) < SF_ID_BASE) return ARR_TAG;
-    return ARR_SF;
+    if (int'(id) < SPARE_ID_BASE) return ARR_SF;
+    return ARR_SPARE;
   endfunction
 
   // Lane of an array: bank*4 + (way mod 4), bank*4 + t or bank*4 + s. Tag ids
@@ -74,6 +85,7 @@ package cnm_pkg;
     case (array_type(id))
       ARR_DAT: return {id[6:4], id[1:0]};
       ARR_TAG: return id[LANE_W-1:0];
+      ARR_SPARE: return {id[PAIR_W-1:0], 3'b000};
       default: return {id[3:1], 1'b0, id[0]};
     endcase
   endfunction
@@ -87,6 +99,7 @@ package cnm_pkg;
     case (t)
       ARR_DAT: return {1'b0, p[4:2], p[6:5], p[1:0]};
       ARR_TAG: return ARRAY_ID_W'(TAG_ID_BASE) + p;
+      ARR_SPARE: return ARRAY_ID_W'(SPARE_ID_BASE) + p;
       default: return ARRAY_ID_W'(SF_ID_BASE) + p;
     endcase
   endfunction
@@ -96,13 +109,14 @@ package cnm_pkg;
     case (array_type(id))
       ARR_DAT: return {1'b0, id[3:2], id[6:4], id[1:0]};
       ARR_TAG: return id - ARRAY_ID_W'(TAG_ID_BASE);
+      ARR_SPARE: return id - ARRAY_ID_W'(SPARE_ID_BASE);
       default: return id - ARRAY_ID_W'(SF_ID_BASE);
     endcase
   endfunction
 
   function automatic int unsigned phys_rows(input arr_type_e t);
     case (t)
-      ARR_DAT: return DAT_PHYS_ROWS;
+      ARR_DAT, ARR_SPARE: return DAT_PHYS_ROWS;
       ARR_TAG: return TAG_PHYS_ROWS;
       default: return SF_PHYS_ROWS;
     endcase
@@ -110,7 +124,7 @@ package cnm_pkg;
 
   function automatic int unsigned phys_bits(input arr_type_e t);
     case (t)
-      ARR_DAT: return DAT_PHYS_BITS;
+      ARR_DAT, ARR_SPARE: return DAT_PHYS_BITS;
       ARR_TAG: return TAG_PHYS_BITS;
       default: return SF_PHYS_BITS;
     endcase
@@ -252,6 +266,17 @@ package cnm_pkg;
   } repair_reg_t;
 
   localparam int unsigned DAT_CHAIN_BITS = NUM_SPARE_ROWS * (2 + ROW_W) + 1 + BIT_IDX_W;  // 52
+
+  // Map of a spare array, above the repair register in the spare collar's
+  // chain segment. bank selects bank 2p + bank of pair p.
+  typedef struct packed {
+    logic valid;
+    logic bank;
+    logic [WAY_W-1:0] way;
+  } spare_map_t;
+
+  localparam int unsigned SPARE_MAP_W = 2 + WAY_W;  // 6
+  localparam int unsigned SPARE_CHAIN_BITS = SPARE_MAP_W + DAT_CHAIN_BITS;  // 58
   localparam int unsigned NARROW_CHAIN_BITS = NUM_SPARE_ROWS * (2 + SET_W) + 1 + BIT_IDX_W;  // 44
 
   // Repair image entry, one per array
@@ -279,9 +304,21 @@ package cnm_pkg;
 
   localparam int unsigned IMG_W = 64;
 
+  // Map entry of spare array p, image word IMG_MAP_BASE + p
+  typedef struct packed {
+    logic [IMG_W-10:0] reserved;  // [63:9]
+    logic bad;  // [8] the spare array is never used
+    logic cand;  // [7] fuse candidate (map, or bad when bad is set)
+    logic fused;  // [6] the map comes from a fuse record
+    spare_map_t map;  // [5:0]
+  } img_map_t;
+
   // Result file entry, one per array
   typedef struct packed {
-    logic [7:0] reserved;  // [31:24]
+    logic [3:0] reserved;  // [31:28]
+    logic in_use;  // [27] spare array: mapped to a data array
+    logic [PAIR_W-1:0] spare;  // [26:25] data array: the spare array that replaces it
+    logic replaced;  // [24] data array: mapped out to its pair's spare array
     logic [7:0] fail_count;  // [23:16] saturating
     logic hard;  // [15] a fuse candidate was added
     logic spio_bad;  // [14]
@@ -304,7 +341,7 @@ package cnm_pkg;
   localparam int unsigned FUSE_BIT_W = 5;
 
   typedef enum logic [1:0] {
-    FREC_NONE   = 2'd0,
+    FREC_MAP    = 2'd0,
     FREC_ROW    = 2'd1,
     FREC_COL    = 2'd2,
     FREC_RETIRE = 2'd3
@@ -315,7 +352,7 @@ package cnm_pkg;
     fuse_kind_e kind;  // [30:29]
     logic [ARRAY_ID_W-1:0] id;  // [28:21]
     logic [SPARE_W-1:0] spare;  // [20:19]
-    logic [ROW_W-1:0] addr;  // [18:10] row or column, retire: [8] selects the spare I/O
+    logic [ROW_W-1:0] addr;  // [18:10] row or column, retire: [8] selects the spare I/O, map: [8] marks bad
     logic [1:0] reserved;  // [9:8]
     logic [7:0] crc;  // [7:0] over bits 30 down to 8
   } fuse_rec_t;
@@ -371,9 +408,11 @@ package cnm_pkg;
   localparam int unsigned BANK_DAT_CHAIN_BITS = NUM_WAYS * DAT_CHAIN_BITS;
   localparam int unsigned BANK_TAG_CHAIN_BITS = TAGS_PER_BANK * NARROW_CHAIN_BITS;
   localparam int unsigned BANK_SF_CHAIN_BITS = SFS_PER_BANK * NARROW_CHAIN_BITS;
-  localparam int unsigned NUM_CHAIN_STAGES = 3 * NUM_BANKS - 1;
+  // Spare-array segments follow the snoop-filter segments, spare 0 first.
+  localparam int unsigned NUM_CHAIN_STAGES = 3 * NUM_BANKS + NUM_SPARE_ARRAYS - 1;
   localparam int unsigned CHAIN_LEN = NUM_BANKS *
-      (BANK_DAT_CHAIN_BITS + BANK_TAG_CHAIN_BITS + BANK_SF_CHAIN_BITS) + NUM_CHAIN_STAGES;
+      (BANK_DAT_CHAIN_BITS + BANK_TAG_CHAIN_BITS + BANK_SF_CHAIN_BITS) +
+      NUM_SPARE_ARRAYS * SPARE_CHAIN_BITS + NUM_CHAIN_STAGES;
 
   // Register bus on clk, one access at a time
   localparam int unsigned REG_ADDR_W = 12;
@@ -405,6 +444,7 @@ package cnm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_RESULT = 12'h00A;
   localparam logic [REG_ADDR_W-1:0] REG_IMAGE_LO = 12'h00B;
   localparam logic [REG_ADDR_W-1:0] REG_IMAGE_HI = 12'h00C;
+  localparam logic [REG_ADDR_W-1:0] REG_SPARE_MAP = 12'h00D;
   localparam logic [REG_ADDR_W-1:0] REG_ELEM0 = 12'h010;  // to 0x01F
 
   localparam logic [31:0] REG_ID_VALUE = 32'hC0A7_0100;
@@ -429,6 +469,7 @@ package cnm_pkg;
   localparam int unsigned ST_FUSE_FULL = 10;  // sticky
   localparam int unsigned ST_PORT_ERR = 11;  // sticky
   localparam int unsigned ST_CMD_ERR = 12;  // sticky
+  localparam int unsigned ST_IN_USE_UNREP = 13;  // sticky
 
   // Fields of BUDGET, ALGO, RANGE and FUSE
   localparam int unsigned BUDGET_FIELD_W = 6;
@@ -530,6 +571,9 @@ package cnm_pkg;
     logic [ROW_W-1:0] row;
     logic clear;
     logic [SPARE_W-1:0] clear_spare;
+    logic to_spare;  // the spare entries above go to the spare array of the bank's pair
+    logic map_load;  // the map of the bank's pair is set to map
+    spare_map_t map;
   } entry_load_t;
 
   // Logic BIST of the cache controller: 32 scan paths, PRPG and MISR on the

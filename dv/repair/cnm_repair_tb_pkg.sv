@@ -47,7 +47,7 @@ package cnm_repair_tb_pkg;
   function automatic bit record_good(input logic [31:0] word);
     fuse_rec_t rec;
     rec = fuse_rec_t'(word);
-    return rec.seal && (rec.crc == sw_crc(word)) && (rec.kind != FREC_NONE) &&
+    return rec.seal && (rec.crc == sw_crc(word)) && (rec.kind != FREC_MAP) &&
            (int'(rec.id) < NUM_ARRAYS);
   endfunction
 

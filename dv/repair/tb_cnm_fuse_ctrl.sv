@@ -381,7 +381,7 @@ module tb_cnm_fuse_ctrl;
       u_efuse.preset(11, make_record(FREC_ROW, 30, 0, 40, 1));
       u_efuse.preset(12, make_record(FREC_ROW, 30, 2, 40, 1));
       u_efuse.preset(13, make_record(FREC_RETIRE, 170, 0, 256, 1));
-      u_efuse.preset(14, make_record(FREC_NONE, 44, 0, 1, 1));
+      u_efuse.preset(14, make_record(FREC_MAP, 44, 0, 1, 1));
       u_efuse.preset(15, make_record(FREC_ROW, 200, 0, 1, 1));
       u_efuse.preset(16, make_record(FREC_COL, 170, 0, 12, 1));
       u_efuse.preset(17, make_record(FREC_ROW, 141, 1, 300, 1));
