@@ -591,7 +591,8 @@ slots are counted (FUSE register), skipped and never reused. New records are
 appended after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
-array id order. A spare row that is retired gets a retire record and any
+array id order, and then one for each candidate map word (see `Shared spare
+arrays`_). A spare row that is retired gets a retire record and any
 other candidate spare a row map. Within an array the row maps of spare rows 0
 to 3 come first, then the column map, then the retire records of spare rows 0
 to 3 and of the spare I/O. The maps go first because a row map alone moves
@@ -734,13 +735,35 @@ Bits      Field   Meaning
 
 An array-map record has kind 0 and the seal set, so an all-zero slot is still
 blank. ``spare`` is *p*, ``id`` is the replaced data array, which must lie in
-banks 2\ *p* and 2\ *p* + 1, and ``addr`` is 0. A map record with ``addr[8]``
-= 1 and ``id`` 0 marks spare *p* bad and clears its map. Any other kind-0
-record is bad. At power-on the records are applied in order and a later
-record for the same spare wins, so a map after a bad-marking record maps the
-spare again. A loaded map or bad mark is fused and not a candidate. FUSE_PROG
-appends a record for each candidate map word after the records of the 180
-arrays, spare 0 first, and then marks the word fused and not a candidate.
+banks 2\ *p* and 2\ *p* + 1, and ``addr`` is 0. A map record with ``addr``
+256 (bit 8 alone) and ``id`` 0 marks spare *p* bad and clears its map. Any
+other kind-0 record is bad: it is counted in FUSE and skipped. Row map,
+column map and retire records of the spare arrays (ids 176 to 179) follow the
+rules of the data arrays, with nine-bit rows.
+
+At power-on the records are applied in order. A map record writes the whole
+map word, so a later record for the same spare wins whatever came before:
+
+============== ===========================================================
+Record         Map word after it
+============== ===========================================================
+map            valid 1, ``bank`` = bit 4 of ``id``, ``way`` = bits 3:0 of
+               ``id``, fused 1, cand 0, bad 0
+bad mark       valid, ``bank`` and ``way`` 0, fused 1, cand 0, bad 1
+============== ===========================================================
+
+For example, a bad mark for spare 2 followed by a map of array 70 leaves
+spare 2 mapped to bank 4, way 6.
+
+A map word is a fuse candidate when ``cand`` is set together with ``bad`` or
+``valid``. FUSE_PROG appends one record for each candidate map word after the
+records of the 180 arrays, spare 0 first: a bad mark when ``bad`` is set,
+and otherwise a map record naming array (2\ *p* + ``bank``) * 16 + ``way``.
+After the seal the word is marked fused and not a candidate, and nothing
+else in it changes. A word with ``cand`` set and neither ``bad`` nor
+``valid`` gets no record and keeps its ``cand`` flag. Read-back failures, a
+full eFuse and a reset during programming are handled as for the other
+records, so a map record that fails in both slots stays a candidate.
 
 Migration (field build)
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,10 +1,11 @@
 // Fuse controller. A load reads all 128 eFuse words in slot order, checks
 // each record's seal and CRC and applies the good ones to the repair image
 // by read-modify-write, while the next word is already being read. A
-// program command walks the image in id order and appends one record per
-// fuse candidate: data and CRC bits one at a time, read back, then the seal
-// bit, read back, and only then is the image entry marked as fused.
-// Programming starts only while no online soft repair holds the image.
+// program command walks the image in word order, the 180 array entries and
+// then the four spare-array map words, and appends one record per fuse
+// candidate: data and CRC bits one at a time, read back, then the seal bit,
+// read back, and only then is the image word marked as fused. Programming
+// starts only while no online soft repair holds the image.
 module cnm_fuse_ctrl
   import cnm_pkg::*;
 (
@@ -27,7 +28,10 @@ module cnm_fuse_ctrl
 );
 
   localparam int unsigned ID_W = ARRAY_ID_W;
-  localparam logic [ID_W-1:0] LAST_ID = ID_W'(NUM_ARRAYS - 1);
+  localparam logic [ID_W-1:0] LAST_ID = ID_W'(NUM_IMG_WORDS - 1);
+  localparam logic [ID_W-1:0] MAP_BASE = ID_W'(IMG_MAP_BASE);
+  localparam int unsigned PAIR_LSB = WAY_W + 1;  // pair of a data array id
+  localparam logic [ROW_W-1:0] MAP_BAD_ADDR = ROW_W'(1) << (ROW_W - 1);
   localparam int unsigned POS_W = FUSE_ADDR_W + 1;  // 0 to 128
   localparam logic [POS_W-1:0] NUM_SLOTS = POS_W'(NUM_FUSE_RECORDS);
   localparam int unsigned SEAL_BIT = 31;
@@ -115,6 +119,10 @@ module cnm_fuse_ctrl
   logic [NUM_ELEMS-1:0] skip_r;
   logic [NUM_ELEMS-1:0] cand;
   logic [NUM_ELEMS-1:0] map_cand;
+  logic scan_map;
+  /* verilator lint_off UNUSEDSIGNAL */
+  img_map_t map_entry;  // the scanned word as a map word, of which fused is not looked at
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ELEM_W-1:0] elem_r;
   logic [ELEM_W-1:0] elem_pick;
   fuse_rec_t cand_rec;
@@ -131,6 +139,46 @@ module cnm_fuse_ctrl
 
   img_req_t img_req;
 
+  // Record kinds and ids. An array-map record names a data array of its
+  // spare's pair with address 0, or id 0 with address 256 to mark the spare
+  // bad. The other kinds name any of the 180 arrays.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic record_fits(input fuse_rec_t rec);
+    if (rec.kind != FREC_MAP) begin
+      return int'(rec.id) < NUM_ALL_ARRAYS;
+    end
+    if (rec.addr == MAP_BAD_ADDR) begin
+      return rec.id == '0;
+    end
+    return (rec.addr == '0) && (int'(rec.id) < NUM_DAT_ARRAYS) &&
+           (rec.id[PAIR_LSB+:PAIR_W] == rec.spare[PAIR_W-1:0]);
+  endfunction
+
+  // Image word a record applies to
+  function automatic logic [ID_W-1:0] record_word(input fuse_rec_t rec);
+    if (rec.kind == FREC_MAP) begin
+      return MAP_BASE + ID_W'(rec.spare);
+    end
+    return rec.id;
+  endfunction
+
+  // A map record sets the whole map word, so a later one for the same spare
+  // wins whatever came before
+  function automatic img_map_t map_word(input fuse_rec_t rec);
+    img_map_t word;
+    word = '0;
+    word.fused = 1'b1;
+    if (rec.addr == MAP_BAD_ADDR) begin
+      word.bad = 1'b1;
+    end else begin
+      word.map.valid = 1'b1;
+      word.map.bank  = rec.id[WAY_W];
+      word.map.way   = rec.id[WAY_W-1:0];
+    end
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Image updates. The record's id, seal and CRC were checked before. Tag
   // and snoop-filter arrays keep only the low SET_W bits of a row.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -139,7 +187,7 @@ module cnm_fuse_ctrl
     logic [ROW_W-1:0] row;
     result = entry;
     row = rec.addr;
-    if (array_type(rec.id) != ARR_DAT) begin
+    if (array_type(rec.id) inside {ARR_TAG, ARR_SF}) begin
       row[ROW_W-1:SET_W] = '0;
     end
     case (rec.kind)
@@ -169,18 +217,25 @@ module cnm_fuse_ctrl
           result.spare[rec.spare]   = '0;
         end
       end
-      default: ;
+      default: result = img_entry_t'(IMG_W'(map_word(rec)));
     endcase
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic img_entry_t mark_fused(input img_entry_t entry, input logic [ELEM_W-1:0] elem);
+  function automatic img_entry_t mark_fused(input img_entry_t entry, input logic [ELEM_W-1:0] elem,
+                                            input logic map);
     img_entry_t result;
+    img_map_t word;
     logic [SPARE_W-1:0] spare;
     result = entry;
+    word   = img_map_t'(entry);
     spare  = elem[SPARE_W-1:0];
-    if (int'(elem) >= ELEM_SPIO) begin
+    if (map) begin
+      word.fused = 1'b1;
+      word.cand  = 1'b0;
+      result = img_entry_t'(word);
+    end else if (int'(elem) >= ELEM_SPIO) begin
       result.col.fused = 1'b1;
       result.col.cand  = 1'b0;
     end else begin
@@ -237,7 +292,25 @@ module cnm_fuse_ctrl
       cand_rec.spare = spare;
       cand_rec.addr  = entry_r.spare[spare].row;
     end
+
+    // A map word has one candidate: its map, or the bad mark when bad is set
+    if (scan_map) begin
+      cand = '0;
+      cand[0] = map_entry.cand && (map_entry.bad || map_entry.map.valid) && !skip_r[0];
+      elem_pick = '0;
+      cand_rec = '0;
+      cand_rec.kind = FREC_MAP;
+      cand_rec.spare = SPARE_W'(scan_id_r[PAIR_W-1:0]);
+      if (map_entry.bad) begin
+        cand_rec.addr = MAP_BAD_ADDR;
+      end else begin
+        cand_rec.id = {1'b0, scan_id_r[PAIR_W-1:0], map_entry.map.bank, map_entry.map.way};
+      end
+    end
   end
+
+  assign scan_map  = (scan_id_r >= MAP_BASE);
+  assign map_entry = img_map_t'(entry_r);
 
   // Lowest bit still to program
   always_comb begin
@@ -266,8 +339,7 @@ module cnm_fuse_ctrl
 
   assign crc_run = (state_r == ST_LOAD_CRC) || (state_r == ST_PROG_CRC);
   assign crc_good = (crc_state == rec_r.crc);
-  assign rec_good = rec_r.seal && crc_good && (rec_r.kind != FREC_MAP) &&
-                    (int'(rec_r.id) < NUM_ARRAYS);
+  assign rec_good = rec_r.seal && crc_good && record_fits(rec_r);
 
   always_ff @(posedge i_clk) begin
     if (crc_start) begin
@@ -377,7 +449,7 @@ module cnm_fuse_ctrl
     state_nxt = state_r;
     crc_start = 1'b0;
     img_req = '0;
-    img_req.id = (state_r inside {ST_APPLY_RD, ST_APPLY_WR}) ? rec_r.id : scan_id_r;
+    img_req.id = (state_r inside {ST_APPLY_RD, ST_APPLY_WR}) ? record_word(rec_r) : scan_id_r;
     img_req.wdata = entry_r;
     case (state_r)
       ST_IDLE: begin
@@ -548,7 +620,7 @@ module cnm_fuse_ctrl
       end
       ST_UPD_WAIT: begin
         if (i_img_rsp.rvalid) begin
-          entry_r <= mark_fused(img_entry_t'(i_img_rsp.rdata), elem_r);
+          entry_r <= mark_fused(img_entry_t'(i_img_rsp.rdata), elem_r, scan_map);
         end
       end
       default: ;
@@ -660,6 +732,12 @@ module cnm_fuse_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_efuse.req && o_efuse.prog |->
       (o_efuse.addr == rec_slot_r) && (rec_r[o_efuse.bit_sel] || (int'(o_efuse.bit_sel) == SEAL_BIT)));
+
+  // Every record written is one that a load applies, and map records come
+  // from map words only
+  a_prog_record_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_PROG_SLOT |-> record_fits(rec_r) && ((rec_r.kind == FREC_MAP) == scan_map));
 
   a_seal_after_verify :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

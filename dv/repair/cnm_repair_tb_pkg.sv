@@ -41,14 +41,41 @@ package cnm_repair_tb_pkg;
     return 32'(rec);
   endfunction
 
-  // Power-on apply rules on a whole image
-  typedef img_entry_t image_t[NUM_ARRAYS];
+  // Power-on apply rules on a whole image: the 180 array entries, then the
+  // map words of the four spare arrays
+  typedef img_entry_t image_t[NUM_IMG_WORDS];
 
+  localparam int unsigned WAYS_PER_PAIR = 2 * NUM_WAYS;
+  localparam int unsigned MAP_BAD_ADDR = 256;
+
+  // An array-map record names a data array of the banks of its spare, with
+  // address 0, or marks the spare bad with id 0 and address 256
   function automatic bit record_good(input logic [31:0] word);
     fuse_rec_t rec;
+    int unsigned id;
     rec = fuse_rec_t'(word);
-    return rec.seal && (rec.crc == sw_crc(word)) && (rec.kind != FREC_MAP) &&
-           (int'(rec.id) < NUM_ARRAYS);
+    id = int'(rec.id);
+    if (!rec.seal || rec.crc != sw_crc(word)) return 0;
+    if (rec.kind != FREC_MAP) return id < NUM_ALL_ARRAYS;
+    if (int'(rec.addr) == MAP_BAD_ADDR) return id == 0;
+    return int'(rec.addr) == 0 && id < NUM_DAT_ARRAYS && id / WAYS_PER_PAIR == int'(rec.spare);
+  endfunction
+
+  function automatic img_entry_t map_word(input bit valid, input bit bad, input bit fused,
+                                          input bit cand, input int unsigned id);
+    img_map_t word;
+    word = '0;
+    word.map.valid = valid;
+    word.map.bank = (id / NUM_WAYS) % 2;
+    word.map.way = WAY_W'(id % NUM_WAYS);
+    word.bad = bad;
+    word.fused = fused;
+    word.cand = cand;
+    return img_entry_t'(word);
+  endfunction
+
+  function automatic bit is_narrow(input int unsigned id);
+    return id >= TAG_ID_BASE && id < SPARE_ID_BASE;
   endfunction
 
   task automatic model_load(input logic [31:0] fuses[NUM_FUSE_RECORDS], output image_t image,
@@ -71,8 +98,12 @@ package cnm_repair_tb_pkg;
       id = int'(rec.id);
       sp = int'(rec.spare);
       row = int'(rec.addr);
-      if (id >= TAG_ID_BASE) row = row % (1 << SET_W);
+      if (is_narrow(id)) row = row % (1 << SET_W);
       case (rec.kind)
+        FREC_MAP: begin
+          if (row == MAP_BAD_ADDR) image[IMG_MAP_BASE + sp] = map_word(0, 1, 1, 0, 0);
+          else image[IMG_MAP_BASE + sp] = map_word(1, 0, 1, 0, id);
+        end
         FREC_ROW: begin
           for (int other = 0; other < NUM_SPARE_ROWS; other++) begin
             if (other != sp && image[id].spare[other].valid && image[id].spare[other].row == row) begin
@@ -106,13 +137,15 @@ package cnm_repair_tb_pkg;
   // Records that programming must append for an image, in order. Within an
   // array the row maps and the column map come before the retire records.
   // Elements 0 to 3 are the spares (row map or retire), 4 the spare I/O
-  // retire and 5 the column map.
+  // retire and 5 the column map, and 6 marks a map word's record. The map
+  // words follow the arrays, spare 0 first.
   localparam int unsigned ELEM_SPIO = NUM_SPARE_ROWS;
   localparam int unsigned ELEM_COL = NUM_SPARE_ROWS + 1;
+  localparam int unsigned ELEM_MAP = NUM_SPARE_ROWS + 2;
 
   task automatic model_candidates(input image_t image, ref logic [31:0] records[$],
                                   ref int unsigned ids[$], ref int unsigned elems[$]);
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       // Row maps and the column map
       for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
         if (image[id].spare[sp].cand && !image[id].retired[sp] && image[id].spare[sp].valid &&
@@ -142,6 +175,24 @@ package cnm_repair_tb_pkg;
         ids.push_back(id);
         elems.push_back(ELEM_SPIO);
       end
+    end
+
+    // Map words: a bad mark for a bad word, else the map if it is valid
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      img_map_t word;
+      int unsigned target;
+      word = img_map_t'(image[IMG_MAP_BASE + p]);
+      if (!word.cand) continue;
+      target = (2 * p + int'(word.map.bank)) * NUM_WAYS + int'(word.map.way);
+      if (word.bad) begin
+        records.push_back(make_record(FREC_MAP, 0, p, MAP_BAD_ADDR, 1));
+      end else if (word.map.valid) begin
+        records.push_back(make_record(FREC_MAP, target, p, 0, 1));
+      end else begin
+        continue;
+      end
+      ids.push_back(IMG_MAP_BASE + p);
+      elems.push_back(ELEM_MAP);
     end
   endtask
 

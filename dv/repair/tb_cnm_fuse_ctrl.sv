@@ -171,7 +171,7 @@ module tb_cnm_fuse_ctrl;
     endtask
 
     static task read_image(output image_t image);
-      for (int id = 0; id < NUM_ARRAYS; id++) img_access(1'b0, id, '0, image[id]);
+      for (int id = 0; id < NUM_IMG_WORDS; id++) img_access(1'b0, id, '0, image[id]);
     endtask
 
     static task snapshot(output logic [31:0] fuses[NUM_FUSE_RECORDS]);
@@ -209,7 +209,7 @@ module tb_cnm_fuse_ctrl;
       if (used != exp_used) fail($sformatf("%s: used %0d, expected %0d", what, used, exp_used));
       if (bad != exp_bad) fail($sformatf("%s: bad %0d, expected %0d", what, bad, exp_bad));
       wrong = 0;
-      for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int id = 0; id < NUM_IMG_WORDS; id++) begin
         if (seen[id] !== expected[id]) begin
           wrong++;
           if (wrong < 4) fail($sformatf("%s: image %0d is %h, expected %h", what, id, seen[id], expected[id]));
@@ -263,6 +263,13 @@ module tb_cnm_fuse_ctrl;
     endfunction
 
     static function img_entry_t mark_programmed(input img_entry_t entry, input int unsigned elem);
+      img_map_t word;
+      if (elem == ELEM_MAP) begin
+        word = img_map_t'(entry);
+        word.fused = 1'b1;
+        word.cand = 1'b0;
+        return img_entry_t'(word);
+      end
       if (elem >= ELEM_SPIO) begin
         entry.col.fused = 1'b1;
         entry.col.cand = 1'b0;
@@ -330,11 +337,18 @@ module tb_cnm_fuse_ctrl;
     static function logic [31:0] random_good_record();
       int unsigned id;
       int unsigned kind;
+      int unsigned pair;
       id = $urandom_range(0, 15) * 11 % NUM_ARRAYS;
-      kind = $urandom_range(0, 9);
-      if (kind < 6) begin
+      if ($urandom_range(0, 7) == 0) id = SPARE_ID_BASE + $urandom_range(0, NUM_SPARE_ARRAYS - 1);
+      kind = $urandom_range(0, 11);
+      pair = $urandom_range(0, NUM_SPARE_ARRAYS - 1);
+      if (kind == 10) begin
+        return make_record(FREC_MAP, pair * WAYS_PER_PAIR + $urandom_range(0, WAYS_PER_PAIR - 1), pair, 0, 1);
+      end else if (kind == 11) begin
+        return make_record(FREC_MAP, 0, pair, MAP_BAD_ADDR, 1);
+      end else if (kind < 6) begin
         return make_record(FREC_ROW, id, $urandom_range(0, 3),
-                           (id < TAG_ID_BASE) ? $urandom_range(0, 7) * 64 : $urandom_range(0, 7) * 16, 1);
+                           is_narrow(id) ? $urandom_range(0, 7) * 16 : $urandom_range(0, 7) * 64, 1);
       end else if (kind < 8) begin
         return make_record(FREC_COL, id, 0, $urandom_range(0, DAT_BITS), 1);
       end else if (kind < 9) begin
@@ -411,13 +425,89 @@ module tb_cnm_fuse_ctrl;
       if (!(seen[141].spare[1].valid && seen[141].spare[1].row == 44)) fail("directed set: tag row not cut to 7 bits");
     endtask
 
+    // Array-map records and records of the spare arrays
+    static task load_map_set();
+      logic [31:0] word;
+      image_t seen;
+      u_efuse.erase_all();
+      u_efuse.preset(0, make_record(FREC_MAP, 37, 1, 0, 1));
+      u_efuse.preset(1, make_record(FREC_MAP, 60, 1, 0, 1));
+      u_efuse.preset(2, make_record(FREC_MAP, 0, 2, MAP_BAD_ADDR, 1));
+      u_efuse.preset(3, make_record(FREC_MAP, 70, 2, 0, 1));
+      u_efuse.preset(4, make_record(FREC_MAP, 100, 3, 0, 1));
+      u_efuse.preset(5, make_record(FREC_MAP, 0, 3, MAP_BAD_ADDR, 1));
+      u_efuse.preset(6, make_record(FREC_MAP, 40, 0, 0, 1));
+      u_efuse.preset(7, make_record(FREC_MAP, 5, 0, 5, 1));
+      u_efuse.preset(8, make_record(FREC_MAP, 3, 0, MAP_BAD_ADDR, 1));
+      u_efuse.preset(9, make_record(FREC_MAP, 130, 0, 0, 1));
+      u_efuse.preset(10, make_record(FREC_ROW, 177, 2, 300, 1));
+      u_efuse.preset(11, make_record(FREC_COL, 179, 0, 100, 1));
+      u_efuse.preset(12, make_record(FREC_RETIRE, 176, 1, 0, 1));
+      u_efuse.preset(13, make_record(FREC_ROW, 180, 0, 1, 1));
+      u_efuse.preset(14, make_record(FREC_MAP, 0, 0, 0, 1));
+      u_efuse.preset(15, make_record(FREC_MAP, 20, 0, 0, 0));
+      word = make_record(FREC_MAP, 21, 0, 0, 1);
+      word[5] = ~word[5];
+      u_efuse.preset(16, word);
+      u_efuse.preset(17, make_record(FREC_MAP, 0, 1, MAP_BAD_ADDR + 1, 1));
+      power_on();
+      check_load("map set");
+
+      // The same outcome spelled out
+      read_image(seen);
+      if (used != 18 || bad != 8) fail($sformatf("map set: used %0d bad %0d, expected 18 and 8", used, bad));
+      if (seen[IMG_MAP_BASE + 0] !== map_word(1, 0, 1, 0, 0)) fail("map set: spare 0 not mapped to array 0");
+      if (seen[IMG_MAP_BASE + 1] !== map_word(1, 0, 1, 0, 60)) fail("map set: the later map of spare 1 did not win");
+      if (seen[IMG_MAP_BASE + 2] !== map_word(1, 0, 1, 0, 70)) fail("map set: map after a bad mark did not map");
+      if (seen[IMG_MAP_BASE + 3] !== map_word(0, 1, 1, 0, 0)) fail("map set: bad mark did not clear the map");
+      if (!(seen[177].spare[2].valid && seen[177].spare[2].row == 300)) fail("map set: row of spare array 177 wrong");
+      if (!(seen[179].col.valid && seen[179].col.idx == 100)) fail("map set: column of spare array 179 wrong");
+      if (!seen[176].retired[1]) fail("map set: retire of spare array 176 missing");
+    endtask
+
+    // Candidate map words are programmed after every array, spare 0 first,
+    // and marked fused. A cand word that is neither valid nor bad gets no
+    // record. A bad mark and a later map of the same spare both reach the
+    // fuses, and the map wins at the next power-on.
+    static task program_map_words();
+      image_t seen;
+      u_efuse.erase_all();
+      u_efuse.preset(0, make_record(FREC_MAP, 33, 1, 0, 1));
+      power_on();
+      check_load("map words, preset");
+      write_entry(IMG_MAP_BASE + 3, map_word(1, 0, 0, 1, 126));
+      write_entry(IMG_MAP_BASE + 0, map_word(0, 1, 0, 1, 0));
+      write_entry(IMG_MAP_BASE + 2, map_word(0, 0, 0, 1, 77));
+      write_entry(178, row_candidate('0, 3, 500));
+      write_entry(12, col_candidate('0, 7));
+      program_and_check("map words", 0);
+      if (u_efuse.peek(3) !== make_record(FREC_MAP, 0, 0, MAP_BAD_ADDR, 1) ||
+          u_efuse.peek(4) !== make_record(FREC_MAP, 126, 3, 0, 1) || u_efuse.peek(5) !== '0) begin
+        fail("map words: map records not last, spare 0 first");
+      end
+      power_on();
+      check_load("map words, reload");
+      read_image(seen);
+      if (seen[IMG_MAP_BASE + 1] !== map_word(1, 0, 1, 0, 33)) fail("map words: fused map of spare 1 lost");
+      program_and_check("map words, nothing left", 0);
+      if (used != 5) fail($sformatf("map words: %0d slots used after a second programming", used));
+
+      // Map after bad, through programming
+      write_entry(IMG_MAP_BASE + 0, map_word(1, 0, 0, 1, 9));
+      program_and_check("map after bad", 0);
+      power_on();
+      check_load("map after bad, reload");
+      read_image(seen);
+      if (seen[IMG_MAP_BASE + 0] !== map_word(1, 0, 1, 0, 9)) fail("map after bad: spare 0 not mapped again");
+    endtask
+
     // Candidates spread over the image, some of them decoys that must not be programmed
     static task write_candidates(input int unsigned count);
       for (int n = 0; n < count; n++) begin
         int unsigned id;
         img_entry_t entry;
         img_entry_t unused;
-        id = $urandom_range(0, NUM_ARRAYS - 1);
+        id = $urandom_range(0, NUM_ALL_ARRAYS - 1);
         img_access(1'b0, id, '0, entry);
         case ($urandom_range(0, 5))
           0, 1: entry = row_candidate(entry, $urandom_range(0, 3), $urandom_range(0, 127));
@@ -435,6 +525,14 @@ module tb_cnm_fuse_ctrl;
           end
         endcase
         img_access(1'b1, id, entry, unused);
+      end
+
+      // Map words in any state of their four flags
+      for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+        if ($urandom_range(0, 1) == 0) continue;
+        write_entry(IMG_MAP_BASE + p, map_word($urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 1),
+                                               $urandom_range(0, 1),
+                                               p * WAYS_PER_PAIR + $urandom_range(0, WAYS_PER_PAIR - 1)));
       end
     endtask
 
@@ -599,12 +697,14 @@ module tb_cnm_fuse_ctrl;
     endtask
 
     // A reset while one record is programmed leaves at most that record
-    // unsealed, and the next programming appends after it
-    static task reset_during_programming();
+    // unsealed, and the next programming appends after it. With map set the
+    // record is an array-map record: spare 1 to array 45 (bank 2, way 13),
+    // and spare 3 is to be marked bad after it.
+    static task reset_during_programming(input bit map);
       logic [31:0] first_record;
       int unsigned steps;
       int unsigned cases;
-      first_record = make_record(FREC_ROW, 40, 1, 123, 1);
+      first_record = map ? make_record(FREC_MAP, 45, 1, 0, 1) : make_record(FREC_ROW, 40, 1, 123, 1);
       // data and CRC bits, the data read-back, the seal, the seal read-back,
       // then once more after the read-back while the image is updated
       steps = ones(first_record) - 1 + 3 + 1;
@@ -616,16 +716,22 @@ module tb_cnm_fuse_ctrl;
           image_t seen;
           logic [31:0] partial;
           img_entry_t entry;
+          img_map_t word;
           string what;
-          what = $sformatf("reset at step %0d, abort %0d", step, abort);
+          what = $sformatf("reset at step %0d, abort %0d%s", step, abort, map ? ", map record" : "");
           u_efuse.erase_all();
           u_efuse.set_abort_on_reset(abort[0]);
           u_efuse.preset(0, make_record(FREC_COL, 2, 0, 9, 1));
           u_efuse.preset(1, make_record(FREC_ROW, 3, 0, 8, 1));
           u_efuse.preset(2, make_record(FREC_ROW, 4, 3, 7, 0));
           power_on();
-          write_entry(40, row_candidate('0, 1, 123));
-          write_entry(41, col_candidate('0, 5));
+          if (map) begin
+            write_entry(IMG_MAP_BASE + 1, map_word(1, 0, 0, 1, 45));
+            write_entry(IMG_MAP_BASE + 3, map_word(0, 1, 0, 1, 0));
+          end else begin
+            write_entry(40, row_candidate('0, 1, 123));
+            write_entry(41, col_candidate('0, 5));
+          end
           ops_before = u_efuse.prog_count + u_efuse.read_count;
 
           @(negedge clk);
@@ -666,23 +772,34 @@ module tb_cnm_fuse_ctrl;
 
           // Candidates back into the image after the power-on, then program again
           read_image(seen);
-          if (!(seen[40].spare[1].valid && seen[40].spare[1].fused)) begin
-            write_entry(40, row_candidate(seen[40], 1, 123));
+          if (map) begin
+            word = img_map_t'(seen[IMG_MAP_BASE + 1]);
+            if (!word.fused) write_entry(IMG_MAP_BASE + 1, map_word(1, 0, 0, 1, 45));
+            write_entry(IMG_MAP_BASE + 3, map_word(0, 1, 0, 1, 0));
+          end else begin
+            if (!(seen[40].spare[1].valid && seen[40].spare[1].fused)) begin
+              write_entry(40, row_candidate(seen[40], 1, 123));
+            end
+            write_entry(41, col_candidate(seen[41], 5));
           end
-          write_entry(41, col_candidate(seen[41], 5));
           program_and_check({what, ", program again"}, 0);
           power_on();
           check_load({what, ", reload"});
           read_image(seen);
-          entry = seen[40];
-          if (!(entry.spare[1].valid && entry.spare[1].row == 123)) fail($sformatf("%s: array 40 not repaired", what));
-          entry = seen[41];
-          if (!(entry.col.valid && entry.col.idx == 5)) fail($sformatf("%s: array 41 not repaired", what));
+          if (map) begin
+            if (seen[IMG_MAP_BASE + 1] !== map_word(1, 0, 1, 0, 45)) fail($sformatf("%s: spare 1 not mapped", what));
+            if (seen[IMG_MAP_BASE + 3] !== map_word(0, 1, 1, 0, 0)) fail($sformatf("%s: spare 3 not bad", what));
+          end else begin
+            entry = seen[40];
+            if (!(entry.spare[1].valid && entry.spare[1].row == 123)) fail($sformatf("%s: array 40 not repaired", what));
+            entry = seen[41];
+            if (!(entry.col.valid && entry.col.idx == 5)) fail($sformatf("%s: array 41 not repaired", what));
+          end
           cases++;
         end
       end
       u_efuse.set_abort_on_reset(1'b0);
-      $display("reset during programming: %0d cases", cases);
+      $display("reset during programming%s: %0d cases", map ? " of a map record" : "", cases);
     endtask
 
     // Reset in the middle of a load, a new load in the first cycle after it,
@@ -973,6 +1090,8 @@ module tb_cnm_fuse_ctrl;
       case_name = "fuse_soft_repair";
     end else begin
       fuse_tests::load_directed_set();
+      fuse_tests::load_map_set();
+      fuse_tests::program_map_words();
       for (int round = 0; round < RANDOM_SETS; round++) fuse_tests::load_random_set(round);
       fuse_tests::program_round_trip();
       fuse_tests::moved_row(0, 1);
@@ -981,7 +1100,8 @@ module tb_cnm_fuse_ctrl;
       fuse_tests::verify_failures();
       fuse_tests::fuse_full();
       fuse_tests::reset_during_load();
-      fuse_tests::reset_during_programming();
+      fuse_tests::reset_during_programming(1'b0);
+      fuse_tests::reset_during_programming(1'b1);
       case_name = "tb_cnm_fuse_ctrl";
     end
 
