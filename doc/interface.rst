@@ -845,7 +845,17 @@ Address Name           Reset Fields
                              (0 to 3), [7:4] way, [10:8] bank of the last command
 ======= ============== ===== ======================================================
 
-SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI. The online
+SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI.
+
+SPARE_MAP holds no state of its own. A read of it makes the register file
+read image words 180 to 183 one after the other, spare 0 first, so it
+answers later than a direct register, as IMAGE_LO does, and leaves SEL
+unchanged. Byte *p* is map word 180 + *p* as the image returned it for that
+read. A map word written while the access is in progress therefore shows
+its old or its new value, and the four bytes need not come from one cycle.
+The ``fused`` flag is not shown. A write to SPARE_MAP is ignored.
+
+The online
 log kind field widens to [27:24], and the new kinds are ``MIGRATED`` (7),
 ``SPARE_BAD`` (8, address 1 spare test, 2 read-back), ``MIGRATE_REFUSED`` (9,
 address 1 map valid, 2 spare bad, 3 spare not free) and ``MIGRATE_STOPPED``
@@ -1050,6 +1060,8 @@ Bit  Name             Set when
 12   CMD_ERR          a command was refused
 13   IN_USE_UNREP     a pass ended with an array in use unrepairable
 ==== ================ =========================================================
+
+IN_USE_UNREP has no interrupt bit of its own.
 
 Element layout (``march_elem_t``): [2:0] number of operations (1 to 6), [4:3]
 direction (0 up, 1 down, 2 either), [5] pause, [17:6] operations, two bits

@@ -168,6 +168,7 @@ module cnm_mbist_core
   logic fuse_load;
   logic fuse_load_done;
   logic chain_load;
+  logic sched_in_use_unrep;
   logic chain_done;
   logic chain_err;
   logic img_clear;
@@ -298,6 +299,8 @@ module cnm_mbist_core
     assign tap_reg_rsp = reg_rsp;
   end
 
+  assign sched_in_use_unrep = 1'b0;
+
   cnm_regs #(
     .BUILD (BUILD)
   ) u_regs (
@@ -333,6 +336,7 @@ module cnm_mbist_core
     .i_fuse_bad       (fuse_bad),
     .i_port_err       (|port_err),
     .i_cmd_err        (cmd_err),
+    .i_in_use_unrep   (sched_in_use_unrep),
     .o_res_rd         (res_rd),
     .i_res_rdata      (res_rdata),
     .i_res_rvalid     (res_rvalid),

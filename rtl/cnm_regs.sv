@@ -1,6 +1,7 @@
 // Control and status registers on the register bus. Direct registers answer
 // one cycle after the request. RESULT and IMAGE_LO/HI read the result file or
-// the repair image entry of SEL first, and the unit blocks (logic BIST in both
+// the repair image entry of SEL first, SPARE_MAP reads the four map words of
+// the image one after the other, and the unit blocks (logic BIST in both
 // builds, online engine and recorder in the field build) are passed on to
 // their units, so those answer when the data returns. One access is served at
 // a time and the requester holds valid until the ack.
@@ -46,6 +47,7 @@ module cnm_regs
     input logic [ 7:0] i_fuse_bad,
     input logic        i_port_err,
     input logic        i_cmd_err,
+    input logic        i_in_use_unrep,
 
     // Result file and repair image reads
     output res_rd_t                 o_res_rd,
@@ -92,7 +94,10 @@ module cnm_regs
   localparam logic [5:0] BUDGET_RESET = 6'd16;
   localparam logic [5:0] BUDGET_MAX = 6'(BUDGET_LIMIT);
   localparam logic [4:0] ELEMS_MAX = 5'd16;
-  localparam logic [ARRAY_ID_W-1:0] RANGE_LAST_RESET = ARRAY_ID_W'(NUM_ARRAYS - 1);
+  localparam logic [ARRAY_ID_W-1:0] RANGE_LAST_RESET = ARRAY_ID_W'(NUM_ALL_ARRAYS - 1);
+  localparam logic [ARRAY_ID_W-1:0] MAP_BASE = ARRAY_ID_W'(IMG_MAP_BASE);
+  localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(NUM_SPARE_ARRAYS - 1);
+  localparam int unsigned MAP_BYTE_W = 8;
   localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS);
 
   // Sticky STATUS bits and their sources
@@ -100,13 +105,15 @@ module cnm_regs
                                         (32'd1 << ST_TRANSIENT) | (32'd1 << ST_CHAIN_ERR) |
                                         (32'd1 << ST_FUSE_DONE) | (32'd1 << ST_FUSE_ERR) |
                                         (32'd1 << ST_FUSE_FULL) | (32'd1 << ST_PORT_ERR) |
-                                        (32'd1 << ST_CMD_ERR);
+                                        (32'd1 << ST_CMD_ERR) | (32'd1 << ST_IN_USE_UNREP);
 
   bus_state_e state_r;
   logic rsp_err_r;
   logic [31:0] rsp_rdata_r;
   logic img_hi_r;
   logic [IMG_RD_LATENCY-1:0] img_pending_r;
+  logic map_rd_r;
+  logic [PAIR_W-1:0] map_idx_r;
 
   logic [5:0] budget_r;
   logic [2:0] alg_r;
@@ -150,6 +157,12 @@ module cnm_regs
   logic is_lbist;
   logic is_unit;
   logic ctrl_write;
+  logic is_img_rd;
+  logic img_data;
+  logic map_more;
+  /* verilator lint_off UNUSEDSIGNAL */
+  img_map_t map_word;  // fused and the unused bits are not shown
+  /* verilator lint_on UNUSEDSIGNAL */
   logic unit_ack;
   reg_req_t unit_req;
   reg_rsp_t unit_rsp;
@@ -183,7 +196,7 @@ module cnm_regs
   always_comb begin
     unique case (i_reg_req.addr)
       REG_ID, REG_CTRL, REG_STATUS, REG_BUDGET, REG_ALGO, REG_BGSEL, REG_RANGE, REG_POWERON,
-      REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI:
+      REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI, REG_SPARE_MAP:
       is_known = 1'b1;
       default: is_known = is_elem || is_irq || is_unit;
     endcase
@@ -209,6 +222,7 @@ module cnm_regs
     sticky_set[ST_FUSE_FULL]    = i_fuse_full;
     sticky_set[ST_PORT_ERR]     = i_port_err;
     sticky_set[ST_CMD_ERR]      = i_cmd_err || fuse_prog_refused_r;
+    sticky_set[ST_IN_USE_UNREP] = i_in_use_unrep;
   end
 
   // Read mux of direct registers
@@ -272,8 +286,7 @@ module cnm_regs
             if (is_known && !i_reg_req.write && i_reg_req.addr == REG_RESULT) begin
               o_res_rd.valid <= 1'b1;
               state_r        <= BUS_RES_WAIT;
-            end else if (is_known && !i_reg_req.write &&
-                         (i_reg_req.addr == REG_IMAGE_LO || i_reg_req.addr == REG_IMAGE_HI)) begin
+            end else if (is_img_rd) begin
               o_img_req.valid <= 1'b1;
               state_r         <= BUS_IMG_REQ;
             end else if (is_unit) begin
@@ -298,7 +311,10 @@ module cnm_regs
           end
         end
         BUS_IMG_WAIT: begin
-          if (i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1]) begin
+          if (img_data && map_more) begin
+            o_img_req.valid <= 1'b1;
+            state_r         <= BUS_IMG_REQ;
+          end else if (img_data) begin
             state_r <= BUS_RESP;
           end
         end
@@ -312,12 +328,23 @@ module cnm_regs
     end
   end
 
-  // Indirect read requests
+  // Indirect read requests. SPARE_MAP walks the map words from spare 0 up.
+  assign is_img_rd = is_known && !i_reg_req.write &&
+                     (i_reg_req.addr inside {REG_IMAGE_LO, REG_IMAGE_HI, REG_SPARE_MAP});
+  assign img_data = (state_r == BUS_IMG_WAIT) && i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1];
+  assign map_more = map_rd_r && (map_idx_r != LAST_PAIR);
+  assign map_word = img_map_t'(i_img_rsp.rdata);
+
   always_ff @(posedge i_clk) begin
     if (take) begin
       o_res_rd.id  <= sel_r;
-      o_img_req.id <= sel_r;
+      o_img_req.id <= (i_reg_req.addr == REG_SPARE_MAP) ? MAP_BASE : sel_r;
       img_hi_r     <= (i_reg_req.addr == REG_IMAGE_HI);
+      map_rd_r     <= (i_reg_req.addr == REG_SPARE_MAP);
+      map_idx_r    <= '0;
+    end else if (img_data && map_more) begin
+      o_img_req.id <= o_img_req.id + 1'b1;
+      map_idx_r    <= map_idx_r + 1'b1;
     end
   end
 
@@ -374,7 +401,9 @@ module cnm_regs
       rsp_rdata_r <= unit_rsp.rdata;
     end else if (state_r == BUS_RES_WAIT && i_res_rvalid) begin
       rsp_rdata_r <= i_res_rdata;
-    end else if (state_r == BUS_IMG_WAIT && i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1]) begin
+    end else if (img_data && map_rd_r) begin
+      rsp_rdata_r[map_idx_r*MAP_BYTE_W+:MAP_BYTE_W] <= {map_word.bad, map_word.cand, map_word.map};
+    end else if (img_data) begin
       rsp_rdata_r <= img_hi_r ? i_img_rsp.rdata[IMG_W-1:32] : i_img_rsp.rdata[31:0];
     end
   end
@@ -543,6 +572,12 @@ module cnm_regs
   endproperty
   a_img_held :
   assert property (p_img_held);
+
+  property p_map_words_only;
+    @(posedge i_clk) disable iff (!i_rst_n) o_img_req.valid && map_rd_r |-> o_img_req.id >= MAP_BASE;
+  endproperty
+  a_map_words_only :
+  assert property (p_map_words_only);
 
   property p_one_indirect;
     @(posedge i_clk) disable iff (!i_rst_n) !(o_res_rd.valid && o_img_req.valid);

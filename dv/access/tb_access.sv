@@ -16,7 +16,7 @@ module tb_access;
   localparam realtime TCK_PERIOD = 20.002ns;
 
   // Sticky STATUS bits as the register map lists them
-  localparam logic [31:0] STICKY_BITS = 32'h0000_1F78;
+  localparam logic [31:0] STICKY_BITS = 32'h0000_3F78;
   localparam logic [31:0] LIVE_BITS = 32'h0000_0087;
 
   logic clk = 1'b0;
@@ -173,6 +173,18 @@ module tb_access;
 
   function automatic logic [IMG_W-1:0] image_of(input logic [ARRAY_ID_W-1:0] id);
     return {~id, 8'h96, id, 8'h3C, id ^ 8'hA5, 8'h0F, ~id ^ 8'h11, id};
+  endfunction
+
+  // SPARE_MAP from the four map words: byte p holds way, bank, valid, cand
+  // and bad of word 180 + p, in that order from bit 0
+  function automatic logic [31:0] spare_map_of();
+    logic [31:0] value;
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      logic [IMG_W-1:0] word;
+      word = image_of(ARRAY_ID_W'(IMG_MAP_BASE + p));
+      value[8*p+:8] = {word[8], word[7], word[5], word[4], word[3:0]};
+    end
+    return value;
   endfunction
 
   int unsigned res_wait;
@@ -342,14 +354,14 @@ module tb_access;
     m_run_elems = 5'd0;
     m_bgsel     = 13'd1;
     m_first     = 8'd0;
-    m_last      = 8'd175;
+    m_last      = 8'd179;
     m_sel       = 8'd0;
     foreach (m_elem[i]) m_elem[i] = '0;
     m_sticky = '0;
   endfunction
 
   function automatic bit model_known(input logic [REG_ADDR_W-1:0] addr);
-    return (addr <= 12'h00C) || (addr >= 12'h010 && addr <= 12'h01F) ||
+    return (addr <= 12'h00D) || (addr >= 12'h010 && addr <= 12'h01F) ||
            (addr >= REG_LBIST_BASE && addr < REG_LBIST_BASE + 12'(LBIST_WORDS));
   endfunction
 
@@ -415,6 +427,7 @@ module tb_access;
       12'h00A: return result_of(m_sel);
       12'h00B: return image[31:0];
       12'h00C: return image[63:32];
+      12'h00D: return spare_map_of();
       default: begin
         if (addr >= REG_LBIST_BASE) return m_lbist_mem[addr-REG_LBIST_BASE];
         return m_elem[addr-12'h010];
@@ -657,7 +670,7 @@ module tb_access;
         addr = rw_addrs[$urandom_range(7, 0)];
       end
       data = $urandom;
-      if (addr == REG_SEL) data[7:0] = 8'($urandom_range(175, 0));
+      if (addr == REG_SEL) data[7:0] = 8'($urandom_range(NUM_IMG_WORDS - 1, 0));
       write_model(addr, data);
       read_check(addr, "random write");
       if (addr == REG_SEL) begin
@@ -726,7 +739,7 @@ module tb_access;
     // Unknown addresses report err and change nothing
     for (int i = 0; i < 12; i++) begin
       do addr = 12'($urandom); while (model_known(addr));
-      if (i < 3) addr = 12'h00D + 12'(i);
+      if (i < 2) addr = 12'h00E + 12'(i);
       u_bfm.reg_write(addr, $urandom, 1'b1);
       u_bfm.reg_read(addr, data, 1'b1);
     end

@@ -120,6 +120,7 @@ module tb_access_dut
     .i_fuse_bad       (src_fuse_bad),
     .i_port_err       (src_event[ST_PORT_ERR]),
     .i_cmd_err        (src_event[ST_CMD_ERR]),
+    .i_in_use_unrep   (src_event[ST_IN_USE_UNREP]),
     .o_res_rd         (res_rd),
     .i_res_rdata      (res_rdata),
     .i_res_rvalid     (res_rvalid),

@@ -24,7 +24,7 @@ module tb_regs_apb;
   localparam logic [31:0] UNIT_EVENTS = 32'h001F_0000;
   localparam logic [31:0] IRQ_ALL = (32'd1 << NUM_IRQ) - 1;
 
-  localparam logic [31:0] STICKY_BITS = 32'h0000_1F78;
+  localparam logic [31:0] STICKY_BITS = 32'h0000_3F78;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -139,6 +139,18 @@ module tb_regs_apb;
     return {~id, 8'h96, id, 8'h3C, id ^ 8'hA5, 8'h0F, ~id ^ 8'h11, id};
   endfunction
 
+  // SPARE_MAP from the four map words: byte p holds way, bank, valid, cand
+  // and bad of word 180 + p, in that order from bit 0
+  function automatic logic [31:0] spare_map_of();
+    logic [31:0] value;
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      logic [IMG_W-1:0] word;
+      word = image_of(ARRAY_ID_W'(IMG_MAP_BASE + p));
+      value[8*p+:8] = {word[8], word[7], word[5], word[4], word[3:0]};
+    end
+    return value;
+  endfunction
+
   int unsigned res_wait = 0;
   always @(posedge clk) begin
     res_rvalid <= 1'b0;
@@ -169,6 +181,12 @@ module tb_regs_apb;
     end else begin
       img_wait <= img_wait - 1;
     end
+  end
+
+  // Ids of the granted image reads
+  logic [ARRAY_ID_W-1:0] img_ids[$];
+  always @(posedge clk) begin
+    if (rst_n && img_gnt && img_req.valid) img_ids.push_back(img_req.id);
   end
 
   assign img_rsp.gnt    = img_gnt;
@@ -279,7 +297,7 @@ module tb_regs_apb;
     m_run_elems  = 5'd0;
     m_bgsel      = 13'd1;
     m_first      = 8'd0;
-    m_last       = 8'd175;
+    m_last       = 8'd179;
     m_sel        = 8'd0;
     foreach (m_elem[i]) m_elem[i] = '0;
     m_sticky     = '0;
@@ -288,7 +306,7 @@ module tb_regs_apb;
   endfunction
 
   function automatic bit model_known(input logic [REG_ADDR_W-1:0] addr);
-    return (addr <= 12'h00C) || (addr >= 12'h010 && addr <= 12'h021) ||
+    return (addr <= 12'h00D) || (addr >= 12'h010 && addr <= 12'h021) ||
            (addr >= 12'h040 && addr <= 12'h09F);
   endfunction
 
@@ -341,6 +359,7 @@ module tb_regs_apb;
         12'h00A: rdata = result_of(m_sel);
         12'h00B: rdata = image[31:0];
         12'h00C: rdata = image[63:32];
+        12'h00D: rdata = spare_map_of();
         12'h020: rdata = 32'(m_irq_status);
         12'h021: rdata = 32'(m_irq_enable);
         default: begin
@@ -505,6 +524,50 @@ module tb_regs_apb;
     if (rst_n) check(!$isunknown(irq), "interrupt line unknown");
   end
 
+  // Registers of the shared spare arrays: RANGE covers ids 0 to 179 out of
+  // reset, SEL reaches the map words, SPARE_MAP gathers them and STATUS bit
+  // 13 is sticky with no interrupt of its own
+  task automatic test_spare_regs();
+    logic [31:0] data;
+    bit slverr;
+    int unsigned waits;
+    int unsigned seen_before;
+
+    apb_read(REG_RANGE, data, slverr);
+    check(!slverr && data == 32'h0000_B300, $sformatf("RANGE out of reset %h, expected B300", data));
+    for (int id = IMG_MAP_BASE; id < NUM_IMG_WORDS; id++) begin
+      write_check(REG_SEL, 32'(id), "SEL of a map word");
+      read_check(REG_SEL, "SEL of a map word");
+      read_check(REG_IMAGE_LO, $sformatf("IMAGE_LO of word %0d", id));
+      read_check(REG_IMAGE_HI, $sformatf("IMAGE_HI of word %0d", id));
+    end
+
+    // Four image reads, spare 0 first, whatever SEL holds
+    write_check(REG_SEL, 32'd17, "SEL before SPARE_MAP");
+    seen_before = img_ids.size();
+    apb_xfer(1'b0, {REG_SPARE_MAP, 2'b00}, '0, 4'h0, 3'b001, data, slverr, waits);
+    check(!slverr && data == spare_map_of(), $sformatf("SPARE_MAP %h, expected %h", data, spare_map_of()));
+    check(img_ids.size() == seen_before + NUM_SPARE_ARRAYS,
+          $sformatf("SPARE_MAP made %0d image reads", img_ids.size() - seen_before));
+    for (int p = 0; p < NUM_SPARE_ARRAYS && seen_before + p < img_ids.size(); p++) begin
+      check(img_ids[seen_before+p] == ARRAY_ID_W'(IMG_MAP_BASE + p),
+            $sformatf("SPARE_MAP read %0d of word %0d", p, img_ids[seen_before+p]));
+    end
+    write_check(REG_SPARE_MAP, 32'hFFFF_FFFF, "SPARE_MAP write");
+    read_check(REG_SPARE_MAP, "SPARE_MAP after a write");
+    read_check(REG_SEL, "SEL after SPARE_MAP");
+
+    // STATUS.IN_USE_UNREP
+    pulse_events(32'd1 << ST_IN_USE_UNREP);
+    read_check(REG_STATUS, "IN_USE_UNREP set");
+    check(!irq && m_irq_status == '0, "IN_USE_UNREP raised an interrupt");
+    read_check(REG_IRQ_STATUS, "IN_USE_UNREP in IRQ_STATUS");
+    pulse_events(32'd1 << ST_IN_USE_UNREP);
+    read_check(REG_STATUS, "IN_USE_UNREP set twice");
+    write_check(REG_STATUS, 32'd1 << ST_IN_USE_UNREP, "IN_USE_UNREP clear");
+    read_check(REG_STATUS, "IN_USE_UNREP cleared");
+  endtask
+
   // Tests
   task automatic test_basic();
     int unsigned waits;
@@ -540,7 +603,7 @@ module tb_regs_apb;
     logic [31:0] data;
     bit slverr;
     int unsigned waits;
-    logic [REG_ADDR_W-1:0] unknown[] = '{12'h00D, 12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0,
+    logic [REG_ADDR_W-1:0] unknown[] = '{12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0,
                                          12'h7FF, 12'hFFF};
     int unsigned takes;
 
@@ -902,6 +965,7 @@ module tb_regs_apb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    test_spare_regs();
     test_basic();
     test_errors();
     test_table_lock();
