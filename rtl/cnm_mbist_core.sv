@@ -466,7 +466,15 @@ module cnm_mbist_core
   dat_req_t   [NUM_BANKS-1:0] bp_dat_req;
   logic       [NUM_BANKS-1:0] bp_dat_ready;
   dat_rdata_t [NUM_BANKS-1:0] bp_dat_rdata;
+  logic       [NUM_BANKS-1:0] bp_dat_spare;
   entry_load_t entry_load;
+
+  // Live spare maps and usable spares, until the array and flow units drive them
+  spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
+
+  assign spare_map = '0;
+  assign spare_usable = '0;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     cnm_bank_port #(
@@ -634,6 +642,8 @@ module cnm_mbist_core
       .i_rsp          (onl_rsp),
       .o_lock_req     (o_lock_req),
       .i_lock_gnt     (lock_gnt),
+      .i_spare_map    (spare_map),
+      .i_spare_usable (spare_usable),
       .o_entry_load   (entry_load),
       .o_img_req      (onl_img_req),
       .i_img_rsp      (onl_img_rsp),
@@ -651,6 +661,7 @@ module cnm_mbist_core
         .o_dat_ready (o_dat_ready[b]),
         .o_dat_rdata (o_dat_rdata[b]),
         .o_bp_req    (bp_dat_req[b]),
+        .o_bp_spare  (bp_dat_spare[b]),
         .i_bp_ready  (bp_dat_ready[b]),
         .i_bp_rdata  (bp_dat_rdata[b]),
         .i_cmd       (onl_cmd),
@@ -671,8 +682,9 @@ module cnm_mbist_core
     logic unused_field_in;
 
     assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp,
-                               onl_stop, onl_hold, sched_reload};
+                               onl_stop, onl_hold, sched_reload, spare_map, spare_usable};
     assign bp_dat_req      = i_dat_req;
+    assign bp_dat_spare    = '0;
     assign o_dat_ready     = bp_dat_ready;
     assign o_dat_rdata     = bp_dat_rdata;
     assign entry_load      = '0;

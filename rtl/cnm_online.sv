@@ -4,7 +4,9 @@
 // the two MISR signatures. A located failure is retested twice, and a hard
 // one is soft-repaired under the way lock by the soft repair sequencer. Write
 // hits abort and restore the slice, and after the retry limit the way lock
-// keeps the device's writes away.
+// keeps the device's writes away. A way that soft repair cannot save, or one
+// that software names, migrates to its pair's spare array: the spare is
+// tested, the way copied into it under the lock, and the map switched.
 module cnm_online
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -37,10 +39,12 @@ module cnm_online
     output lock_req_t [NUM_BANKS-1:0] o_lock_req,
     input  logic      [NUM_BANKS-1:0] i_lock_gnt,
 
-    // Soft repair
-    output entry_load_t o_entry_load,
-    output img_req_t    o_img_req,
-    input  img_rsp_t    i_img_rsp,
+    // Soft repair and migration
+    input  spare_map_t  [NUM_SPARE_ARRAYS-1:0] i_spare_map,
+    input  logic        [NUM_SPARE_ARRAYS-1:0] i_spare_usable,
+    output entry_load_t                        o_entry_load,
+    output img_req_t                           o_img_req,
+    input  img_rsp_t                           i_img_rsp,
 
     // Interrupt events, one-cycle pulses
     output logic o_irq_repair,
@@ -67,6 +71,9 @@ module cnm_online
   logic abort_pulse_r;
   logic log_valid_r;
   log_entry_t log_r;
+  mig_cmd_t mig_cmd;
+  logic mig_take;
+  logic [2:0] mig_status;
 
   cnm_online_regs u_regs (
       .i_clk         (i_clk),
@@ -79,6 +86,9 @@ module cnm_online
       .i_abort       (abort_pulse_r),
       .i_log_valid   (log_valid_r),
       .i_log         (log_r),
+      .o_mig_cmd     (mig_cmd),
+      .i_mig_take    (mig_take),
+      .i_mig_status  (mig_status),
       .i_poweron_done(i_poweron_done),
       .i_func_en     (i_func_en),
       .i_reload      (i_reload),
@@ -128,6 +138,29 @@ module cnm_online
   onl_op_t repair_op;
   logic repair_pin;
   logic [DAT_BITS-1:0] repair_pin_data;
+  entry_load_t repair_load;
+  img_req_t repair_img_req;
+  logic repair_irq;
+
+  // Migration
+  logic migrating_r;
+  logic closing_r;
+  logic [1:0] mig_step_r;
+  logic [PAIR_W-1:0] pair;
+  logic replaced;
+  logic can_migrate;
+  logic mig_start;
+  logic mig_test_load;
+  logic mig_switch;
+  logic mig_close;
+  logic mig_bad;
+  logic mig_ready;
+  logic [ROW_W-1:0] mig_refuse;
+  logic mig_holds;
+  logic mig_done;
+  entry_load_t mig_load;
+  img_req_t mig_img_req;
+  logic mig_irq;
 
   onl_rsp_t rsp;
   logic done;
@@ -149,8 +182,9 @@ module cnm_online
 
   // A stop withdraws a lock request unless a soft repair waits for the lock
   assign lock_abandon = i_stop && (lock_return_r != ONL_REPAIR);
+  // A soft repair that gave up hands its lock back before the migration
   assign lock_release = state_r == ONL_RELEASE || (state_r == ONL_REPAIR && repair_lock_drop) ||
-      (state_r == ONL_LOCK && lock_abandon);
+      (state_r == ONL_LOCK && lock_abandon) || state_r == ONL_MAP;
 
   // March sequencing of the passes and the restore
   logic seq_pcmd_set;
@@ -176,7 +210,7 @@ module cnm_online
       .i_rst_n      (i_rst_n),
       .i_func_en    (i_func_en),
       .i_state      (state_r),
-      .i_stop       (i_stop),
+      .i_stop       (i_stop || closing_r),
       .i_alg        (alg_r),
       .i_main_run   (main_run),
       .i_retest_addr(retest_addr_r),
@@ -230,6 +264,63 @@ module cnm_online
       .i_lock_gnt(i_lock_gnt)
   );
 
+  // Migration decisions. The way is replaced when its pair's live map names
+  // it, and a slice of it then tests the spare. A soft repair that gives up
+  // migrates when the pair's spare is unmapped and usable.
+  assign pair = bank_r[BANK_W-1:1];
+  assign replaced = i_spare_map[pair].valid && i_spare_map[pair].bank == bank_r[0] &&
+      i_spare_map[pair].way == way_r;
+  assign can_migrate = !i_stop && !i_spare_map[pair].valid && i_spare_usable[pair];
+  assign mig_take = i_func_en && mig_cmd.valid && !i_stop && !i_hold &&
+      (state_r == ONL_IDLE || state_r == ONL_WAIT);
+
+  always_comb begin
+    mig_start = mig_take || (state_r == ONL_REPAIR && repair_done && !repair_ok && can_migrate);
+    mig_test_load = 1'b0;
+    mig_switch = 1'b0;
+    mig_close = 1'b0;
+    mig_bad = 1'b0;
+    if (!closing_r) begin
+      case (state_r)
+        ONL_MAP: begin
+          mig_close = i_stop || (mig_ready && mig_refuse != '0);
+          mig_test_load = !i_stop && mig_ready && mig_refuse == '0;
+        end
+        ONL_SPARE, ONL_COPY: begin
+          mig_bad = !i_stop && seq_pass_end && sig_diff != '0;
+          mig_close = i_stop || mig_bad;
+          mig_switch = state_r == ONL_COPY && !i_stop && seq_pass_end && sig_diff == '0;
+        end
+        ONL_LOCK: begin
+          mig_close = lock_return_r == ONL_COPY &&
+              (lock_abandon || (!(lock_req && lock_gnt) && lock_req && timeout));
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  cnm_online_migrate u_migrate (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n && i_func_en),
+      .i_start       (mig_start),
+      .i_test_load   (mig_test_load),
+      .i_switch      (mig_switch),
+      .i_close       (mig_close),
+      .i_bad         (mig_bad),
+      .i_bank        (bank_r),
+      .i_way         (way_r),
+      .i_spare_usable(i_spare_usable),
+      .o_ready       (mig_ready),
+      .o_refuse      (mig_refuse),
+      .o_holds       (mig_holds),
+      .o_done        (mig_done),
+      .o_entry_load  (mig_load),
+      .o_img_req     (mig_img_req),
+      .i_img_rsp     (i_img_rsp),
+      .o_irq_repair  (mig_irq)
+  );
+
   // Slice sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_func_en) begin
@@ -247,6 +338,9 @@ module cnm_online
       located_r <= 1'b0;
       attempts_r <= '0;
       repair_start_r <= 1'b0;
+      migrating_r <= 1'b0;
+      closing_r <= 1'b0;
+      mig_step_r <= '0;
       pcmd_r <= port_cmd(i_rst_n ? PCMD_END : PCMD_NONE, '0, 1'b0, 1'b0, 1'b0);
       op_r.valid <= 1'b0;
       log_valid_r <= 1'b0;
@@ -284,9 +378,28 @@ module cnm_online
         pin_r <= seq_pin_data;
       end
 
+      // A migration by command starts between slices, with no pinned word
+      if (mig_take) begin
+        bank_r <= mig_cmd.bank;
+        way_r <= mig_cmd.way;
+        pin_valid_r <= 1'b0;
+        pcmd_r <= port_cmd(PCMD_BEGIN, '0, 1'b0, 1'b0, 1'b0);
+      end
+      if (mig_start) begin
+        migrating_r <= 1'b1;
+        mig_step_r <= '0;
+        state_r <= ONL_MAP;
+      end
+
+      // Ending steps write the map word back first, and the entry prepared
+      // here goes into the log once that write is granted
+      if (mig_close) begin
+        closing_r <= 1'b1;
+      end
+
       case (state_r)
         ONL_IDLE: begin
-          if (cfg.enable) begin
+          if (cfg.enable && !mig_take) begin
             state_r <= ONL_WAIT;
             interval_cnt_r <= '0;
           end
@@ -297,7 +410,9 @@ module cnm_online
           if (interval_cnt_r < cfg.interval) begin
             interval_cnt_r <= interval_cnt_r + 1'b1;
           end
-          if (!cfg.enable) begin
+          if (mig_take) begin
+            // the migration is taken instead
+          end else if (!cfg.enable) begin
             state_r <= ONL_IDLE;
           end else if (!cfg.mask[cand_r]) begin
             cand_r <= cand_r + 1'b1;
@@ -322,7 +437,14 @@ module cnm_online
 
         // Way lock
         ONL_LOCK: begin
-          if (lock_abandon) begin
+          if (mig_close) begin
+            state_r <= ONL_COPY;
+            log_r <= '{
+                kind: lock_abandon ? LOG_MIGRATE_STOPPED : LOG_LOCK_TIMEOUT,
+                id: {bank_r, way_r},
+                addr: lock_abandon ? ROW_W'(2) : '0
+            };
+          end else if (lock_abandon) begin
             state_r <= ONL_END;
           end else if (lock_req && lock_gnt) begin
             state_r <= lock_return_r;
@@ -443,7 +565,9 @@ module cnm_online
             pin_addr_r <= retest_addr_r;
             pin_r <= repair_pin_data;
           end
-          if (repair_done) begin
+          if (repair_done && mig_start) begin
+            // the pinned word stays, and no UNREPAIRABLE entry is written
+          end else if (repair_done) begin
             log_valid_r <= 1'b1;
             state_r <= ONL_END;
             if (repair_ok) begin
@@ -452,6 +576,62 @@ module cnm_online
             end else begin
               log_r <= '{kind: LOG_UNREPAIRABLE, id: {bank_r, way_r}, addr: retest_addr_r};
             end
+          end
+        end
+
+        // Migration step 0: the map word. The lock of a soft repair that
+        // gave up is released here.
+        ONL_MAP: begin
+          if (closing_r) begin
+            if (mig_done) begin
+              log_valid_r <= 1'b1;
+              closing_r <= 1'b0;
+              state_r <= ONL_END;
+            end
+          end else if (mig_close) begin
+            log_r <= '{
+                kind: i_stop ? LOG_MIGRATE_STOPPED : LOG_MIGRATE_REFUSED,
+                id: {bank_r, way_r},
+                addr: i_stop ? '0 : mig_refuse
+            };
+          end else if (mig_test_load) begin
+            state_r <= ONL_SPARE;
+            mig_step_r <= 2'd1;
+          end
+        end
+
+        // Steps 1 and 2: spare test, then the copy under the lock
+        ONL_SPARE, ONL_COPY: begin
+          if (closing_r) begin
+            if (mig_done) begin
+              log_valid_r <= 1'b1;
+              closing_r <= 1'b0;
+              state_r <= ONL_END;
+            end
+          end else if (mig_close) begin
+            log_r <= '{
+                kind: i_stop ? LOG_MIGRATE_STOPPED : LOG_SPARE_BAD,
+                id: {bank_r, way_r},
+                addr: (state_r == ONL_SPARE) ? ROW_W'(1) : ROW_W'(2)
+            };
+          end else if (mig_switch) begin
+            state_r <= ONL_SWITCH;
+            mig_step_r <= 2'd3;
+            log_r <= '{kind: LOG_MIGRATED, id: {bank_r, way_r}, addr: '0};
+          end else if (state_r == ONL_SPARE && seq_pass_end) begin
+            state_r <= ONL_LOCK;
+            lock_return_r <= ONL_COPY;
+            mig_step_r <= 2'd2;
+          end
+        end
+
+        // Step 3: the switch load, then the map word. The pin goes with the
+        // log entry, after the second cycle from the load and under the lock.
+        ONL_SWITCH: begin
+          if (mig_done) begin
+            log_valid_r <= 1'b1;
+            pin_valid_r <= 1'b0;
+            state_r <= ONL_END;
           end
         end
 
@@ -468,6 +648,7 @@ module cnm_online
           if (!lock_gnt || !lock_req) begin
             pcmd_r <= port_cmd(PCMD_END, '0, 1'b0, 1'b0, 1'b0);
             slice_done_r <= 1'b1;
+            migrating_r <= 1'b0;
             state_r <= cfg.enable ? ONL_WAIT : ONL_IDLE;
             interval_cnt_r <= '0;
           end
@@ -487,6 +668,7 @@ module cnm_online
       .i_fuse_busy  (i_fuse_busy),
       .i_bank       (bank_r),
       .i_way        (way_r),
+      .i_to_spare   (replaced),
       .i_row        (retest_addr_r),
       .i_pin_valid  (pin_valid_r),
       .i_pin        (pin_r),
@@ -499,11 +681,24 @@ module cnm_online
       .o_op         (repair_op),
       .o_pin        (repair_pin),
       .o_pin_data   (repair_pin_data),
-      .o_entry_load (o_entry_load),
-      .o_img_req    (o_img_req),
+      .o_entry_load (repair_load),
+      .o_img_req    (repair_img_req),
       .i_img_rsp    (i_img_rsp),
-      .o_irq_repair (o_irq_repair)
+      .o_irq_repair (repair_irq)
   );
+
+  // The soft repair and the migration never hold the image at once, so the
+  // request of the one that is valid goes out. The map word has only its
+  // low bits set.
+  always_comb begin
+    o_img_req = mig_img_req;
+    if (repair_img_req.valid) begin
+      o_img_req = repair_img_req;
+    end
+    o_entry_load = repair_load.valid ? repair_load : mig_load;
+  end
+
+  assign o_irq_repair = repair_irq || mig_irq;
 
   // Outputs
   always_comb begin
@@ -517,6 +712,7 @@ module cnm_online
     o_cmd.cur_pol = pcmd_r.cur;
     o_cmd.op_valid = op_r.valid;
     o_cmd.op_write = op_r.write;
+    o_cmd.op_spare = op_r.spare;
     o_cmd.op_addr = op_r.addr;
     o_cmd.op_wdata = op_r.wdata;
     o_cmd.starve = cfg.starve;
@@ -526,7 +722,8 @@ module cnm_online
   end
 
   assign o_idle = !in_slice;
-  assign o_irq_error = log_valid_r && (log_r.kind != LOG_REPAIRED);
+  assign o_irq_error = log_valid_r && (log_r.kind != LOG_REPAIRED) && (log_r.kind != LOG_MIGRATED);
+  assign mig_status = {mig_step_r, migrating_r};
   assign status = {2'b00, pin_valid_r, locked, in_slice, bank_r, way_r, state_r};
 
   // Assertions
@@ -561,6 +758,49 @@ module cnm_online
   a_irq_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_error |=> !o_irq_error)
   else $error("online: error interrupt longer than one cycle");
+
+  // Migration
+  a_map_loads_in_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    o_entry_load.valid && o_entry_load.map_load |-> state_r == ONL_SPARE || state_r == ONL_SWITCH)
+  else $error("online: map load outside the spare test and the switch");
+
+  a_image_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    state_r inside {ONL_SPARE, ONL_COPY, ONL_SWITCH} ||
+        (state_r == ONL_LOCK && lock_return_r == ONL_COPY) |-> mig_holds)
+  else $error("online: migration step without the map word held");
+
+  a_no_lock_in_spare_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    state_r == ONL_SPARE || (state_r == ONL_MAP && $past(
+      state_r
+  ) == ONL_MAP) |-> !lock_req)
+  else $error("online: lock requested in step 0 or 1 of a migration");
+
+  a_spare_ops_migrating :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    op_r.valid && op_r.spare |-> state_r == ONL_SPARE || state_r == ONL_COPY)
+  else $error("online: spare operation outside a migration pass");
+
+  a_copy_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    state_r == ONL_COPY && op_r.valid |-> locked)
+  else $error("online: copy operation without the way lock");
+
+  a_migration_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    migrating_r |-> !repair_img_req.valid && !repair_load.valid)
+  else $error("online: soft repair active during a migration");
+
+  a_pin_kept_to_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    migrating_r && $past(
+      pin_valid_r
+  ) && !pin_valid_r |-> $past(
+      state_r
+  ) inside {ONL_SWITCH, ONL_PIN_WB})
+  else $error("online: pinned word dropped in the middle of a migration");
 
   a_pin_in_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pin_valid_r |-> in_slice)

@@ -30,6 +30,7 @@ package cnm_online_pkg;
     logic cur_pol;  // word at the pointer
     logic op_valid;  // held until done
     logic op_write;
+    logic op_spare;  // the operation addresses the pair's spare array
     logic [ROW_W-1:0] op_addr;
     logic [DAT_BITS-1:0] op_wdata;
     logic [7:0] starve;  // starvation interval, 1 to 255
@@ -53,20 +54,32 @@ package cnm_online_pkg;
   typedef struct packed {
     logic valid;
     logic write;
+    logic spare;
     logic [ROW_W-1:0] addr;
     logic [DAT_BITS-1:0] wdata;
   } onl_op_t;
 
   // Log entry kinds
-  typedef enum logic [2:0] {
-    LOG_NONE         = 3'd0,
-    LOG_NOT_INIT     = 3'd1,
-    LOG_TRANSIENT    = 3'd2,
-    LOG_UNLOCATED    = 3'd3,
-    LOG_LOCK_TIMEOUT = 3'd4,
-    LOG_UNREPAIRABLE = 3'd5,
-    LOG_REPAIRED     = 3'd6
+  typedef enum logic [3:0] {
+    LOG_NONE            = 4'd0,
+    LOG_NOT_INIT        = 4'd1,
+    LOG_TRANSIENT       = 4'd2,
+    LOG_UNLOCATED       = 4'd3,
+    LOG_LOCK_TIMEOUT    = 4'd4,
+    LOG_UNREPAIRABLE    = 4'd5,
+    LOG_REPAIRED        = 4'd6,
+    LOG_MIGRATED        = 4'd7,
+    LOG_SPARE_BAD       = 4'd8,
+    LOG_MIGRATE_REFUSED = 4'd9,
+    LOG_MIGRATE_STOPPED = 4'd10
   } log_kind_e;
+
+  // Addresses of the migration entries
+  localparam logic [ROW_W-1:0] SPARE_BAD_TEST = ROW_W'(1);
+  localparam logic [ROW_W-1:0] SPARE_BAD_COPY = ROW_W'(2);
+  localparam logic [ROW_W-1:0] REFUSED_MAPPED = ROW_W'(1);
+  localparam logic [ROW_W-1:0] REFUSED_BAD = ROW_W'(2);
+  localparam logic [ROW_W-1:0] REFUSED_NOT_FREE = ROW_W'(3);
 
   typedef struct packed {
     log_kind_e kind;
@@ -88,6 +101,7 @@ package cnm_online_pkg;
   localparam logic [UNIT_REG_W-1:0] ONL_COUNTS = 5'h0B;
   localparam logic [UNIT_REG_W-1:0] ONL_LOG_STATUS = 5'h0C;
   localparam logic [UNIT_REG_W-1:0] ONL_LOG = 5'h0D;
+  localparam logic [UNIT_REG_W-1:0] ONL_MIGRATE = 5'h0E;
   localparam logic [UNIT_REG_W-1:0] ONL_INIT0 = 5'h10;  // to 0x13
 
   // Reset values
@@ -121,8 +135,19 @@ package cnm_online_pkg;
     ONL_PIN_WB  = 4'd8,
     ONL_REPAIR  = 4'd9,
     ONL_END     = 4'd10,
-    ONL_RELEASE = 4'd11
+    ONL_RELEASE = 4'd11,
+    ONL_SPARE   = 4'd12,  // migration step 1, spare test
+    ONL_COPY    = 4'd13,  // migration step 2, copy under the lock
+    ONL_SWITCH  = 4'd14,  // migration step 3
+    ONL_MAP     = 4'd15   // migration step 0, map word read
   } onl_state_e;
+
+  // Command of ONL_MIGRATE
+  typedef struct packed {
+    logic valid;
+    logic [BANK_W-1:0] bank;
+    logic [WAY_W-1:0] way;
+  } mig_cmd_t;
 
   // Transparent element: ops as in march_op_e with the value read as the
   // polarity relative to the word's own content (0 x, 1 ~x)
@@ -245,6 +270,29 @@ package cnm_online_pkg;
     return index == 3'd2 || index == 3'd3;
   endfunction
 
+  // Elements of the migration passes, with the word's content fixed at 0.
+  // The spare test is March C- with its initial write element, and the copy
+  // reads the way and writes the spare, then reads the spare back.
+  function automatic telem_t migrate_elem(input logic copy, input logic [2:0] index);
+    telem_t e;
+    e = '0;
+    if (copy) begin
+      e.last = (index != '0);
+      e.num_ops = (index == '0) ? 3'd2 : 3'd1;
+      e.ops[1:0] = {OP_W0, OP_R0};
+    end else if (index == '0) begin
+      e.num_ops = 3'd1;
+      e.ops[0]  = OP_W0;
+    end else begin
+      e = transparent_elem(2'd2, index - 3'd1);
+    end
+    return e;
+  endfunction
+
+  function automatic logic migrate_down(input logic copy, input logic [2:0] index);
+    return !copy && index != '0 && elem_down(2'd2, index - 3'd1);
+  endfunction
+
   // Folds of a 128-bit word. Every output bit is the XOR of an odd number
   // of data bits, so a fully inverted word always changes the fold.
   function automatic logic [MISR_W-1:0] misr_fold(input logic [DAT_BITS-1:0] word);
@@ -284,8 +332,8 @@ package cnm_online_pkg;
   endfunction
 
   function automatic onl_op_t engine_op(input logic write, input logic [ROW_W-1:0] addr,
-                                        input logic [DAT_BITS-1:0] wdata);
-    return '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+                                        input logic [DAT_BITS-1:0] wdata, input logic spare = 1'b0);
+    return '{valid: 1'b1, write: write, spare: spare, addr: addr, wdata: wdata};
   endfunction
 
 endpackage

@@ -3,7 +3,9 @@
 // polarity of every word from the element pointer, the two side polarities
 // and the current-word register, and corrects functional reads and writes of
 // that array with it. Engine operations go into idle cycles, or into one
-// stolen cycle once they have waited the starvation interval.
+// stolen cycle once they have waited the starvation interval. A migration's
+// operations on the pair's spare array go out flagged for the spare and leave
+// the way's polarity state alone.
 module cnm_online_port
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -21,6 +23,7 @@ module cnm_online_port
 
     // Data port of the bank port
     output dat_req_t   o_bp_req,
+    output logic       o_bp_spare,
     input  logic       i_bp_ready,
     input  dat_rdata_t i_bp_rdata,
 
@@ -98,15 +101,15 @@ module cnm_online_port
   // A write hit blocks every engine write until the next slice start, so
   // a write already on its way from the engine can never land on the
   // functional data. In a restore only the word the device wrote is blocked.
-  assign eng_blocked = i_cmd.op_write &&
+  assign eng_blocked = i_cmd.op_write && !i_cmd.op_spare &&
       (restoring_r ? (cancel_r && i_cmd.op_addr == rptr_r) : abort_r);
 
   assign func_target = active_r && (i_dat_req.way == way_r);
   assign func_pol = func_target && addr_pol;
   assign hit = func_go && i_dat_req.write && func_target;
-  assign eng_flip = eng_go && !eng_blocked && i_cmd.op_write && !restoring_r &&
+  assign eng_flip = eng_go && !eng_blocked && i_cmd.op_write && !i_cmd.op_spare && !restoring_r &&
       (i_cmd.op_addr == ptr_r);
-  assign eng_rflip = eng_go && !eng_blocked && i_cmd.op_write && restoring_r &&
+  assign eng_rflip = eng_go && !eng_blocked && i_cmd.op_write && !i_cmd.op_spare && restoring_r &&
       (i_cmd.op_addr == rptr_r);
 
   // Request to the bank port. The bank port gates it with its own ready, so
@@ -118,6 +121,7 @@ module cnm_online_port
   always_comb begin
     o_bp_req = i_dat_req;
     o_bp_req.valid = i_dat_req.valid && !steal_r;
+    o_bp_spare = 1'b0;
     if (i_dat_req.write) begin
       o_bp_req.wdata = i_dat_req.wdata ^ {DAT_BITS{func_pol && !func_cancel}};
     end
@@ -127,6 +131,7 @@ module cnm_online_port
       o_bp_req.way   = way_r;
       o_bp_req.addr  = i_cmd.op_addr;
       o_bp_req.wdata = i_cmd.op_wdata;
+      o_bp_spare     = i_cmd.op_spare;
     end
   end
 

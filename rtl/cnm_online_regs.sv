@@ -1,4 +1,5 @@
-// Register block of the online engine, its event log and the initialized vector
+// Register block of the online engine, its event log, the initialized vector
+// and the migration command
 module cnm_online_regs
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -17,6 +18,11 @@ module cnm_online_regs
     input logic              i_abort,
     input logic              i_log_valid,
     input log_entry_t        i_log,
+
+    // Migration command, pending until the engine takes it
+    output mig_cmd_t       o_mig_cmd,
+    input  logic           i_mig_take,
+    input  logic     [2:0] i_mig_status,
 
     // Initialized arrays
     input  logic                      i_poweron_done,
@@ -68,6 +74,15 @@ module cnm_online_regs
   logic log_push;
   logic poweron_done_q;
   logic func_en_q;
+  logic refused;
+
+  // Migration command
+  mig_cmd_t mig_r;
+  logic mig_running;
+  logic [1:0] mig_step;
+
+  assign mig_running = i_mig_status[0];
+  assign mig_step = mig_r.valid ? 2'd0 : i_mig_status[2:1];
 
   // Register words of the mask and the initialized vector. The word index is
   // as wide as the word count, so a read stays inside the vector.
@@ -100,10 +115,13 @@ module cnm_online_regs
       ONL_SLICES: rdata = {aborts_r, slices_r};
       ONL_COUNTS: rdata = {not_init_r, errors_r, transient_r, repaired_r};
       ONL_LOG_STATUS: rdata = {16'd0, lost_r, 4'd0, 4'(log_count_r)};
+      ONL_MIGRATE: begin
+        rdata[10:0] = {mig_r.bank, mig_r.way, 1'b0, mig_step, mig_r.valid || mig_running};
+      end
       ONL_LOG: begin
         if (log_count_r != '0) begin
           rdata[31] = 1'b1;
-          rdata[26:24] = log_mem_r[log_rd_r].kind;
+          rdata[27:24] = log_mem_r[log_rd_r].kind;
           rdata[22:16] = log_mem_r[log_rd_r].id;
           rdata[ROW_W-1:0] = log_mem_r[log_rd_r].addr;
         end
@@ -120,10 +138,25 @@ module cnm_online_regs
       rdata_r <= '0;
     end else begin
       ack_r   <= take;
-      err_r   <= take && !known;
+      err_r   <= take && (!known || refused);
       rdata_r <= (take && !i_reg_req.write) ? rdata : '0;
     end
   end
+
+  // A second migration command while one is pending or running is refused
+  assign refused = take_write && offset == ONL_MIGRATE && (mig_r.valid || mig_running);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mig_r <= '0;
+    end else if (take_write && offset == ONL_MIGRATE && !refused) begin
+      mig_r <= '{valid: 1'b1, bank: i_reg_req.wdata[6:4], way: i_reg_req.wdata[3:0]};
+    end else if (i_mig_take) begin
+      mig_r.valid <= 1'b0;
+    end
+  end
+
+  assign o_mig_cmd = mig_r;
 
   assign o_reg_rsp.ack   = ack_r;
   assign o_reg_rsp.err   = err_r;
@@ -214,14 +247,15 @@ module cnm_online_regs
       if (i_abort && aborts_r != 16'hFFFF) begin
         aborts_r <= aborts_r + 16'd1;
       end
-      repaired_r <= sat_inc(repaired_r, i_log_valid && i_log.kind == LOG_REPAIRED);
+      repaired_r <= sat_inc(
+          repaired_r, i_log_valid && (i_log.kind == LOG_REPAIRED || i_log.kind == LOG_MIGRATED)
+      );
       transient_r <= sat_inc(transient_r, i_log_valid && i_log.kind == LOG_TRANSIENT);
       not_init_r <= sat_inc(not_init_r, i_log_valid && i_log.kind == LOG_NOT_INIT);
       errors_r <= sat_inc(
           errors_r,
-          i_log_valid && (i_log.kind == LOG_UNLOCATED ||
-                                                    i_log.kind == LOG_LOCK_TIMEOUT ||
-                                                    i_log.kind == LOG_UNREPAIRABLE)
+          i_log_valid && (i_log.kind == LOG_UNLOCATED || i_log.kind == LOG_LOCK_TIMEOUT ||
+                          i_log.kind == LOG_UNREPAIRABLE || i_log.kind >= LOG_SPARE_BAD)
       );
     end
   end
@@ -277,6 +311,10 @@ module cnm_online_regs
   a_log_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_count_r <= LOG_CNT_W'(LOG_DEPTH))
   else $error("online registers: log count past its depth");
+
+  a_mig_take_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mig_take |-> mig_r.valid && !mig_running)
+  else $error("online registers: migration taken without a pending command");
 
   a_log_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,7 +4,8 @@
 // the collar in one cycle (clearing the row's old spare in the same cycle) and
 // tests it through the remapped row. The image is written back with the new
 // entry and any retired spares marked as fuse candidates. When every free
-// spare fails, the collar is put back before that write.
+// spare fails, the collar is put back before that write. A replaced way is
+// served by its pair's spare array, so its repair works on the spare's entry.
 module cnm_online_repair
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -19,6 +20,7 @@ module cnm_online_repair
     input logic              i_fuse_busy,
     input logic [BANK_W-1:0] i_bank,
     input logic [ WAY_W-1:0] i_way,
+    input logic              i_to_spare,
     input logic [ ROW_W-1:0] i_row,
 
     // Pinned true word and the engine's operation path
@@ -97,7 +99,8 @@ module cnm_online_repair
   logic [DAT_BITS-1:0] test_word;
   logic [ARRAY_ID_W-1:0] id;
 
-  assign id = {1'b0, i_bank, i_way};
+  assign id = i_to_spare ? ARRAY_ID_W'(SPARE_ID_BASE) + ARRAY_ID_W'(i_bank[BANK_W-1:1]) :
+      {1'b0, i_bank, i_way};
 
   // Phase 0 writes and reads back the inverse of the true word, phase 1 the
   // true word itself
@@ -233,7 +236,7 @@ module cnm_online_repair
         RP_COPY: begin
           case (step_r)
             OS_ISSUE: begin
-              o_op   <= '{valid: 1'b1, write: 1'b0, addr: i_row, wdata: '0};
+              o_op   <= engine_op(1'b0, i_row, '0);
               step_r <= OS_WAIT;
             end
             OS_WAIT: begin
@@ -258,7 +261,10 @@ module cnm_online_repair
               spare: new_r,
               row: i_row,
               clear: cur_valid_r,
-              clear_spare: cur_r
+              clear_spare: cur_r,
+              to_spare: i_to_spare,
+              map_load: 1'b0,
+              map: '0
           };
           cur_valid_r <= 1'b1;
           cur_r <= new_r;
@@ -279,7 +285,10 @@ module cnm_online_repair
               spare: old_valid_r ? old_r : cur_r,
               row: i_row,
               clear: 1'b1,
-              clear_spare: cur_r
+              clear_spare: cur_r,
+              to_spare: i_to_spare,
+              map_load: 1'b0,
+              map: '0
           };
           state_r <= RP_IMG_WR;
         end
@@ -295,13 +304,13 @@ module cnm_online_repair
         RP_TEST: begin
           case (step_r)
             OS_ISSUE: begin
-              o_op   <= '{valid: 1'b1, write: 1'b1, addr: i_row, wdata: test_word};
+              o_op   <= engine_op(1'b1, i_row, test_word);
               step_r <= OS_WAIT;
             end
             OS_WAIT: begin
               if (i_done) begin
                 step_r <= OS_READ;
-                o_op   <= '{valid: 1'b1, write: 1'b0, addr: i_row, wdata: '0};
+                o_op   <= engine_op(1'b0, i_row, '0);
               end
             end
             OS_READ: begin

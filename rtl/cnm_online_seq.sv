@@ -3,6 +3,8 @@
 // walk after an abort or a failed read-back. It keeps its own copy of the
 // port's element state, folds reads into the two MISRs and the hash RAM, and
 // hands port commands, engine operations and pass events to the slice control.
+// A migration runs its spare test and its copy through the same walk, with
+// element tables of their own and no read-backs.
 module cnm_online_seq
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -108,6 +110,13 @@ module cnm_online_seq
   telem_t tel;
   march_op_e [2**$bits(opi_r)-1:0] tel_ops;
   march_op_e op;
+  logic spare_test;
+  logic copy;
+  logic migrating;
+  logic next_down;
+  logic op_spare;
+  logic pred_fold;
+  logic test_fold;
   logic compact;
   logic pin_here;
   logic last_addr;
@@ -135,7 +144,12 @@ module cnm_online_seq
   assign o_hit = hit_q;
   assign o_rdata = rd_q;
 
-  assign tel = transparent_elem(i_alg, elem_r);
+  // Pass tables
+  assign spare_test = (i_state == ONL_SPARE);
+  assign copy = (i_state == ONL_COPY);
+  assign migrating = spare_test || copy;
+  assign tel = migrating ? migrate_elem(copy, elem_r) : transparent_elem(i_alg, elem_r);
+  assign next_down = migrating ? migrate_down(copy, elem_r + 3'd1) : elem_down(i_alg, elem_r + 3'd1);
   // Pad the op list to every value of the index, so that no read passes its end
   always_comb begin
     tel_ops = '{default: OP_R0};
@@ -143,7 +157,12 @@ module cnm_online_seq
   end
 
   assign op = tel_ops[opi_r];
-  assign compact = i_main_run || (addr_r == i_retest_addr);
+  assign compact = i_main_run || migrating || (addr_r == i_retest_addr);
+
+  // The copy reads the way in its first element and the spare after it
+  assign op_spare = spare_test || (copy && (op[1] || elem_r != '0));
+  assign pred_fold = (i_state == ONL_PRED) || (copy && elem_r == '0);
+  assign test_fold = (i_state == ONL_TEST) || spare_test || (copy && elem_r != '0);
   assign pin_here = i_pin_valid && (i_pin_addr == addr_r);
   assign last_addr = tel.down ? (addr_r == '0) : (addr_r == LAST_WORD);
   assign expect_rb = hold_r ^ {DAT_BITS{op[0]}};
@@ -157,9 +176,10 @@ module cnm_online_seq
     return high_pol_r;
   endfunction
 
-  // Value a read op folds. The prediction pass reads words in true polarity.
+  // Value a read op folds. The prediction pass and the copy read words in
+  // true polarity, and a pinned word stands in for its cells.
   always_comb begin
-    if (i_state == ONL_PRED) begin
+    if (pred_fold) begin
       val = pin_here ? i_pin_data : rd_q;
     end else begin
       val = rd_q ^ {DAT_BITS{op[0]}};
@@ -174,10 +194,10 @@ module cnm_online_seq
   logic [MISR_W-1:0] test_sig;
   logic [MISR_W-1:0] fold;
 
-  assign misr_clear = (i_state == ONL_BEGIN);
+  assign misr_clear = (i_state == ONL_BEGIN) || (i_state == ONL_MAP) || (i_state == ONL_LOCK);
   assign fold = misr_fold(val);
-  assign pred_en = (i_state == ONL_PRED) && (seq_r == SQ_PROC) && !readback_r && compact;
-  assign test_en = (i_state == ONL_TEST) && (seq_r == SQ_PROC) && !readback_r && compact;
+  assign pred_en = pred_fold && (seq_r == SQ_PROC) && !readback_r && compact;
+  assign test_en = test_fold && (seq_r == SQ_PROC) && !readback_r && compact;
   assign o_sig_diff = pred_sig ^ test_sig;
 
   cnm_misr #(
@@ -293,8 +313,8 @@ module cnm_online_seq
     end
 
     case (i_state)
-      // Start of a run
-      ONL_BEGIN: begin
+      // Start of a run or of a migration pass
+      ONL_BEGIN, ONL_MAP, ONL_LOCK: begin
         elem_nxt = '0;
         addr_nxt = '0;
         seq_nxt = SQ_WORD;
@@ -332,8 +352,8 @@ module cnm_online_seq
         endcase
       end
 
-      // Prediction and test passes
-      ONL_PRED, ONL_TEST: begin
+      // Prediction and test passes, and the passes of a migration
+      ONL_PRED, ONL_TEST, ONL_SPARE, ONL_COPY: begin
         if (hit_q || i_stop) begin
           // Write hit, or a stop for an offline command. On a hit the port
           // has already blocked the engine's writes.
@@ -370,13 +390,18 @@ module cnm_online_seq
               end
             end
 
+            // The spare test writes the solid background, whatever it read
             SQ_OP: begin
               if (op[1] && i_state == ONL_PRED) begin
                 seq_nxt = SQ_NEXT;
               end else begin
                 o_op_set = 1'b1;
-                o_op =
-                    engine_op(op[1], addr_r, (pin_here ? i_pin_data : hold_r) ^ {DAT_BITS{op[0]}});
+                o_op = engine_op(
+                    op[1],
+                    addr_r,
+                    (spare_test ? '0 : pin_here ? i_pin_data : hold_r) ^ {DAT_BITS{op[0]}},
+                    op_spare
+                );
                 seq_nxt = SQ_WAIT;
               end
             end
@@ -384,7 +409,7 @@ module cnm_online_seq
             SQ_WAIT: begin
               if (i_done && !i_op_write) begin
                 seq_nxt = SQ_DATA;
-              end else if (i_dropped) begin
+              end else if (i_dropped || (i_done && migrating)) begin
                 seq_nxt = SQ_NEXT;
               end else if (i_done) begin
                 readback_nxt = 1'b1;
@@ -425,7 +450,7 @@ module cnm_online_seq
                 seq_nxt  = SQ_WORD;
               end else if (!tel.last) begin
                 elem_nxt = elem_r + 3'd1;
-                addr_nxt = elem_down(i_alg, elem_r + 3'd1) ? LAST_WORD : '0;
+                addr_nxt = next_down ? LAST_WORD : '0;
                 first_word_nxt = 1'b1;
                 seq_nxt = SQ_WORD;
               end else begin

@@ -37,6 +37,7 @@ rtl/cnm_online_regs.sv
 rtl/cnm_online_repair.sv
 rtl/cnm_online_seq.sv
 rtl/cnm_online_lock.sv
+rtl/cnm_online_migrate.sv
 rtl/cnm_online.sv
 rtl/cnm_online_port.sv
 rtl/cnm_rec_queue.sv

@@ -12,6 +12,7 @@ rtl/cnm_online_repair.sv
 rtl/cnm_online_port.sv
 rtl/cnm_online_seq.sv
 rtl/cnm_online_lock.sv
+rtl/cnm_online_migrate.sv
 rtl/cnm_online.sv
 dv/online/tb_online_pkg.sv
 dv/online/tb_online_bank.sv
