@@ -22,6 +22,7 @@
 #define CNM_REG_RESULT      0x028u
 #define CNM_REG_IMAGE_LO    0x02Cu
 #define CNM_REG_IMAGE_HI    0x030u
+#define CNM_REG_SPARE_MAP   0x034u
 #define CNM_REG_ELEM(e)     (0x040u + 4u * (e))
 #define CNM_NUM_ELEMS       16u
 #define CNM_REG_IRQ_STATUS  0x080u
@@ -53,6 +54,7 @@
 #define CNM_ST_FUSE_FULL     (1u << 10)
 #define CNM_ST_PORT_ERR      (1u << 11)
 #define CNM_ST_CMD_ERR       (1u << 12)
+#define CNM_ST_IN_USE_UNREP  (1u << 13)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define CNM_IRQ_POWERON_DONE (1u << 0)
@@ -98,6 +100,21 @@
 #define CNM_RANGE_FIRST_LSB 0u
 #define CNM_RANGE_LAST_LSB  8u
 #define CNM_NUM_ARRAYS      176u
+#define CNM_NUM_ALL_ARRAYS  180u
+
+/* Shared spare arrays: spare p is array 176 + p and serves banks 2p and 2p + 1 */
+#define CNM_NUM_SPARE_ARRAYS 4u
+#define CNM_SPARE_ID_BASE    176u
+#define CNM_IMG_MAP_BASE     180u
+#define CNM_IMG_MAP_WORD(p)  (180u + (p))
+
+/* SPARE_MAP, one byte per spare array */
+#define CNM_SPARE_MAP_LSB(p)    (8u * (p))
+#define CNM_SPARE_MAP_WAY_MASK  0xFu
+#define CNM_SPARE_MAP_BANK      (1u << 4)
+#define CNM_SPARE_MAP_VALID     (1u << 5)
+#define CNM_SPARE_MAP_CAND      (1u << 6)
+#define CNM_SPARE_MAP_BAD       (1u << 7)
 
 /* FUSE */
 #define CNM_FUSE_USED_LSB   0u
@@ -130,6 +147,10 @@
 #define CNM_RES_SPIO_BAD       (1u << 14)
 #define CNM_RES_HARD           (1u << 15)
 #define CNM_RES_FAIL_COUNT_LSB 16u
+#define CNM_RES_REPLACED       (1u << 24)
+#define CNM_RES_SPARE_LSB      25u
+#define CNM_RES_SPARE_MASK     (0x3u << 25)
+#define CNM_RES_IN_USE         (1u << 27)
 
 /* Repair image entry, bit positions in the 64-bit entry (IMAGE_HI holds 63:32) */
 #define CNM_IMG_SPARE_LSB(i)      (12u * (i))
@@ -144,6 +165,27 @@
 #define CNM_IMG_RETIRED_LSB       58u
 #define CNM_IMG_SPIO_RETIRED      62u
 
+/* Map word of a spare array in the image (SEL 180 to 183), bit positions */
+#define CNM_IMG_MAP_WAY_LSB       0u
+#define CNM_IMG_MAP_BANK          4u
+#define CNM_IMG_MAP_VALID         5u
+#define CNM_IMG_MAP_FUSED         6u
+#define CNM_IMG_MAP_CAND          7u
+#define CNM_IMG_MAP_BAD           8u
+
+/* eFuse record, as a word of the fuse macro */
+#define CNM_FUSE_REC_SEAL         (1u << 31)
+#define CNM_FUSE_REC_KIND_LSB     29u
+#define CNM_FUSE_REC_ID_LSB       21u
+#define CNM_FUSE_REC_SPARE_LSB    19u
+#define CNM_FUSE_REC_ADDR_LSB     10u
+#define CNM_FUSE_REC_CRC_MASK     0xFFu
+#define CNM_FUSE_REC_MAP_BAD      (1u << 18)
+#define CNM_FUSE_KIND_MAP         0u
+#define CNM_FUSE_KIND_ROW         1u
+#define CNM_FUSE_KIND_COL         2u
+#define CNM_FUSE_KIND_RETIRE      3u
+
 /* Online engine block */
 #define CNM_ONL_CTRL        0x100u
 #define CNM_ONL_MASK(i)     (0x104u + 4u * (i))
@@ -156,7 +198,40 @@
 #define CNM_ONL_COUNTS      0x12Cu
 #define CNM_ONL_LOG_STATUS  0x130u
 #define CNM_ONL_LOG         0x134u
+#define CNM_ONL_MIGRATE     0x138u
 #define CNM_ONL_INIT(i)     (0x140u + 4u * (i))
+
+/* ONL_STATUS */
+#define CNM_ONL_ST_STATE_MASK     0xFu
+#define CNM_ONL_STATE_SPARE_TEST  12u
+#define CNM_ONL_STATE_COPY        13u
+#define CNM_ONL_STATE_SWITCH      14u
+
+/* ONL_LOG entry */
+#define CNM_ONL_LOG_VALID         (1u << 31)
+#define CNM_ONL_LOG_KIND_LSB      24u
+#define CNM_ONL_LOG_KIND_MASK     (0xFu << 24)
+#define CNM_ONL_LOG_ARRAY_LSB     16u
+#define CNM_ONL_LOG_ADDR_MASK     0x1FFu
+#define CNM_ONL_LOG_NOT_INIT         1u
+#define CNM_ONL_LOG_TRANSIENT        2u
+#define CNM_ONL_LOG_UNLOCATED        3u
+#define CNM_ONL_LOG_LOCK_TIMEOUT     4u
+#define CNM_ONL_LOG_UNREPAIRABLE     5u
+#define CNM_ONL_LOG_REPAIRED         6u
+#define CNM_ONL_LOG_MIGRATED         7u
+#define CNM_ONL_LOG_SPARE_BAD        8u
+#define CNM_ONL_LOG_MIGRATE_REFUSED  9u
+#define CNM_ONL_LOG_MIGRATE_STOPPED  10u
+
+/* ONL_MIGRATE: a write names the way to move, a read shows the last command */
+#define CNM_ONL_MIGRATE_WAY_LSB       0u
+#define CNM_ONL_MIGRATE_BANK_LSB      4u
+#define CNM_ONL_MIGRATE_BUSY          (1u << 0)
+#define CNM_ONL_MIGRATE_STEP_LSB      1u
+#define CNM_ONL_MIGRATE_STEP_MASK     (0x3u << 1)
+#define CNM_ONL_MIGRATE_LAST_WAY_LSB  4u
+#define CNM_ONL_MIGRATE_LAST_BANK_LSB 8u
 
 /* Recorder block */
 #define CNM_REC_CTRL        0x180u

@@ -71,6 +71,9 @@ module tb_regs_header;
       "spio_bad":     result.spio_bad = 1'b1;
       "hard":         result.hard = 1'b1;
       "fail_count":   result.fail_count = '1;
+      "replaced":     result.replaced = 1'b1;
+      "spare":        result.spare = '1;
+      "in_use":       result.in_use = 1'b1;
       default:        ;
     endcase
     return 32'(result);
@@ -149,6 +152,63 @@ module tb_regs_header;
       default:        ;
     endcase
     return 64'(entry);
+  endfunction
+
+  function automatic logic [63:0] map_mask(input string field);
+    img_map_t word;
+    word = '0;
+    case (field)
+      "way":   word.map.way = '1;
+      "bank":  word.map.bank = 1'b1;
+      "valid": word.map.valid = 1'b1;
+      "fused": word.fused = 1'b1;
+      "cand":  word.cand = 1'b1;
+      "bad":   word.bad = 1'b1;
+      default: ;
+    endcase
+    return 64'(word);
+  endfunction
+
+  // SPARE_MAP byte: the collar map's fields, then cand and bad above them
+  function automatic logic [31:0] spare_byte_mask(input string field);
+    spare_map_t map;
+    map = '0;
+    case (field)
+      "way":   map.way = '1;
+      "bank":  map.bank = 1'b1;
+      "valid": map.valid = 1'b1;
+      "cand":  return 32'd1 << SPARE_MAP_W;
+      "bad":   return 32'd1 << (SPARE_MAP_W + 1);
+      default: ;
+    endcase
+    return 32'(map);
+  endfunction
+
+  function automatic logic [31:0] record_field(input string field);
+    fuse_rec_t rec;
+    rec = '0;
+    case (field)
+      "seal":    rec.seal = 1'b1;
+      "kind":    rec.kind = fuse_kind_e'('1);
+      "id":      rec.id = '1;
+      "spare":   rec.spare = '1;
+      "addr":    rec.addr = '1;
+      "crc":     rec.crc = '1;
+      "map_bad": rec.addr = ROW_W'(1) << (ROW_W - 1);
+      default:   ;
+    endcase
+    return 32'(rec);
+  endfunction
+
+  function automatic logic [31:0] migrate_cmd_mask(input string field);
+    mig_cmd_t cmd;
+    cmd = '0;
+    case (field)
+      "way":  cmd.way = '1;
+      "bank": cmd.bank = '1;
+      default: ;
+    endcase
+    return 32'(cmd);
   endfunction
 
   // Value the package gives for a header name; found is 0 for an unknown name
@@ -351,6 +411,71 @@ module tb_regs_header;
       "CNM_LBIST_ST_UNSTABLE":             return bit_of(LBIST_ST_UNSTABLE);
       "CNM_LBIST_ST_REPEATED":             return bit_of(LBIST_ST_REPEATED);
       "CNM_LBIST_ST_POWERON":              return bit_of(LBIST_ST_POWERON);
+      "CNM_REG_SPARE_MAP":                 return 4 * REG_SPARE_MAP;
+      "CNM_ST_IN_USE_UNREP":               return bit_of(ST_IN_USE_UNREP);
+      "CNM_NUM_ALL_ARRAYS":                return NUM_ALL_ARRAYS;
+      "CNM_NUM_SPARE_ARRAYS":              return NUM_SPARE_ARRAYS;
+      "CNM_SPARE_ID_BASE":                 return SPARE_ID_BASE;
+      "CNM_IMG_MAP_BASE":                  return IMG_MAP_BASE;
+      "CNM_IMG_MAP_WORD(3)":               return IMG_MAP_BASE + 3;
+      "CNM_SPARE_MAP_LSB(1)":              return 8;
+      "CNM_SPARE_MAP_LSB(3)":              return 24;
+      "CNM_SPARE_MAP_WAY_MASK":            return spare_byte_mask("way");
+      "CNM_SPARE_MAP_BANK":                return spare_byte_mask("bank");
+      "CNM_SPARE_MAP_VALID":               return spare_byte_mask("valid");
+      "CNM_SPARE_MAP_CAND":                return spare_byte_mask("cand");
+      "CNM_SPARE_MAP_BAD":                 return spare_byte_mask("bad");
+      "CNM_RES_REPLACED":                  return result_mask("replaced");
+      "CNM_RES_SPARE_LSB":                 return lsb_of(64'(result_mask("spare")));
+      "CNM_RES_SPARE_MASK":                return result_mask("spare");
+      "CNM_RES_IN_USE":                    return result_mask("in_use");
+      "CNM_IMG_MAP_WAY_LSB":               return lsb_of(map_mask("way"));
+      "CNM_IMG_MAP_BANK":                  return lsb_of(map_mask("bank"));
+      "CNM_IMG_MAP_VALID":                 return lsb_of(map_mask("valid"));
+      "CNM_IMG_MAP_FUSED":                 return lsb_of(map_mask("fused"));
+      "CNM_IMG_MAP_CAND":                  return lsb_of(map_mask("cand"));
+      "CNM_IMG_MAP_BAD":                   return lsb_of(map_mask("bad"));
+      "CNM_FUSE_REC_SEAL":                 return record_field("seal");
+      "CNM_FUSE_REC_KIND_LSB":             return lsb_of(64'(record_field("kind")));
+      "CNM_FUSE_REC_ID_LSB":               return lsb_of(64'(record_field("id")));
+      "CNM_FUSE_REC_SPARE_LSB":            return lsb_of(64'(record_field("spare")));
+      "CNM_FUSE_REC_ADDR_LSB":             return lsb_of(64'(record_field("addr")));
+      "CNM_FUSE_REC_CRC_MASK":             return record_field("crc");
+      "CNM_FUSE_REC_MAP_BAD":              return record_field("map_bad");
+      "CNM_FUSE_KIND_MAP":                 return FREC_MAP;
+      "CNM_FUSE_KIND_ROW":                 return FREC_ROW;
+      "CNM_FUSE_KIND_COL":                 return FREC_COL;
+      "CNM_FUSE_KIND_RETIRE":              return FREC_RETIRE;
+      "CNM_ONL_MIGRATE":                   return online_reg(ONL_MIGRATE);
+      "CNM_ONL_ST_STATE_MASK":             return (1 << $bits(onl_state_e)) - 1;
+      "CNM_ONL_STATE_SPARE_TEST":          return ONL_SPARE;
+      "CNM_ONL_STATE_COPY":                return ONL_COPY;
+      "CNM_ONL_STATE_SWITCH":              return ONL_SWITCH;
+      // ONL_LOG positions as the online registers give them, widths from the package
+      "CNM_ONL_LOG_VALID":                 return bit_of(31);
+      "CNM_ONL_LOG_KIND_LSB":              return 24;
+      "CNM_ONL_LOG_KIND_MASK":             return ((1 << $bits(log_kind_e)) - 1) << 24;
+      "CNM_ONL_LOG_ARRAY_LSB":             return 16;
+      "CNM_ONL_LOG_ADDR_MASK":             return (1 << ROW_W) - 1;
+      "CNM_ONL_LOG_NOT_INIT":              return LOG_NOT_INIT;
+      "CNM_ONL_LOG_TRANSIENT":             return LOG_TRANSIENT;
+      "CNM_ONL_LOG_UNLOCATED":             return LOG_UNLOCATED;
+      "CNM_ONL_LOG_LOCK_TIMEOUT":          return LOG_LOCK_TIMEOUT;
+      "CNM_ONL_LOG_UNREPAIRABLE":          return LOG_UNREPAIRABLE;
+      "CNM_ONL_LOG_REPAIRED":              return LOG_REPAIRED;
+      "CNM_ONL_LOG_MIGRATED":              return LOG_MIGRATED;
+      "CNM_ONL_LOG_SPARE_BAD":             return LOG_SPARE_BAD;
+      "CNM_ONL_LOG_MIGRATE_REFUSED":       return LOG_MIGRATE_REFUSED;
+      "CNM_ONL_LOG_MIGRATE_STOPPED":       return LOG_MIGRATE_STOPPED;
+      // ONL_MIGRATE: the write takes the command's fields, a read shows the
+      // busy bit, the step and the last command from bit 4 up
+      "CNM_ONL_MIGRATE_WAY_LSB":           return lsb_of(64'(migrate_cmd_mask("way")));
+      "CNM_ONL_MIGRATE_BANK_LSB":          return lsb_of(64'(migrate_cmd_mask("bank")));
+      "CNM_ONL_MIGRATE_BUSY":              return bit_of(0);
+      "CNM_ONL_MIGRATE_STEP_LSB":          return 1;
+      "CNM_ONL_MIGRATE_STEP_MASK":         return 32'h6;
+      "CNM_ONL_MIGRATE_LAST_WAY_LSB":      return 4;
+      "CNM_ONL_MIGRATE_LAST_BANK_LSB":     return 4 + WAY_W;
       default: begin
         found = 1'b0;
         return 0;
@@ -368,7 +493,10 @@ module tb_regs_header;
     "CNM_RES_FAIL_COUNT_LSB", "CNM_IMG_SPIO_RETIRED", "CNM_ONL_CTRL", "CNM_ONL_LOG",
     "CNM_REC_CTRL", "CNM_REC_RD_HI", "CNM_RECORD_LOSS", "CNM_EVT_BANK_LSB", "CNM_REG_LBIST_BASE",
     "CNM_CTRL_LBIST", "CNM_IRQ_LBIST_DONE", "CNM_LBIST_CTRL", "CNM_LBIST_STATUS",
-    "CNM_LBIST_CTRL_RST_LEN_MASK", "CNM_LBIST_ST_POWERON"
+    "CNM_LBIST_CTRL_RST_LEN_MASK", "CNM_LBIST_ST_POWERON", "CNM_REG_SPARE_MAP", "CNM_ST_IN_USE_UNREP",
+    "CNM_SPARE_MAP_BAD", "CNM_RES_IN_USE", "CNM_RES_SPARE_MASK", "CNM_IMG_MAP_BAD", "CNM_FUSE_KIND_MAP",
+    "CNM_FUSE_REC_MAP_BAD", "CNM_ONL_MIGRATE", "CNM_ONL_LOG_KIND_MASK", "CNM_ONL_LOG_MIGRATE_STOPPED",
+    "CNM_ONL_STATE_SWITCH", "CNM_ONL_MIGRATE_LAST_BANK_LSB"
   };
 
   initial begin
