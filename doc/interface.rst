@@ -1016,8 +1016,9 @@ Address Name        Reset  Fields
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
 0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
 0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
-                           183 for a map word (above 183 they read
-                           undefined values)
+                           183 for a map word. RESULT reads 0 when SEL
+                           is above 179, and IMAGE_LO and IMAGE_HI read
+                           0 when it is above 183.
 0x00A   RESULT      -      result entry of SEL (read-only)
 0x00B   IMAGE_LO    -      image entry of SEL, bits 31:0 (read-only)
 0x00C   IMAGE_HI    -      image entry of SEL, bits 63:32 (read-only)

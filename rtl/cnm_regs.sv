@@ -158,6 +158,8 @@ module cnm_regs
   logic is_unit;
   logic ctrl_write;
   logic is_img_rd;
+  logic sel_result;
+  logic sel_image;
   logic img_data;
   logic map_more;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -284,11 +286,11 @@ module cnm_regs
         BUS_IDLE: begin
           if (take) begin
             if (is_known && !i_reg_req.write && i_reg_req.addr == REG_RESULT) begin
-              o_res_rd.valid <= 1'b1;
-              state_r        <= BUS_RES_WAIT;
+              o_res_rd.valid <= sel_result;
+              state_r        <= sel_result ? BUS_RES_WAIT : BUS_RESP;
             end else if (is_img_rd) begin
-              o_img_req.valid <= 1'b1;
-              state_r         <= BUS_IMG_REQ;
+              o_img_req.valid <= sel_image;
+              state_r         <= sel_image ? BUS_IMG_REQ : BUS_RESP;
             end else if (is_unit) begin
               state_r <= BUS_UNIT;
             end else begin
@@ -331,6 +333,10 @@ module cnm_regs
   // Indirect read requests. SPARE_MAP walks the map words from spare 0 up.
   assign is_img_rd = is_known && !i_reg_req.write &&
                      (i_reg_req.addr inside {REG_IMAGE_LO, REG_IMAGE_HI, REG_SPARE_MAP});
+  // SEL past the result file or the image reads 0 without an access, so no
+  // unit ever sees an id it does not hold
+  assign sel_result = (sel_r < ARRAY_ID_W'(NUM_ALL_ARRAYS));
+  assign sel_image = (i_reg_req.addr == REG_SPARE_MAP) || (sel_r < ARRAY_ID_W'(NUM_IMG_WORDS));
   assign img_data = (state_r == BUS_IMG_WAIT) && i_img_rsp.rvalid && img_pending_r[IMG_RD_LATENCY-1];
   assign map_more = map_rd_r && (map_idx_r != LAST_PAIR);
   assign map_word = img_map_t'(i_img_rsp.rdata);

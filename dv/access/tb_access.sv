@@ -424,9 +424,9 @@ module tb_access;
       12'h007: return src_poweron_cycles;
       12'h008: return {16'd0, src_fuse_bad, src_fuse_used};
       12'h009: return {24'd0, m_sel};
-      12'h00A: return result_of(m_sel);
-      12'h00B: return image[31:0];
-      12'h00C: return image[63:32];
+      12'h00A: return (m_sel < NUM_ALL_ARRAYS) ? result_of(m_sel) : '0;
+      12'h00B: return (m_sel < NUM_IMG_WORDS) ? image[31:0] : '0;
+      12'h00C: return (m_sel < NUM_IMG_WORDS) ? image[63:32] : '0;
       12'h00D: return spare_map_of();
       default: begin
         if (addr >= REG_LBIST_BASE) return m_lbist_mem[addr-REG_LBIST_BASE];
@@ -670,7 +670,7 @@ module tb_access;
         addr = rw_addrs[$urandom_range(7, 0)];
       end
       data = $urandom;
-      if (addr == REG_SEL) data[7:0] = 8'($urandom_range(NUM_IMG_WORDS - 1, 0));
+      if (addr == REG_SEL) data[7:0] = 8'($urandom_range(NUM_IMG_WORDS + 3, 0));
       write_model(addr, data);
       read_check(addr, "random write");
       if (addr == REG_SEL) begin

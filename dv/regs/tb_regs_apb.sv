@@ -189,6 +189,12 @@ module tb_regs_apb;
     if (rst_n && img_gnt && img_req.valid) img_ids.push_back(img_req.id);
   end
 
+  // Ids of the result reads answered
+  logic [ARRAY_ID_W-1:0] res_ids[$];
+  always @(posedge clk) begin
+    if (rst_n && res_rvalid) res_ids.push_back(res_rd.id);
+  end
+
   assign img_rsp.gnt    = img_gnt;
   assign img_rsp.rvalid = img_pipe[IMG_RD_LATENCY-1];
   assign img_rsp.rdata  = img_data_q[IMG_RD_LATENCY-1];
@@ -356,9 +362,9 @@ module tb_regs_apb;
         12'h005: rdata = {19'd0, m_bgsel};
         12'h006: rdata = {16'd0, m_last, m_first};
         12'h009: rdata = {24'd0, m_sel};
-        12'h00A: rdata = result_of(m_sel);
-        12'h00B: rdata = image[31:0];
-        12'h00C: rdata = image[63:32];
+        12'h00A: rdata = (m_sel < NUM_ALL_ARRAYS) ? result_of(m_sel) : '0;
+        12'h00B: rdata = (m_sel < NUM_IMG_WORDS) ? image[31:0] : '0;
+        12'h00C: rdata = (m_sel < NUM_IMG_WORDS) ? image[63:32] : '0;
         12'h00D: rdata = spare_map_of();
         12'h020: rdata = 32'(m_irq_status);
         12'h021: rdata = 32'(m_irq_enable);
@@ -541,6 +547,19 @@ module tb_regs_apb;
       read_check(REG_IMAGE_LO, $sformatf("IMAGE_LO of word %0d", id));
       read_check(REG_IMAGE_HI, $sformatf("IMAGE_HI of word %0d", id));
     end
+
+    // Past the result file and past the image: 0, and no access
+    for (int id = IMG_MAP_BASE - 1; id < NUM_IMG_WORDS + 2; id++) begin
+      int unsigned reads_before;
+      write_check(REG_SEL, 32'(id), "SEL past the arrays");
+      reads_before = img_ids.size() + res_ids.size();
+      read_check(REG_RESULT, $sformatf("RESULT of SEL %0d", id));
+      read_check(REG_IMAGE_LO, $sformatf("IMAGE_LO of SEL %0d", id));
+      check(img_ids.size() + res_ids.size() - reads_before == (id < NUM_ALL_ARRAYS) + (id < NUM_IMG_WORDS),
+            $sformatf("SEL %0d: %0d reads", id, img_ids.size() + res_ids.size() - reads_before));
+    end
+    write_check(REG_SEL, 32'd255, "SEL 255");
+    read_check(REG_IMAGE_HI, "IMAGE_HI of SEL 255");
 
     // Four image reads, spare 0 first, whatever SEL holds
     write_check(REG_SEL, 32'd17, "SEL before SPARE_MAP");
