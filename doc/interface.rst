@@ -558,11 +558,12 @@ Bits      Field     Meaning
 ========= ========= =============================================================
 31        seal      programmed last, 1 marks a complete record
 30:29     kind      1 row map, 2 column map, 3 retire, 0 array map
-28:21     id        array id
-20:19     spare     spare row index
+28:21     id        array id (array map: the replaced data array, or 0)
+20:19     spare     spare row index (array map: the spare array)
 18:10     addr      logical row (row map), failing I/O (column map). For a
                     retire record, addr[8] = 1 retires the spare I/O and 0 the
-                    spare row ``spare``.
+                    spare row ``spare``. For an array map, 0 maps and 256
+                    marks the spare array bad.
 9:8       reserved  0
 7:0       crc       check over bits 30 down to 8
 ========= ========= =============================================================
