@@ -3,14 +3,19 @@
 // requests go combinationally to the macros and read data returns in the next
 // cycle, with the row remap and the I/O shift done once per port here. A test
 // operation is registered once, the background is regenerated here, and each
-// slot compares the OR of its arrays' read words in two stages.
+// slot compares the OR of its arrays' read words in two stages. The pair's
+// shared spare array replaces the way that its map names, or takes a request
+// flagged for it, with the spare's repair register chosen in the same one-hot
+// way select as the collars' registers. The home bank of the pair also tests
+// the spare on slot 0.
 module cnm_bank_port
   import cnm_pkg::*;
 #(
     parameter int unsigned BANK = 0,
     parameter bit ENTRY_LOAD = 1'b0,
     parameter int unsigned DAT_DEPTH = DAT_ROWS,
-    parameter int unsigned DAT_WAYS = NUM_WAYS
+    parameter int unsigned DAT_WAYS = NUM_WAYS,
+    localparam int unsigned DAT_PROW_W = $clog2(DAT_DEPTH + NUM_SPARE_ROWS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,7 +49,28 @@ module cnm_bank_port
     output logic o_chain_sf,
 
     // One-cycle entry load of a data collar, broadcast (field build)
-    input entry_load_t i_entry_load
+    input entry_load_t i_entry_load,
+
+    // Shared spare array of the pair. The data request goes to the spare
+    // when i_dat_spare is set or its way is the replaced way.
+    input  logic                              i_dat_spare,
+    input  spare_map_t                        i_spare_map,
+    input  spare_entry_t [NUM_SPARE_ROWS-1:0] i_spare_spare,
+    input  col_entry_t                        i_spare_col,
+    input  logic         [ DAT_PHYS_BITS-1:0] i_spare_rdata,
+    output logic                              o_spare_func_ce,
+    output logic                              o_spare_func_we,
+    output logic         [DAT_PROW_W-1:0]     o_spare_row,
+    output logic         [ DAT_PHYS_BITS-1:0] o_spare_wdata,
+    output logic                              o_test_mode,
+    output logic                              o_spare_test_ce,
+    output logic                              o_spare_test_we,
+    output logic                              o_spare_act_set,
+    input  logic                              i_spare_active,
+    output logic                              o_spare_load,
+    output logic         [NUM_SPARE_ROWS-1:0] o_load_hit,
+    output logic         [NUM_SPARE_ROWS-1:0] o_load_set,
+    output logic         [         ROW_W-1:0] o_load_row
 );
 
   localparam int unsigned DAT_ID = BANK * NUM_WAYS;
@@ -53,7 +79,8 @@ module cnm_bank_port
   localparam int unsigned TAG_ROW_W = $clog2(TAG_PHYS_ROWS);
   localparam int unsigned SF_ROW_W = $clog2(SF_PHYS_ROWS);
   localparam int unsigned DAT_LROW_W = $clog2(DAT_DEPTH);
-  localparam int unsigned DAT_PROW_W = $clog2(DAT_DEPTH + NUM_SPARE_ROWS);
+  localparam bit HOME = (BANK % 2) == 0;
+  localparam logic PAIR_BANK = 1'(BANK % 2);
 
   // Background word with polarity, bit j at physical address a. The code
   // is decoded once, so every bit is a small OR of decoded terms.
@@ -101,6 +128,11 @@ module cnm_bank_port
     return {hit, index};
   endfunction
 
+  // Spare arrays are tested as data arrays
+  function automatic logic data_like(input arr_type_e t);
+    return t == ARR_DAT || t == ARR_SPARE;
+  endfunction
+
   // Port ready, dropped combinationally in reset and with func_en. The test
   // side of the muxes is selected from the register alone, to keep the input
   // ports off the select of every collar.
@@ -145,8 +177,8 @@ module cnm_bank_port
     op_type_q <= i_type;
   end
 
-  assign op_row_bit = (op_type_q == ARR_DAT) ? op_q.addr[DAT_COL_W] : op_q.addr[0];
-  assign test_dat_ce = op_q.valid & test_mode & (op_type_q == ARR_DAT);
+  assign op_row_bit = data_like(op_type_q) ? op_q.addr[DAT_COL_W] : op_q.addr[0];
+  assign test_dat_ce = op_q.valid & test_mode & data_like(op_type_q);
   assign test_tag_ce = op_q.valid & test_mode & (op_type_q == ARR_TAG);
   assign test_sf_ce = op_q.valid & test_mode & (op_type_q == ARR_SF);
   assign pattern = background(op_q.bg, op_q.addr[0], op_row_bit, op_q.value);
@@ -188,7 +220,7 @@ module cnm_bank_port
       end else if (j < TAG_PHYS_BITS) begin
         exp_word[j] = expected[j] & (cmp_type_q != ARR_SF);
       end else begin
-        exp_word[j] = expected[j] & (cmp_type_q == ARR_DAT);
+        exp_word[j] = expected[j] & data_like(cmp_type_q);
       end
     end
   end
@@ -207,6 +239,26 @@ module cnm_bank_port
   for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_act_sf
     assign act_sf[s] = i_act.valid & (i_act.id == ARRAY_ID_W'(SF_ID + s));
   end
+
+  // The home bank activates and tests the pair's spare array
+  logic spare_active;
+
+  if (HOME) begin : g_spare_home
+    assign o_spare_act_set = i_act.valid & (i_act.id == ARRAY_ID_W'(SPARE_ID_BASE + BANK / 2));
+    assign spare_active = i_spare_active;
+  end else begin : g_spare_away
+    assign o_spare_act_set = 1'b0;
+    assign spare_active = 1'b0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_spare_active;
+    assign unused_spare_active = i_spare_active;
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  assign o_test_mode = test_mode;
+  assign o_spare_test_ce = test_dat_ce;
+  assign o_spare_test_we = op_q.write;
 
   // Active bits held by the collars
   logic [DAT_WAYS-1:0] dat_active;
@@ -262,6 +314,7 @@ module cnm_bank_port
 
   if (ENTRY_LOAD) begin : g_entry_load
     logic load_here;
+    logic spare_load_q;
     logic [DAT_WAYS-1:0] load_sel_q;
     logic [NUM_SPARE_ROWS-1:0] load_hit_q;
     logic [NUM_SPARE_ROWS-1:0] load_set_q;
@@ -271,13 +324,15 @@ module cnm_bank_port
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        spare_load_q <= 1'b0;
         load_sel_q <= '0;
         load_hit_q <= '0;
         load_set_q <= '0;
         load_row_q <= '0;
       end else begin
+        spare_load_q <= load_here && i_entry_load.to_spare;
         for (int w = 0; w < DAT_WAYS; w++) begin
-          load_sel_q[w] <= load_here && i_entry_load.way == WAY_W'(w);
+          load_sel_q[w] <= load_here && !i_entry_load.to_spare && i_entry_load.way == WAY_W'(w);
         end
         for (int e = 0; e < NUM_SPARE_ROWS; e++) begin
           load_set_q[e] <= load_here && i_entry_load.spare == SPARE_W'(e) &&
@@ -290,12 +345,20 @@ module cnm_bank_port
     end
 
     assign load_sel = load_sel_q;
+    assign o_spare_load = spare_load_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The spare array takes the map loads itself
+    logic unused_map_load;
+    assign unused_map_load = ^{i_entry_load.map_load, i_entry_load.map};
+    // verilator lint_on UNUSEDSIGNAL
     assign load_hit = load_hit_q;
     assign load_set = load_set_q & {NUM_SPARE_ROWS{collar_rst_n}};
     assign load_row = load_row_q & {ROW_W{collar_rst_n}};
 
   end else begin : g_no_entry_load
     assign load_sel = '0;
+    assign o_spare_load = 1'b0;
     assign load_hit = '0;
     assign load_set = '0;
     assign load_row = '0;
@@ -306,6 +369,10 @@ module cnm_bank_port
     assign unused_entry_load = ^i_entry_load;
     // verilator lint_on UNUSEDSIGNAL
   end
+
+  assign o_load_hit = load_hit;
+  assign o_load_set = load_set;
+  assign o_load_row = load_row;
 
   // Data port, request side
   logic dat_fire;
@@ -322,13 +389,51 @@ module cnm_bank_port
 
   assign dat_fire = i_dat_req.valid & ready;
 
+  // Replaced way of this bank, static while the map holds
+  logic replaced;
+  logic [DAT_WAYS-1:0] way_out;
+
+  assign replaced = i_spare_map.valid & (i_spare_map.bank == PAIR_BANK);
+
+  for (genvar w = 0; w < DAT_WAYS; w++) begin : g_way_out
+    assign way_out[w] = replaced & (i_spare_map.way == WAY_W'(w));
+  end
+
+  // One-hot target of the request: a data array, or the spare for the
+  // replaced way and for a request flagged for the spare. The map's terms
+  // are static, so they join the way decode and not the data path.
+  logic [DAT_WAYS-1:0] dat_sel;
+  logic spare_sel;
+
+  for (genvar w = 0; w < DAT_WAYS; w++) begin : g_dat_sel
+    assign dat_sel[w] = (i_dat_req.way == WAY_W'(w)) & ~way_out[w] & ~i_dat_spare;
+  end
+
+  assign spare_sel = i_dat_spare | (replaced & (i_dat_req.way == i_spare_map.way));
+
   for (genvar w = 0; w < DAT_WAYS; w++) begin : g_dat_ctl
-    assign dat_func_ce[w] = dat_fire & (i_dat_req.way == WAY_W'(w));
+    assign dat_func_ce[w] = dat_fire & dat_sel[w];
     assign dat_func_we[w] = dat_func_ce[w] & i_dat_req.write;
   end
 
-  // Only the addressed way is remapped, so the data arrays share one remap
-  assign {dat_hit, dat_hit_idx} = spare_hit(dat_spare[i_dat_req.way], i_dat_req.addr);
+  assign o_spare_func_ce = dat_fire & spare_sel;
+  assign o_spare_func_we = o_spare_func_ce & i_dat_req.write;
+
+  // Repair register of the target, an AND-OR over the one-hot select. Only
+  // the addressed array is remapped, so all share one remap.
+  spare_entry_t [NUM_SPARE_ROWS-1:0] req_spare;
+  col_entry_t req_col;
+
+  always_comb begin
+    req_spare = i_spare_spare & {$bits(req_spare) {spare_sel}};
+    req_col   = i_spare_col & {$bits(req_col) {spare_sel}};
+    for (int w = 0; w < DAT_WAYS; w++) begin
+      req_spare |= dat_spare[w] & {$bits(req_spare) {dat_sel[w]}};
+      req_col   |= dat_col[w] & {$bits(req_col) {dat_sel[w]}};
+    end
+  end
+
+  assign {dat_hit, dat_hit_idx} = spare_hit(req_spare, i_dat_req.addr);
   assign dat_func_row = dat_hit ? PHYS_ADDR_W'(DAT_DEPTH) | PHYS_ADDR_W'(dat_hit_idx)
                                 : PHYS_ADDR_W'(i_dat_req.addr);
   assign dat_row = test_mode ? op_q.addr : dat_func_row;
@@ -348,29 +453,36 @@ module cnm_bank_port
       .BITS (DAT_BITS),
       .WRITE(1'b1)
   ) u_dat_wr_shift (
-      .i_col (dat_col[i_dat_req.way]),
+      .i_col (req_col),
       .i_data(i_dat_req.wdata),
       .o_data(dat_wr_phys)
   );
 
   assign dat_wdata = test_mode ? pattern[DAT_PHYS_BITS-1:0] : dat_wr_phys;
+  assign o_spare_row = dat_row[DAT_PROW_W-1:0];
+  assign o_spare_wdata = dat_wdata;
 
   // Data port, read side. Only the array read in the previous cycle drives a
   // nonzero word, so the way mux is an OR, and its first level is the data
-  // part of the slot words.
+  // part of the slot words. The spare's word for this bank joins slot 0.
   logic [WAY_W-1:0] dat_rd_way_q;
+  logic dat_rd_spare_q;
+  col_entry_t dat_rd_col;
   logic [DAT_WAYS-1:0][DAT_PHYS_BITS-1:0] dat_rdata;
   logic [SLOTS_PER_BANK-1:0][DAT_PHYS_BITS-1:0] dat_slot_word;
   logic [DAT_PHYS_BITS-1:0] dat_rd_phys;
 
   always_ff @(posedge i_clk) begin
     dat_rd_way_q <= i_dat_req.way;
+    dat_rd_spare_q <= spare_sel;
   end
+
+  assign dat_rd_col = dat_rd_spare_q ? i_spare_col : dat_col[dat_rd_way_q];
 
   always_comb begin
     dat_rd_phys = '0;
     for (int k = 0; k < SLOTS_PER_BANK; k++) begin
-      dat_slot_word[k] = '0;
+      dat_slot_word[k] = (k == 0) ? i_spare_rdata : '0;
       for (int w = k; w < DAT_WAYS; w += SLOTS_PER_BANK) begin
         dat_slot_word[k] |= dat_rdata[w];
       end
@@ -382,7 +494,7 @@ module cnm_bank_port
       .BITS (DAT_BITS),
       .WRITE(1'b0)
   ) u_dat_rd_shift (
-      .i_col (dat_col[dat_rd_way_q]),
+      .i_col (dat_rd_col),
       .i_data(dat_rd_phys),
       .o_data(o_dat_rdata)
   );
@@ -508,6 +620,10 @@ module cnm_bank_port
   assign o_chain_sf   = sf_chain[SFS_PER_BANK];
 
   for (genvar w = 0; w < DAT_WAYS; w++) begin : g_dat
+    // Only a spare array's collar drives a second read word and a map
+    logic [DAT_PHYS_BITS-1:0] unused_rdata_pair;
+    spare_map_t unused_map;
+
     cnm_collar #(
         .TYPE      (ARR_DAT),
         .ID        (DAT_ID + w),
@@ -527,6 +643,8 @@ module cnm_bank_port
         .i_group_spare (dat_group_spare_q),
         .i_wdata       (dat_wdata),
         .o_rdata       (dat_rdata[w]),
+        .i_read_pair   (1'b0),
+        .o_rdata_pair  (unused_rdata_pair),
         .i_act_clear   (i_act.clear),
         .i_act_set     (act_dat[w]),
         .o_act         (dat_active[w]),
@@ -540,11 +658,18 @@ module cnm_bank_port
         .i_load        (load_sel[w]),
         .i_load_hit    (load_hit),
         .i_load_set    (load_set),
-        .i_load_row    (load_row)
+        .i_load_row    (load_row),
+        .i_map_load    (1'b0),
+        .i_map         ('0),
+        .o_map         (unused_map)
     );
   end
 
   for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag
+    // Only a spare array's collar drives a second read word and a map
+    logic [TAG_PHYS_BITS-1:0] unused_rdata_pair;
+    spare_map_t unused_map;
+
     cnm_collar #(
         .TYPE      (ARR_TAG),
         .ID        (TAG_ID + t),
@@ -563,6 +688,8 @@ module cnm_bank_port
         .i_group_spare (1'b0),
         .i_wdata       (tag_wdata),
         .o_rdata       (tag_rdata[t]),
+        .i_read_pair   (1'b0),
+        .o_rdata_pair  (unused_rdata_pair),
         .i_act_clear   (i_act.clear),
         .i_act_set     (act_tag[t]),
         .o_act         (tag_active[t]),
@@ -576,11 +703,18 @@ module cnm_bank_port
         .i_load        (1'b0),
         .i_load_hit    ('0),
         .i_load_set    ('0),
-        .i_load_row    ('0)
+        .i_load_row    ('0),
+        .i_map_load    (1'b0),
+        .i_map         ('0),
+        .o_map         (unused_map)
     );
   end
 
   for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_sf
+    // Only a spare array's collar drives a second read word and a map
+    logic [SF_PHYS_BITS-1:0] unused_rdata_pair;
+    spare_map_t unused_map;
+
     cnm_collar #(
         .TYPE      (ARR_SF),
         .ID        (SF_ID + s),
@@ -599,6 +733,8 @@ module cnm_bank_port
         .i_group_spare (1'b0),
         .i_wdata       (sf_wdata),
         .o_rdata       (sf_rdata[s]),
+        .i_read_pair   (1'b0),
+        .o_rdata_pair  (unused_rdata_pair),
         .i_act_clear   (i_act.clear),
         .i_act_set     (act_sf[s]),
         .o_act         (sf_active[s]),
@@ -612,7 +748,10 @@ module cnm_bank_port
         .i_load        (1'b0),
         .i_load_hit    ('0),
         .i_load_set    ('0),
-        .i_load_row    ('0)
+        .i_load_row    ('0),
+        .i_map_load    (1'b0),
+        .i_map         ('0),
+        .o_map         (unused_map)
     );
   end
 
@@ -633,8 +772,11 @@ module cnm_bank_port
       for (int w = k; w < DAT_WAYS; w += SLOTS_PER_BANK) begin
         dat_busy |= dat_active[w];
       end
+      if (k == 0) begin
+        dat_busy |= spare_active;
+      end
       slot_word[k] = MAX_PHYS_BITS'(dat_slot_word[k]);
-      slot_busy[k] = dat_busy & (cmp_type_q == ARR_DAT);
+      slot_busy[k] = dat_busy & data_like(cmp_type_q);
       if (k < TAGS_PER_BANK) begin
         slot_word[k] |= MAX_PHYS_BITS'(tag_rdata[k]) & {MAX_PHYS_BITS{tag_in_slot}};
         slot_busy[k] |= tag_active[k] & (cmp_type_q == ARR_TAG);
@@ -654,7 +796,7 @@ module cnm_bank_port
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_valid   (cmp_q & slot_busy[k]),
-        .i_type    (cmp_type_q),
+        .i_type    (data_like(cmp_type_q) ? ARR_DAT : cmp_type_q),
         .i_word    (slot_word[k]),
         .i_expected(exp_word),
         .o_rpt     (slot_rpt[k])
@@ -679,9 +821,9 @@ module cnm_bank_port
   a_dat_remap_usable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dat_fire && dat_row >= PHYS_ADDR_W'(DAT_DEPTH)
-    |-> dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].valid
-        && !dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].retired
-        && dat_spare[i_dat_req.way][dat_row[SPARE_W-1:0]].row == i_dat_req.addr)
+    |-> req_spare[dat_row[SPARE_W-1:0]].valid
+        && !req_spare[dat_row[SPARE_W-1:0]].retired
+        && req_spare[dat_row[SPARE_W-1:0]].row == i_dat_req.addr)
   else $error("bank %0d: data remap to a spare that is not valid for the row", BANK);
 
   logic dat_row_mapped;
@@ -689,8 +831,8 @@ module cnm_bank_port
   always_comb begin
     dat_row_mapped = 1'b0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      dat_row_mapped |= dat_spare[i_dat_req.way][i].valid && !dat_spare[i_dat_req.way][i].retired
-          && dat_spare[i_dat_req.way][i].row == i_dat_req.addr;
+      dat_row_mapped |= req_spare[i].valid && !req_spare[i].retired
+          && req_spare[i].row == i_dat_req.addr;
     end
   end
 
@@ -751,7 +893,9 @@ module cnm_bank_port
   for (genvar k = 0; k < SLOTS_PER_BANK; k++) begin : g_slot_checks
     localparam int unsigned NUM_DAT_MEMBERS = (DAT_WAYS + SLOTS_PER_BANK - 1) / SLOTS_PER_BANK;
 
-    logic [NUM_DAT_MEMBERS+1:0] members;
+    logic [NUM_DAT_MEMBERS+2:0] members;
+
+    assign members[NUM_DAT_MEMBERS+2] = (k == 0) && spare_active;
 
     for (genvar n = 0; n < NUM_DAT_MEMBERS; n++) begin : g_dat_member
       if (k + n * SLOTS_PER_BANK < DAT_WAYS) begin : g_way
@@ -808,6 +952,44 @@ module cnm_bank_port
     a_load_one_way :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load_sel))
     else $error("bank %0d: entry load decoded to several ways", BANK);
+  end
+
+  // Replaced way and the pair's spare array
+  a_mapped_out_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replaced && int'(i_spare_map.way) < DAT_WAYS |-> !dat_func_ce[i_spare_map.way])
+  else $error("bank %0d: functional request enabled the mapped-out way %0d", BANK, i_spare_map.way);
+
+  a_spare_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dat_fire && (i_dat_spare || (replaced && i_dat_req.way == i_spare_map.way))
+    |-> o_spare_func_ce && dat_func_ce == '0)
+  else $error("bank %0d: request for the spare array reached a data array", BANK);
+
+  a_spare_steered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_spare_func_ce |-> i_spare_map.bank == PAIR_BANK)
+  else $error("bank %0d: spare request while the map selects the other bank", BANK);
+
+  a_spare_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_spare_func_ce, dat_func_ce}))
+  else $error("bank %0d: data request enabled more than one array", BANK);
+
+  a_spare_flag_with_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_spare |-> i_dat_req.valid)
+  else $error("bank %0d: spare flag without a data request", BANK);
+
+  a_spare_rdata_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$past(o_spare_func_ce && !i_dat_req.write) && !(HOME && $past(test_dat_ce))
+    |-> i_spare_rdata == '0)
+  else $error("bank %0d: spare read word without a read of the spare by this bank", BANK);
+
+  if (ENTRY_LOAD) begin : g_spare_load_checks
+    a_spare_load_no_way :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_spare_load |-> load_sel == '0)
+    else $error("bank %0d: entry load for the spare array reached a data collar", BANK);
   end
 
   a_rpt_known :

@@ -4,12 +4,15 @@
 // segment of the serial chain and runs on the bank's gated repair clock, so its
 // flops need no hold path. In the field build a data collar also takes a
 // one-cycle entry load, and each of its spare entries then has a gate of its own.
+// The collar of a shared spare array also holds the array's map above its
+// repair register, and gives each bank of its pair a read word of its own.
 module cnm_collar
   import cnm_pkg::*;
 #(
     parameter arr_type_e TYPE = ARR_DAT,
     parameter int unsigned ID = 0,
     parameter bit ENTRY_LOAD = 1'b0,
+    parameter bit SPARE_MAP = 1'b0,
     parameter int unsigned LROWS = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
     localparam int unsigned LROW_W = $clog2(LROWS),
     localparam int unsigned PROWS = LROWS + NUM_SPARE_ROWS,
@@ -32,9 +35,11 @@ module cnm_collar
     input logic i_group_hi,
     input logic i_group_spare,
 
-    // Physical words
+    // Physical words. The pair word and select serve a spare array only.
     input  logic [PBITS-1:0] i_wdata,
     output logic [PBITS-1:0] o_rdata,
+    input  logic             i_read_pair,
+    output logic [PBITS-1:0] o_rdata_pair,
 
     // Session activation
     input  logic i_act_clear,
@@ -54,7 +59,12 @@ module cnm_collar
     input logic                      i_load,
     input logic [NUM_SPARE_ROWS-1:0] i_load_hit,
     input logic [NUM_SPARE_ROWS-1:0] i_load_set,
-    input logic [         ROW_W-1:0] i_load_row
+    input logic [         ROW_W-1:0] i_load_row,
+
+    // Map of a spare array, and its load bus (zero outside a load)
+    input  logic       i_map_load,
+    input  spare_map_t i_map,
+    output spare_map_t o_map
 );
 
   localparam int unsigned ENTRY_W = 2 + LROW_W;
@@ -70,7 +80,54 @@ module cnm_collar
   logic [NUM_SPARE_ROWS-1:0] spare_retired;
   logic [NUM_SPARE_ROWS-1:0][LROW_W-1:0] spare_row;
 
-  assign shifted = {i_chain_si, repair[CHAIN_W-1:1]};
+  // Map of a spare collar, entered by the chain ahead of the repair register
+  logic repair_si;
+
+  if (SPARE_MAP) begin : g_map
+    logic [SPARE_MAP_W-1:0] map_q;
+    logic [SPARE_MAP_W-1:0] map_shifted;
+
+    assign map_shifted = {i_chain_si, map_q[SPARE_MAP_W-1:1]};
+
+    if (HAS_LOAD) begin : g_map_load
+      logic map_clk;
+
+      cnm_clock_gate u_map_gate (
+          .i_clk (i_clk),
+          .i_en  (i_repair_en | i_map_load),
+          .o_gclk(map_clk)
+      );
+
+      always_ff @(posedge map_clk) begin
+        map_q <= (map_shifted & {SPARE_MAP_W{i_repair_shift}}) | i_map;
+      end
+
+    end else begin : g_map_shift
+      always_ff @(posedge i_repair_clk) begin
+        map_q <= map_shifted;
+        map_q[SPARE_MAP_W-1] <= map_shifted[SPARE_MAP_W-1] & i_repair_shift;
+      end
+
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_map_load;
+      assign unused_map_load = ^{i_map_load, i_map};
+      // verilator lint_on UNUSEDSIGNAL
+    end
+
+    assign o_map = map_q;
+    assign repair_si = map_q[0];
+
+  end else begin : g_no_map
+    assign o_map = '0;
+    assign repair_si = i_chain_si;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_map_load;
+    assign unused_map_load = ^{i_map_load, i_map};
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  assign shifted = {repair_si, repair[CHAIN_W-1:1]};
 
   // The repair clock runs in reset too. A valid bit takes its neighbour only
   // in a shift outside reset, which is how the reset reaches it.
@@ -163,8 +220,9 @@ module cnm_collar
   assign ram_we = i_func_we | (test_access & i_test_we);
 
   cnm_ram_repairable #(
-      .TYPE (TYPE),
-      .DEPTH(LROWS)
+      .TYPE     (TYPE),
+      .DEPTH    (LROWS),
+      .PAIR_READ(SPARE_MAP)
   ) u_ram (
       .i_clk        (i_clk),
       .i_ce         (ram_ce),
@@ -174,7 +232,9 @@ module cnm_collar
       .i_group_hi   (i_group_hi),
       .i_group_spare(i_group_spare),
       .i_wdata      (i_wdata),
-      .o_rdata      (o_rdata)
+      .i_read_pair  (i_read_pair),
+      .o_rdata      (o_rdata),
+      .o_rdata_pair (o_rdata_pair)
   );
 
 `ifndef SYNTHESIS
@@ -234,8 +294,19 @@ module cnm_collar
   ))
   else $error("collar %0d: repair register changed without a shift or a load", ID);
 
+  a_map_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_repair_en && !(HAS_LOAD && i_map_load) |=> $stable(
+      o_map
+  ))
+  else $error("collar %0d: map changed without a shift or a map load", ID);
+
+  a_map_load_bus_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_map_load |-> i_map == '0)
+  else $error("collar %0d: map bus active outside a map load", ID);
+
   a_reset_clears :
-  assert property (@(posedge i_clk) !i_rst_n |=> spare_valid == '0 && !o_col.valid)
+  assert property (@(posedge i_clk) !i_rst_n |=> spare_valid == '0 && !o_col.valid && !o_map.valid)
   else $error("collar %0d: reset left a valid repair entry", ID);
 
   a_shift_in_reset :
@@ -280,6 +351,15 @@ module cnm_collar
     a_load_col_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> $stable(o_col))
     else $error("collar %0d: entry load changed the column entry", ID);
+
+    a_map_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_load |=> o_map == $past(i_map))
+    else $error("collar %0d: map load did not set the map", ID);
+
+    a_map_load_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_map_load |=> $stable(repair[CHAIN_W-1:COL_W]) || $past(i_load))
+    else $error("collar %0d: map load changed a spare entry", ID);
 
     a_load_rows_unique :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> rows_unique)

@@ -230,6 +230,8 @@ module cnm_mbist_core
   logic [NUM_BANKS-1:0] chain_tag_out;
   logic [NUM_BANKS-1:0] chain_sf_in;
   logic [NUM_BANKS-1:0] chain_sf_out;
+  logic [NUM_SPARE_ARRAYS-1:0] chain_spare_in;
+  logic [NUM_SPARE_ARRAYS-1:0] chain_spare_out;
   logic [NUM_BANKS-1:0] port_err;
 
   // Access path
@@ -468,6 +470,26 @@ module cnm_mbist_core
   dat_rdata_t [NUM_BANKS-1:0] bp_dat_rdata;
   entry_load_t entry_load;
 
+  // Shared spare arrays, one per bank pair, and their links to the two banks
+  spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  logic [NUM_BANKS-1:0] bp_dat_spare;
+  spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
+  col_entry_t [NUM_SPARE_ARRAYS-1:0] spare_col;
+  logic [NUM_SPARE_ARRAYS-1:0] spare_active;
+  logic [NUM_BANKS-1:0][DAT_PHYS_BITS-1:0] spare_rdata;
+  logic [NUM_BANKS-1:0] bp_spare_ce;
+  logic [NUM_BANKS-1:0] bp_spare_we;
+  logic [NUM_BANKS-1:0][PHYS_ADDR_W-1:0] bp_spare_row;
+  logic [NUM_BANKS-1:0][DAT_PHYS_BITS-1:0] bp_spare_wdata;
+  logic [NUM_BANKS-1:0] bp_test_mode;
+  logic [NUM_BANKS-1:0] bp_spare_test_ce;
+  logic [NUM_BANKS-1:0] bp_spare_test_we;
+  logic [NUM_BANKS-1:0] bp_spare_act_set;
+  logic [NUM_BANKS-1:0] bp_spare_load;
+  logic [NUM_BANKS-1:0][NUM_SPARE_ROWS-1:0] bp_load_hit;
+  logic [NUM_BANKS-1:0][NUM_SPARE_ROWS-1:0] bp_load_set;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bp_load_row;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     cnm_bank_port #(
       .BANK       (b),
@@ -497,16 +519,81 @@ module cnm_mbist_core
       .o_chain_tag   (chain_tag_out[b]),
       .i_chain_sf    (chain_sf_in[b]),
       .o_chain_sf    (chain_sf_out[b]),
+      .i_entry_load  (entry_load),
+      .i_dat_spare     (bp_dat_spare[b]),
+      .i_spare_map     (spare_map[b/2]),
+      .i_spare_spare   (spare_entries[b/2]),
+      .i_spare_col     (spare_col[b/2]),
+      .i_spare_rdata   (spare_rdata[b]),
+      .o_spare_func_ce (bp_spare_ce[b]),
+      .o_spare_func_we (bp_spare_we[b]),
+      .o_spare_row     (bp_spare_row[b]),
+      .o_spare_wdata   (bp_spare_wdata[b]),
+      .o_test_mode     (bp_test_mode[b]),
+      .o_spare_test_ce (bp_spare_test_ce[b]),
+      .o_spare_test_we (bp_spare_test_we[b]),
+      .o_spare_act_set (bp_spare_act_set[b]),
+      .i_spare_active  (spare_active[b/2]),
+      .o_spare_load    (bp_spare_load[b]),
+      .o_load_hit      (bp_load_hit[b]),
+      .o_load_set      (bp_load_set[b]),
+      .o_load_row      (bp_load_row[b])
+    );
+  end
+
+  // Spare array p sits between banks 2p and 2p + 1 and is tested through 2p
+  for (genvar p = 0; p < NUM_SPARE_ARRAYS; p++) begin : g_spare
+    cnm_spare_array #(
+      .PAIR       (p),
+      .ENTRY_LOAD (FIELD)
+    ) u_spare (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_func_ce     (bp_spare_ce[2*p+:2]),
+      .i_func_we     (bp_spare_we[2*p+:2]),
+      .i_row         (bp_spare_row[2*p+:2]),
+      .i_wdata       (bp_spare_wdata[2*p+:2]),
+      .i_test_mode   (bp_test_mode[2*p]),
+      .i_test_ce     (bp_spare_test_ce[2*p]),
+      .i_test_we     (bp_spare_test_we[2*p]),
+      .i_act_clear   (act.clear),
+      .i_act_set     (bp_spare_act_set[2*p]),
+      .o_act         (spare_active[p]),
+      .o_rdata       (spare_rdata[2*p+:2]),
+      .o_spare       (spare_entries[p]),
+      .o_col         (spare_col[p]),
+      .o_map         (spare_map[p]),
+      .i_chain_shift (chain_shift),
+      .i_chain_si    (chain_spare_in[p]),
+      .o_chain_so    (chain_spare_out[p]),
+      .i_load        (bp_spare_load[2*p+:2]),
+      .i_load_hit    (bp_load_hit[2*p+:2]),
+      .i_load_set    (bp_load_set[2*p+:2]),
+      .i_load_row    (bp_load_row[2*p+:2]),
       .i_entry_load  (entry_load)
     );
   end
 
-  // Chain order: data segments of banks 0 to 7, tag segments, snoop-filter
-  // segments, with one shift-enabled flop between consecutive segments
-  logic [NUM_CHAIN_STAGES-1:0] chain_stage_q;
-  logic [3*NUM_BANKS-1:0] chain_seg_out;
+  // The test side of the spare requests comes from the home bank only
+  logic unused_spare_links;
 
-  assign chain_seg_out = {chain_sf_out, chain_tag_out, chain_dat_out};
+  always_comb begin
+    unused_spare_links = 1'b0;
+    for (int b = 1; b < NUM_BANKS; b += 2) begin
+      unused_spare_links ^= ^{bp_test_mode[b], bp_spare_test_ce[b], bp_spare_test_we[b],
+                              bp_spare_act_set[b]};
+    end
+  end
+
+  // Chain order: data segments of banks 0 to 7, tag segments, snoop-filter
+  // segments, spare segments 0 to 3, with one shift-enabled flop between
+  // consecutive segments
+  localparam int unsigned NUM_CHAIN_SEGS = 3 * NUM_BANKS + NUM_SPARE_ARRAYS;
+
+  logic [NUM_CHAIN_STAGES-1:0] chain_stage_q;
+  logic [NUM_CHAIN_SEGS-1:0] chain_seg_out;
+
+  assign chain_seg_out = {chain_spare_out, chain_sf_out, chain_tag_out, chain_dat_out};
 
   always_ff @(posedge i_clk) begin
     if (chain_shift) begin
@@ -514,8 +601,8 @@ module cnm_mbist_core
     end
   end
 
-  assign {chain_sf_in, chain_tag_in, chain_dat_in} = {chain_stage_q, chain_si};
-  assign chain_so = chain_seg_out[3*NUM_BANKS-1];
+  assign {chain_spare_in, chain_sf_in, chain_tag_in, chain_dat_in} = {chain_stage_q, chain_si};
+  assign chain_so = chain_seg_out[NUM_CHAIN_SEGS-1];
 
   // Fail capture and redundancy analysis
   cnm_fail_lanes u_fail_lanes (
@@ -658,6 +745,9 @@ module cnm_mbist_core
       );
     end
 
+    // Spare requests of the online engine's migration
+    assign bp_dat_spare = '0;
+
     cnm_recorder u_recorder (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -676,6 +766,7 @@ module cnm_mbist_core
     assign o_dat_ready     = bp_dat_ready;
     assign o_dat_rdata     = bp_dat_rdata;
     assign entry_load      = '0;
+    assign bp_dat_spare    = '0;
     assign onl_img_req     = '0;
     assign onl_reg_rsp     = '0;
     assign rec_reg_rsp     = '0;

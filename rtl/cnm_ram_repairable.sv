@@ -4,12 +4,15 @@
 // puts the four spare rows in three 32 x 46 macros side by side. Read data is
 // selected by the macro group of the previous cycle's row, which the bank
 // registers once for all its data arrays, and is zero for a cycle without a
-// read, so a bank can OR the words of its data arrays.
+// read, so a bank can OR the words of its data arrays. A shared spare array
+// has a second read word for the other bank of its pair, and each word is
+// nonzero only after a read taken for its own bank.
 module cnm_ram_repairable
   import cnm_pkg::*;
 #(
     parameter  arr_type_e   TYPE   = ARR_DAT,
     parameter  int unsigned DEPTH  = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
+    parameter  bit          PAIR_READ = 1'b0,
     localparam int unsigned ROWS   = DEPTH + NUM_SPARE_ROWS,
     localparam int unsigned BITS   = phys_bits(TYPE),
     localparam int unsigned ROW_AW = $clog2(ROWS)
@@ -22,7 +25,9 @@ module cnm_ram_repairable
     input  logic              i_group_hi,
     input  logic              i_group_spare,
     input  logic [  BITS-1:0] i_wdata,
-    output logic [  BITS-1:0] o_rdata
+    input  logic              i_read_pair,
+    output logic [  BITS-1:0] o_rdata,
+    output logic [  BITS-1:0] o_rdata_pair
 );
 
   if (TYPE == ARR_DAT) begin : g_split
@@ -44,10 +49,6 @@ module cnm_ram_repairable
     logic [SPARE_PAD_W-1:0] spare_wdata;
     logic [SPARE_PAD_W-1:0] spare_rdata;
 
-    logic read_q;
-    logic sel_lo;
-    logic sel_hi;
-    logic sel_spare;
 
     // Macro select
     assign spare_row = i_row >= ROW_AW'(DEPTH);
@@ -98,18 +99,50 @@ module cnm_ram_repairable
       );
     end
 
-    // Read select, loaded every cycle
-    always_ff @(posedge i_clk) begin
-      read_q <= i_ce & ~i_we;
+    // Read select, loaded every cycle. A spare array keeps one per bank of
+    // its pair, so that each bank sees only its own reads.
+    if (PAIR_READ) begin : g_pair_read
+      logic [1:0] read_q;
+      logic [1:0][BITS-1:0] word;
+
+      always_ff @(posedge i_clk) begin
+        read_q[0] <= i_ce & ~i_we & ~i_read_pair;
+        read_q[1] <= i_ce & ~i_we & i_read_pair;
+      end
+
+      for (genvar r = 0; r < 2; r++) begin : g_reader
+        assign word[r] = ({top_rdata[0], lo_rdata} & {BITS{read_q[r] & i_group_lo}})
+                       | ({top_rdata[0], hi_rdata} & {BITS{read_q[r] & i_group_hi}})
+                       | (spare_rdata[BITS-1:0] & {BITS{read_q[r] & i_group_spare}});
+      end
+
+      assign o_rdata = word[0];
+      assign o_rdata_pair = word[1];
+
+    end else begin : g_read
+      logic read_q;
+      logic sel_lo;
+      logic sel_hi;
+      logic sel_spare;
+
+      always_ff @(posedge i_clk) begin
+        read_q <= i_ce & ~i_we;
+      end
+
+      assign sel_lo = read_q & i_group_lo;
+      assign sel_hi = read_q & i_group_hi;
+      assign sel_spare = read_q & i_group_spare;
+
+      assign o_rdata = ({top_rdata[0], lo_rdata} & {BITS{sel_lo}})
+                     | ({top_rdata[0], hi_rdata} & {BITS{sel_hi}})
+                     | (spare_rdata[BITS-1:0] & {BITS{sel_spare}});
+      assign o_rdata_pair = '0;
+
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_pair;
+      assign unused_pair = i_read_pair;
+      // verilator lint_on UNUSEDSIGNAL
     end
-
-    assign sel_lo = read_q & i_group_lo;
-    assign sel_hi = read_q & i_group_hi;
-    assign sel_spare = read_q & i_group_spare;
-
-    assign o_rdata = ({top_rdata[0], lo_rdata} & {BITS{sel_lo}})
-                   | ({top_rdata[0], hi_rdata} & {BITS{sel_hi}})
-                   | (spare_rdata[BITS-1:0] & {BITS{sel_spare}});
 
     // verilator lint_off UNUSEDSIGNAL
     // Bits 1 to 7 of the top macro and the pad bits of the last spare macro
@@ -126,8 +159,10 @@ module cnm_ram_repairable
     // verilator lint_off UNUSEDSIGNAL
     // A tag array is a single macro
     logic unused_group;
-    assign unused_group = ^{i_group_lo, i_group_hi, i_group_spare};
+    assign unused_group = ^{i_group_lo, i_group_hi, i_group_spare, i_read_pair};
     // verilator lint_on UNUSEDSIGNAL
+
+    assign o_rdata_pair = '0;
 
     fakeram_256x128 u_main (
         .clk    (i_clk),
@@ -153,8 +188,10 @@ module cnm_ram_repairable
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_group;
-    assign unused_group = ^{i_group_lo, i_group_hi, i_group_spare};
+    assign unused_group = ^{i_group_lo, i_group_hi, i_group_spare, i_read_pair};
     // verilator lint_on UNUSEDSIGNAL
+
+    assign o_rdata_pair = '0;
 
     fakeram_256x64 u_main (
         .clk    (i_clk),

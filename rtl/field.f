@@ -24,6 +24,7 @@ rtl/cnm_io_shift.sv
 rtl/cnm_strobe_port.sv
 rtl/cnm_compare_slot.sv
 rtl/cnm_bank_port.sv
+rtl/cnm_spare_array.sv
 rtl/cnm_fail_lanes.sv
 rtl/cnm_ra_update.sv
 rtl/cnm_ra_final.sv

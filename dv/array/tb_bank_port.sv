@@ -77,7 +77,25 @@ module tb_bank_port #(
       .o_chain_tag  (chain_tag_out),
       .i_chain_sf   (chain_sf_in),
       .o_chain_sf   (chain_sf_out),
-      .i_entry_load (entry_load)
+      .i_entry_load (entry_load),
+      .i_dat_spare    (1'b0),
+      .i_spare_map    ('0),
+      .i_spare_spare  ('0),
+      .i_spare_col    ('0),
+      .i_spare_rdata  ('0),
+      .o_spare_func_ce(),
+      .o_spare_func_we(),
+      .o_spare_row    (),
+      .o_spare_wdata  (),
+      .o_test_mode    (),
+      .o_spare_test_ce(),
+      .o_spare_test_we(),
+      .o_spare_act_set(),
+      .i_spare_active (1'b0),
+      .o_spare_load   (),
+      .o_load_hit     (),
+      .o_load_set     (),
+      .o_load_row     ()
   );
 
   // Local array numbering: data ways 0-15, tags 16-19, snoop filters 20-21
