@@ -6,7 +6,8 @@
 // idle, and from that grant to the repair's write programming is held off.
 // A chain load streams every collar's repair register, derived from its image
 // entry, into the chain one bit per cycle and then streams it once more while
-// comparing what comes out of the far end.
+// comparing what comes out of the far end. A spare array's segment also
+// carries its map, so its map word is fetched just ahead of its entry.
 module cnm_repair_dist
   import cnm_pkg::*;
 (
@@ -33,8 +34,9 @@ module cnm_repair_dist
     input  logic     i_chain_so
 );
 
-  localparam int unsigned ADDR_W = $clog2(NUM_ARRAYS);
-  localparam logic [ADDR_W-1:0] LAST_ID = ADDR_W'(NUM_ARRAYS - 1);
+  localparam int unsigned ADDR_W = $clog2(NUM_IMG_WORDS);
+  localparam logic [ADDR_W-1:0] LAST_ID = ADDR_W'(NUM_ALL_ARRAYS - 1);
+  localparam logic [ADDR_W-1:0] LAST_WORD = ADDR_W'(NUM_IMG_WORDS - 1);
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned PORT_FUSE = 0;
   localparam int unsigned PORT_RA = 1;
@@ -42,7 +44,7 @@ module cnm_repair_dist
   localparam int unsigned PORT_ONL = 3;
 
   // One collar segment plus the pipeline flop that may follow it
-  localparam int unsigned SEG_W = DAT_CHAIN_BITS + 1;
+  localparam int unsigned SEG_W = SPARE_CHAIN_BITS + 1;
   localparam int unsigned SEG_LEN_W = $clog2(SEG_W + 1);
 
   img_req_t [NUM_PORTS-1:0] port_req;
@@ -61,6 +63,10 @@ module cnm_repair_dist
   logic fetch_done_r;
   logic fetch_req;
   logic fetch_last;
+  logic fetch_map;
+  logic map_fetched_r;
+  logic [ADDR_W-1:0] fetch_addr;
+  spare_map_t chain_map_r;
 
   logic nxt_valid_r;
   logic [SEG_W-1:0] nxt_bits_r;
@@ -98,8 +104,10 @@ module cnm_repair_dist
   logic [ADDR_W-1:0] s1_fetch_id_r;
   logic s1_fetch_pass_r;
   logic s1_fetch_last_r;
+  logic s1_fetch_map_r;
   logic s2_fetch_pass_r;
   logic s2_fetch_last_r;
+  logic s2_fetch_map_r;
 
   logic [IMG_W-1:0] ram_rdata;
 
@@ -183,7 +191,7 @@ module cnm_repair_dist
       s1_id_r <= clear_id_r;
       s1_wdata_r <= '0;
     end else if (fetch_req) begin
-      s1_id_r <= fetch_id_r;
+      s1_id_r <= fetch_addr;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (port_gnt[port]) begin
@@ -195,10 +203,11 @@ module cnm_repair_dist
     s1_fetch_id_r   <= fetch_id_r;
     s1_fetch_pass_r <= fetch_pass_r;
     s1_fetch_last_r <= fetch_last;
+    s1_fetch_map_r  <= fetch_map;
   end
 
   cnm_ram_sp #(
-      .DEPTH(NUM_ARRAYS),
+      .DEPTH(NUM_IMG_WORDS),
       .WIDTH(IMG_W)
   ) u_ram (
       .i_clk  (i_clk),
@@ -224,6 +233,7 @@ module cnm_repair_dist
     s2_id_r <= s1_fetch_id_r;
     s2_fetch_pass_r <= s1_fetch_pass_r;
     s2_fetch_last_r <= s1_fetch_last_r;
+    s2_fetch_map_r <= s1_fetch_map_r;
   end
 
   always_comb begin
@@ -251,7 +261,7 @@ module cnm_repair_dist
       clear_done_r <= 1'b0;
       if (clearing_r) begin
         clear_id_r <= clear_id_r + 1'b1;
-        if (clear_id_r == LAST_ID) begin
+        if (clear_id_r == LAST_WORD) begin
           clearing_r   <= 1'b0;
           clear_done_r <= 1'b1;
         end
@@ -268,7 +278,8 @@ module cnm_repair_dist
   // the image and never reach a collar.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SEG_W-1:0] segment_bits(input img_entry_t entry,
-                                                    input logic [ADDR_W-1:0] id);
+                                                    input logic [ADDR_W-1:0] id,
+                                                    input spare_map_t map);
     repair_reg_t register;
     logic [SEG_W-1:0] bits;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
@@ -281,6 +292,8 @@ module cnm_repair_dist
     bits = '0;
     if (array_type(ARRAY_ID_W'(id)) == ARR_DAT) begin
       bits[DAT_CHAIN_BITS-1:0] = register;
+    end else if (array_type(ARRAY_ID_W'(id)) == ARR_SPARE) begin
+      bits[SPARE_CHAIN_BITS-1:0] = {map, register};
     end else begin
       bits[BIT_IDX_W:0] = register.col;
       for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
@@ -309,6 +322,10 @@ module cnm_repair_dist
         bits = NARROW_CHAIN_BITS;
         seg_first = (id[$clog2(TAGS_PER_BANK)-1:0] == '0);
       end
+      ARR_SPARE: begin
+        bits = SPARE_CHAIN_BITS;
+        seg_first = 1'b1;
+      end
       default: begin
         bits = NARROW_CHAIN_BITS;
         seg_first = (id[$clog2(SFS_PER_BANK)-1:0] == '0);
@@ -317,9 +334,13 @@ module cnm_repair_dist
     return SEG_LEN_W'(bits + (seg_first ? 1 : 0));
   endfunction
 
-  // Fetch order: ids 175 down to 0, twice. A segment is fetched only once the
-  // previous one has left the prefetch register, and its read returns within
-  // three cycles, far inside the 44 shifts of the shortest segment.
+  // Fetch order: ids 179 down to 0, twice, with the map word of a spare
+  // array read just before its entry. A segment is fetched only once the
+  // previous one has left the prefetch register, and its reads return within
+  // seven cycles, far inside the 44 shifts of the shortest segment.
+  assign fetch_map = (array_type(ARRAY_ID_W'(fetch_id_r)) == ARR_SPARE) && !map_fetched_r;
+  assign fetch_addr = fetch_map ? ADDR_W'(IMG_MAP_BASE) + (fetch_id_r - ADDR_W'(SPARE_ID_BASE))
+                                : fetch_id_r;
   assign fetch_last = fetch_pass_r && (fetch_id_r == '0);
 
   always_ff @(posedge i_clk) begin
@@ -339,7 +360,9 @@ module cnm_repair_dist
         running_r <= 1'b0;
       end
 
-      if (fetch_req) begin
+      if (fetch_req && fetch_map) begin
+        fetch_pending_r <= 1'b1;
+      end else if (fetch_req) begin
         fetch_pending_r <= 1'b1;
         if (fetch_id_r == '0) begin
           fetch_id_r   <= LAST_ID;
@@ -354,6 +377,29 @@ module cnm_repair_dist
     end
   end
 
+  // Map of the spare segment being fetched, valid only while not bad
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_fetched_r <= 1'b0;
+    end else if (fetch_req) begin
+      map_fetched_r <= fetch_map;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The fused and candidate flags stay in the image
+  img_map_t map_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign map_word = img_map_t'(ram_rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (s2_chain_r && s2_fetch_map_r) begin
+      chain_map_r <= '{valid: map_word.map.valid && !map_word.bad, bank: map_word.map.bank,
+                       way: map_word.map.way};
+    end
+  end
+
   // Prefetched segment and the segment being shifted
   assign cur_final_bit = (cur_len_r == SEG_LEN_W'(1));
 
@@ -365,7 +411,7 @@ module cnm_repair_dist
       cur_pass_r  <= 1'b0;
       cur_last_r  <= 1'b0;
     end else begin
-      if (s2_chain_r) begin
+      if (s2_chain_r && !s2_fetch_map_r) begin
         nxt_valid_r <= 1'b1;
       end else if ((streaming_r && cur_final_bit) || (running_r && !streaming_r)) begin
         nxt_valid_r <= 1'b0;
@@ -391,8 +437,8 @@ module cnm_repair_dist
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_chain_r) begin
-      nxt_bits_r <= segment_bits(img_entry_t'(ram_rdata), s2_id_r);
+    if (s2_chain_r && !s2_fetch_map_r) begin
+      nxt_bits_r <= segment_bits(img_entry_t'(ram_rdata), s2_id_r, chain_map_r);
       nxt_len_r  <= segment_len(s2_id_r);
       nxt_pass_r <= s2_fetch_pass_r;
       nxt_last_r <= s2_fetch_last_r;
@@ -478,7 +524,7 @@ module cnm_repair_dist
 
     a_id_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      port_req[port].valid |-> (int'(port_req[port].id) < NUM_ARRAYS));
+      port_req[port].valid |-> (int'(port_req[port].id) < NUM_IMG_WORDS));
 
     a_read_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -514,7 +560,13 @@ module cnm_repair_dist
 
   a_one_fetch_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_chain_r |-> !nxt_valid_r || (streaming_r && cur_final_bit));
+    s2_chain_r && !s2_fetch_map_r |-> !nxt_valid_r || (streaming_r && cur_final_bit));
+
+  // A spare segment always carries the map word read just before its entry
+  a_map_before_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_chain_r && s2_fetch_map_r |-> ##[1:8] s2_chain_r && !s2_fetch_map_r &&
+        array_type(ARRAY_ID_W'(s2_id_r)) == ARR_SPARE);
 
   // Exactly two chain lengths of shifts per load
   int unsigned shift_count;

@@ -1,4 +1,4 @@
-// Full-size repair chain: load and check through every collar, a stuck chain net and a random image
+// Full-size repair chain: load and check through every collar and spare map, a stuck chain net and a random image
 module tb_chain_top;
   import cnm_pkg::*;
 
@@ -117,8 +117,16 @@ module tb_chain_top;
     repeat (count) @(posedge clk);
   endtask
 
-  // Repair registers of every collar, by array id
-  repair_reg_t collar_reg[NUM_ARRAYS];
+  // Repair registers of every collar, by array id, and the spare maps
+  repair_reg_t collar_reg[NUM_ALL_ARRAYS];
+  spare_map_t collar_map[NUM_SPARE_ARRAYS];
+
+  for (genvar p = 0; p < NUM_SPARE_ARRAYS; p++) begin : g_peek_spare
+    assign collar_reg[SPARE_ID_BASE+p] = {
+      dut.u_core.g_spare[p].u_spare.u_collar.o_spare, dut.u_core.g_spare[p].u_spare.u_collar.o_col
+    };
+    assign collar_map[p] = dut.u_core.g_spare[p].u_spare.u_collar.o_map;
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat
@@ -143,13 +151,22 @@ module tb_chain_top;
 
   // Random image written behind the repair distribution's back, and the
   // collar contents that the interface specification gives for it
-  img_entry_t image[NUM_ARRAYS];
+  img_entry_t image[NUM_ALL_ARRAYS];
+  img_map_t map_image[NUM_SPARE_ARRAYS];
 
   task automatic deposit_image();
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      map_image[p] = '0;
+      map_image[p].map = SPARE_MAP_W'($urandom);
+      map_image[p].map.valid = (p != 3) || ($urandom % 2);
+      map_image[p].bad = (p == 1);
+      map_image[p].fused = $urandom % 2;
+      dut.u_core.u_repair_dist.u_ram.g_tile[0].g_256x64.u_macro.mem[IMG_MAP_BASE+p] = map_image[p];
+    end
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       int rows;
       int base;
-      rows = (id < TAG_ID_BASE) ? DAT_ROWS : TAG_ROWS;
+      rows = (id < TAG_ID_BASE || id >= SPARE_ID_BASE) ? DAT_ROWS : TAG_ROWS;
       base = $urandom % rows;
       image[id] = '0;
       for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
@@ -159,7 +176,7 @@ module tb_chain_top;
         image[id].retired[i] = ($urandom % 5) == 0;
       end
       image[id].col.valid = $urandom % 2;
-      image[id].col.idx = BIT_IDX_W'($urandom % ((id < TAG_ID_BASE) ? DAT_BITS :
+      image[id].col.idx = BIT_IDX_W'($urandom % ((id < TAG_ID_BASE || id >= SPARE_ID_BASE) ? DAT_BITS :
                                                 (id < SF_ID_BASE) ? TAG_BITS : SF_BITS));
       image[id].spio_retired = ($urandom % 8) == 0;
       dut.u_core.u_repair_dist.u_ram.g_tile[0].g_256x64.u_macro.mem[id] = image[id];
@@ -169,7 +186,16 @@ module tb_chain_top;
   task automatic check_collars();
     int bad;
     bad = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      spare_map_t want;
+      want = map_image[p].map;
+      want.valid = map_image[p].map.valid && !map_image[p].bad;
+      if (collar_map[p] !== want) begin
+        bad++;
+        check(1'b0, $sformatf("spare %0d map %h, image gives %h", p, collar_map[p], want));
+      end
+    end
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       repair_reg_t want;
       for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
         want.spare[i].valid = image[id].spare[i].valid && !image[id].retired[i];

@@ -1,4 +1,4 @@
-// Repair distribution unit test with a behavioural chain of every collar register
+// Repair distribution unit test with a behavioural chain of every collar register and spare map
 module tb_cnm_repair_dist;
   import cnm_pkg::*;
   import cnm_repair_tb_pkg::*;
@@ -72,8 +72,8 @@ module tb_cnm_repair_dist;
     $error("%s", what);
   endtask
 
-  // Shadow image and read checks
-  img_entry_t model[NUM_ARRAYS];
+  // Shadow image and read checks, map words at 180 to 183
+  logic [IMG_W-1:0] model[NUM_IMG_WORDS];
   logic [IMG_W-1:0] expect_data[NUM_PORTS][$];
   int unsigned expect_cycle[NUM_PORTS][$];
   int unsigned reads_checked;
@@ -86,7 +86,7 @@ module tb_cnm_repair_dist;
         if (rsp[p].gnt && !req[p].valid) fail($sformatf("port %0d granted without a request", p));
         if (rsp[p].gnt && req[p].valid) begin
           if (req[p].write) begin
-            model[req[p].id] <= img_entry_t'(req[p].wdata);
+            model[req[p].id] <= req[p].wdata;
           end else begin
             expect_data[p].push_back(model[req[p].id]);
             expect_cycle[p].push_back(cycle + IMG_RD_LATENCY);
@@ -119,7 +119,7 @@ module tb_cnm_repair_dist;
 
   // Port drivers
   task automatic port_access(input int unsigned p, input bit write, input int unsigned id,
-                             input img_entry_t entry);
+                             input logic [IMG_W-1:0] entry);
     req[p].valid = 1'b1;
     req[p].write = write;
     req[p].id = ARRAY_ID_W'(id);
@@ -130,11 +130,25 @@ module tb_cnm_repair_dist;
     req[p] = '0;
   endtask
 
-  function automatic img_entry_t random_entry(input int unsigned id);
+  function automatic logic [IMG_W-1:0] random_entry(input int unsigned id);
     img_entry_t entry;
+    img_map_t map_word;
+    if (id >= IMG_MAP_BASE) begin
+      map_word = '0;
+      map_word.map = SPARE_MAP_W'($urandom);
+      map_word.fused = $urandom % 2;
+      map_word.cand = $urandom % 2;
+      map_word.bad = ($urandom % 4) == 0;
+      // Every image holds a valid map on a bad spare and one on a good spare
+      if (id < IMG_MAP_BASE + 2) begin
+        map_word.map.valid = 1'b1;
+        map_word.bad = (id == IMG_MAP_BASE);
+      end
+      return map_word;
+    end
     entry = img_entry_t'({$urandom, $urandom});
     entry.reserved = 1'b0;
-    if (id >= TAG_ID_BASE) begin
+    if (id >= TAG_ID_BASE && id < SPARE_ID_BASE) begin
       for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) entry.spare[sp].row[ROW_W-1:SET_W] = '0;
       entry.col.idx = BIT_IDX_W'($urandom_range(0, (id >= SF_ID_BASE) ? SF_BITS : TAG_BITS));
     end else begin
@@ -144,14 +158,14 @@ module tb_cnm_repair_dist;
   endfunction
 
   task automatic fill_image();
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_IMG_WORDS; id++) begin
       port_access($urandom_range(0, NUM_PORTS - 1), 1'b1, id, random_entry(id));
     end
   endtask
 
   task automatic random_reads(input int unsigned p, input int unsigned count);
     repeat (count) begin
-      port_access(p, 1'b0, $urandom_range(0, NUM_ARRAYS - 1), '0);
+      port_access(p, 1'b0, $urandom_range(0, NUM_IMG_WORDS - 1), '0);
       repeat ($urandom_range(0, 3)) @(negedge clk);
     end
   endtask
@@ -163,7 +177,7 @@ module tb_cnm_repair_dist;
   // Behavioural chain, position 0 next to the distributor's si
   logic [CHAIN_LEN-1:0] chain;
   logic [CHAIN_LEN-1:0] chain_out;
-  int unsigned collar_offset[NUM_ARRAYS];
+  int unsigned collar_offset[NUM_ALL_ARRAYS];
   chain_fault_e fault_kind;
   int unsigned fault_pos;
   int unsigned shifts;
@@ -188,6 +202,7 @@ module tb_cnm_repair_dist;
   end
 
   function automatic bit segment_end(input int unsigned id);
+    if (id >= SPARE_ID_BASE) return 1'b1;
     if (id < TAG_ID_BASE) return (id % NUM_WAYS) == NUM_WAYS - 1;
     if (id < SF_ID_BASE) return ((id - TAG_ID_BASE) % TAGS_PER_BANK) == TAGS_PER_BANK - 1;
     return ((id - SF_ID_BASE) % SFS_PER_BANK) == SFS_PER_BANK - 1;
@@ -196,19 +211,36 @@ module tb_cnm_repair_dist;
   task automatic map_chain();
     int unsigned pos;
     pos = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       collar_offset[id] = pos;
-      pos += chain_bits(id);
-      if (segment_end(id) && id != NUM_ARRAYS - 1) pos++;
+      pos += segment_bits(id);
+      if (segment_end(id) && id != NUM_ALL_ARRAYS - 1) pos++;
     end
     if (pos != CHAIN_LEN) fail($sformatf("chain map covers %0d bits, CHAIN_LEN is %0d", pos, CHAIN_LEN));
   endtask
 
+  // A spare array's segment is its data repair register with the map above
+  function automatic int unsigned segment_bits(input int unsigned id);
+    return (id >= SPARE_ID_BASE) ? SPARE_CHAIN_BITS : chain_bits(id);
+  endfunction
+
+  function automatic logic [SPARE_CHAIN_BITS-1:0] segment_value(input int unsigned id);
+    logic [SPARE_CHAIN_BITS-1:0] value;
+    img_map_t map_word;
+    if (id < SPARE_ID_BASE) return SPARE_CHAIN_BITS'(collar_value(id, img_entry_t'(model[id])));
+    value = SPARE_CHAIN_BITS'(collar_value(0, img_entry_t'(model[id])));
+    map_word = img_map_t'(model[IMG_MAP_BASE+id-SPARE_ID_BASE]);
+    for (int b = 0; b < WAY_W; b++) value[DAT_CHAIN_BITS+b] = map_word.map.way[b];
+    value[DAT_CHAIN_BITS+WAY_W] = map_word.map.bank;
+    value[DAT_CHAIN_BITS+WAY_W+1] = map_word.map.valid && !map_word.bad;
+    return value;
+  endfunction
+
   // Register R of a collar, R[0] being the bit nearest so
-  function automatic logic [DAT_CHAIN_BITS-1:0] collar_register(input int unsigned id);
-    logic [DAT_CHAIN_BITS-1:0] value;
+  function automatic logic [SPARE_CHAIN_BITS-1:0] collar_register(input int unsigned id);
+    logic [SPARE_CHAIN_BITS-1:0] value;
     int unsigned width;
-    width = chain_bits(id);
+    width = segment_bits(id);
     value = '0;
     for (int k = 0; k < width; k++) value[k] = chain[collar_offset[id] + width - 1 - k];
     return value;
@@ -241,9 +273,9 @@ module tb_cnm_repair_dist;
     $display("%s: %0d cycles, %0d shifts, error %b", what, cycle - start, shifts, load_err);
     if (fault_kind == FAULT_NONE) begin
       wrong = 0;
-      for (int id = 0; id < NUM_ARRAYS; id++) begin
-        logic [DAT_CHAIN_BITS-1:0] expected;
-        expected = collar_value(id, model[id]);
+      for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+        logic [SPARE_CHAIN_BITS-1:0] expected;
+        expected = segment_value(id);
         if (collar_register(id) !== expected) begin
           wrong++;
           if (wrong < 4) begin
@@ -266,12 +298,12 @@ module tb_cnm_repair_dist;
     @(negedge clk);
     clear = 1'b0;
     while (!clear_done) @(negedge clk);
-    if (cycle - start > NUM_ARRAYS + 4) fail($sformatf("clear took %0d cycles", cycle - start));
+    if (cycle - start > NUM_IMG_WORDS + 4) fail($sformatf("clear took %0d cycles", cycle - start));
     foreach (model[id]) model[id] = '0;
   endtask
 
   task automatic check_image();
-    for (int id = 0; id < NUM_ARRAYS; id++) port_access(2, 1'b0, id, '0);
+    for (int id = 0; id < NUM_IMG_WORDS; id++) port_access(2, 1'b0, id, '0);
     wait_idle();
   endtask
 
