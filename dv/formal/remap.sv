@@ -1,4 +1,4 @@
-// Remap proof: one field-build bank port with two 8-word data arrays
+// Remap proof: one field-build bank port with two 8-word data arrays and its pair's spare array
 module cnm_fml_remap
   import cnm_pkg::*;
 (
@@ -15,6 +15,12 @@ module cnm_fml_remap
     input logic next_chain_tag,
     input logic next_chain_sf,
     input entry_load_t next_entry_load,
+    input logic next_dat_spare,
+    input logic next_chain_spare,
+    input logic next_other_ce,
+    input logic next_other_we,
+    input logic [3:0] next_other_row,
+    input logic [DAT_PHYS_BITS-1:0] next_other_wdata,
     input logic [DAT_BITS-1:0] probe_data,
     input logic            probe_bit
 );
@@ -42,8 +48,20 @@ module cnm_fml_remap
   logic chain_tag;
   logic chain_sf;
   entry_load_t entry_load;
+  logic dat_spare_flag;
+  logic chain_spare;
+  logic other_ce;
+  logic other_we;
+  logic [3:0] other_row;
+  logic [DAT_PHYS_BITS-1:0] other_wdata;
 
   always @(posedge clk) begin
+    dat_spare_flag <= next_dat_spare;
+    chain_spare <= next_chain_spare;
+    other_ce <= next_other_ce;
+    other_we <= next_other_we;
+    other_row <= next_other_row;
+    other_wdata <= next_other_wdata;
     rst_n <= next_rst_n;
     func_en <= next_func_en;
     dat_req <= next_dat_req;
@@ -78,6 +96,59 @@ module cnm_fml_remap
   logic chain_sf_out;
   fail_rpt_t [SLOTS_PER_BANK-1:0] rpt;
 
+  // Spare array of the pair. The other bank of the pair is free inputs that
+  // keep to what its port decodes: a spare request only while the map names
+  // it, and no entry loads.
+  spare_map_t map;
+  spare_entry_t [NUM_SPARE_ROWS-1:0] sp_spare;
+  col_entry_t sp_col;
+  logic [1:0][DAT_PHYS_BITS-1:0] sp_rdata;
+  logic bp_spare_ce;
+  logic bp_spare_we;
+  logic [3:0] bp_spare_row;
+  logic [DAT_PHYS_BITS-1:0] bp_spare_wdata;
+  logic bp_test_mode;
+  logic bp_spare_test_ce;
+  logic bp_spare_test_we;
+  logic bp_spare_act_set;
+  logic sp_active;
+  logic bp_spare_load;
+  logic [NUM_SPARE_ROWS-1:0] bp_load_hit;
+  logic [NUM_SPARE_ROWS-1:0] bp_load_set;
+  logic [ROW_W-1:0] bp_load_row;
+  logic chain_spare_out;
+
+  cnm_spare_array #(
+      .PAIR      (0),
+      .ENTRY_LOAD(1'b1),
+      .DAT_DEPTH (DEPTH)
+  ) u_spare (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_func_ce    ({other_ce, bp_spare_ce}),
+      .i_func_we    ({other_we & other_ce, bp_spare_we}),
+      .i_row        ({other_row, bp_spare_row}),
+      .i_wdata      ({other_wdata, bp_spare_wdata}),
+      .i_test_mode  (bp_test_mode),
+      .i_test_ce    (bp_spare_test_ce),
+      .i_test_we    (bp_spare_test_we),
+      .i_act_clear  (act.clear),
+      .i_act_set    (bp_spare_act_set),
+      .o_act        (sp_active),
+      .o_rdata      (sp_rdata),
+      .o_spare      (sp_spare),
+      .o_col        (sp_col),
+      .o_map        (map),
+      .i_chain_shift(chain_shift),
+      .i_chain_si   (chain_spare),
+      .o_chain_so   (chain_spare_out),
+      .i_load       ({1'b0, bp_spare_load}),
+      .i_load_hit   ({{NUM_SPARE_ROWS{1'b0}}, bp_load_hit}),
+      .i_load_set   ({{NUM_SPARE_ROWS{1'b0}}, bp_load_set}),
+      .i_load_row   ({{ROW_W{1'b0}}, bp_load_row}),
+      .i_entry_load (entry_load)
+  );
+
   cnm_bank_port #(
       .BANK      (0),
       .ENTRY_LOAD(1'b1),
@@ -108,7 +179,25 @@ module cnm_fml_remap
       .o_chain_tag  (chain_tag_out),
       .i_chain_sf   (chain_sf),
       .o_chain_sf   (chain_sf_out),
-      .i_entry_load (entry_load)
+      .i_entry_load (entry_load),
+      .i_dat_spare    (dat_spare_flag),
+      .i_spare_map    (map),
+      .i_spare_spare  (sp_spare),
+      .i_spare_col    (sp_col),
+      .i_spare_rdata  (sp_rdata[0]),
+      .o_spare_func_ce(bp_spare_ce),
+      .o_spare_func_we(bp_spare_we),
+      .o_spare_row    (bp_spare_row),
+      .o_spare_wdata  (bp_spare_wdata),
+      .o_test_mode    (bp_test_mode),
+      .o_spare_test_ce(bp_spare_test_ce),
+      .o_spare_test_we(bp_spare_test_we),
+      .o_spare_act_set(bp_spare_act_set),
+      .i_spare_active (sp_active),
+      .o_spare_load   (bp_spare_load),
+      .o_load_hit     (bp_load_hit),
+      .o_load_set     (bp_load_set),
+      .o_load_row     (bp_load_row)
   );
 
   // Repair registers, as the bank port sees them
@@ -148,7 +237,7 @@ module cnm_fml_remap
   // then retire every spare they clear, as soft repair does.
   logic ready;
   logic ready_q;
-  logic [WAYS-1:0][NUM_SPARE_ROWS-1:0] image_retired;
+  logic [WAYS:0][NUM_SPARE_ROWS-1:0] image_retired;
   logic load_q;
   entry_load_t load_r;
 
@@ -160,9 +249,18 @@ module cnm_fml_remap
     load_r  <= entry_load;
     if (load_q) begin
       if (load_r.clear) begin
-        image_retired[load_r.way][load_r.clear_spare] <= 1'b1;
+        image_retired[load_r.to_spare ? WAYS : load_r.way][load_r.clear_spare] <= 1'b1;
       end
     end
+  end
+
+  // Register that an entry load names
+  spare_entry_t [NUM_SPARE_ROWS-1:0] load_spare;
+  int load_index;
+
+  always @(*) begin
+    load_index = entry_load.to_spare ? WAYS : int'(entry_load.way[0]);
+    load_spare = entry_load.to_spare ? sp_spare : dat_spare[entry_load.way[0]];
   end
 
   // Environment
@@ -182,7 +280,19 @@ module cnm_fml_remap
         end
         for (int t = 0; t < TAGS_PER_BANK; t++) assume (unique_rows(tag_spare[t]));
         for (int s = 0; s < SFS_PER_BANK; s++) assume (unique_rows(sf_spare[s]));
+        assume (unique_rows(sp_spare));
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          assume (image_retired[WAYS][i] == sp_spare[i].retired);
+          if (sp_spare[i].retired) assume (!sp_spare[i].valid);
+        end
       end
+
+      // The other bank of the pair asks for the spare only while the map
+      // names it, and a request flagged for the spare only comes from the
+      // bank that the map names
+      if (other_ce) assume (map.bank && !bp_test_mode);
+      if (dat_spare_flag) assume (dat_req.valid && !map.bank);
+      if (load_q && load_r.map_load) assume (!dat_spare_flag);
 
       // Data requests stay inside the 8 words
       if (dat_req.valid) assume (dat_req.way < WAY_W'(WAYS) && dat_req.addr < ROW_W'(DEPTH));
@@ -192,17 +302,18 @@ module cnm_fml_remap
       // that holds the row. A load that clears its own spare only takes that
       // spare out, and any spare may be taken out.
       if (entry_load.valid) assume (ready && !chain_shift);
+      if (entry_load.valid) assume (entry_load.bank == '0 || !entry_load.to_spare);
       if (entry_load.valid && entry_load.bank == '0) begin
         assume (entry_load.way < WAY_W'(WAYS) && entry_load.row < ROW_W'(DEPTH));
-        assume (!load_q || load_r.way != entry_load.way);
+        assume (!load_q || load_r.to_spare != entry_load.to_spare ||
+                (!entry_load.to_spare && load_r.way != entry_load.way));
       end
       if (entry_load.valid && entry_load.bank == '0 &&
           !(entry_load.clear && entry_load.clear_spare == entry_load.spare)) begin
-        assume (!dat_spare[entry_load.way][entry_load.spare].valid);
-        assume (!image_retired[entry_load.way][entry_load.spare]);
+        assume (!load_spare[entry_load.spare].valid);
+        assume (!image_retired[load_index][entry_load.spare]);
         for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-          if (SPARE_W'(i) != entry_load.spare &&
-              usable(dat_spare[entry_load.way][i], entry_load.row)) begin
+          if (SPARE_W'(i) != entry_load.spare && usable(load_spare[i], entry_load.row)) begin
             assume (entry_load.clear && entry_load.clear_spare == SPARE_W'(i));
           end
         end
@@ -218,10 +329,28 @@ module cnm_fml_remap
   assign dat_row  = u_bp.dat_row;
   assign dat_fire = u_bp.dat_fire;
 
+  // The array a request reaches: the spare for a flagged request and for
+  // the way that the map replaces in this bank, the addressed way otherwise
+  logic to_spare;
+  int target;
+  spare_entry_t [NUM_SPARE_ROWS-1:0] tgt_spare;
+  col_entry_t tgt_col;
+
   always @(*) begin
+    to_spare = dat_spare_flag || (map.valid && !map.bank && map.way == dat_req.way);
+    target = to_spare ? WAYS : int'(dat_req.way[0]);
+    tgt_spare = to_spare ? sp_spare : dat_spare[dat_req.way[0]];
+    tgt_col = to_spare ? sp_col : dat_col[dat_req.way[0]];
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      dat_usable[i] = usable(dat_spare[dat_req.way][i], dat_req.addr);
+      dat_usable[i] = usable(tgt_spare[i], dat_req.addr);
     end
+  end
+
+  // Macro enables of the data arrays
+  logic [WAYS-1:0] dat_ce;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_dat_ce
+    assign dat_ce[w] = u_bp.g_dat[w].u_collar.ram_ce;
   end
 
   // I/O shift round trip with the failing I/O forced to any value
@@ -233,15 +362,15 @@ module cnm_fml_remap
       .BITS (DAT_BITS),
       .WRITE(1'b1)
   ) u_probe_wr (
-      .i_col (dat_col[dat_req.way]),
+      .i_col (tgt_col),
       .i_data(probe_data),
       .o_data(probe_phys)
   );
 
   always @(*) begin
     probe_damaged = probe_phys;
-    if (dat_col[dat_req.way].valid) begin
-      probe_damaged[dat_col[dat_req.way].idx] = probe_bit;
+    if (tgt_col.valid) begin
+      probe_damaged[tgt_col.idx] = probe_bit;
     end else begin
       probe_damaged[DAT_BITS] = probe_bit;
     end
@@ -251,7 +380,7 @@ module cnm_fml_remap
       .BITS (DAT_BITS),
       .WRITE(1'b0)
   ) u_probe_rd (
-      .i_col (dat_col[dat_req.way]),
+      .i_col (tgt_col),
       .i_data(probe_damaged),
       .o_data(probe_back)
   );
@@ -267,6 +396,24 @@ module cnm_fml_remap
           if (dat_spare[w][i].valid && !dat_spare[w][i].retired) assert (!image_retired[w][i]);
         end
       end
+      assert (unique_rows(sp_spare));
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (sp_spare[i].valid && !sp_spare[i].retired) assert (!image_retired[WAYS][i]);
+      end
+
+      // A functional request never enables a mapped-out array, and the
+      // spare only for its own requests and never for both banks
+      for (int w = 0; w < WAYS; w++) begin
+        if (map.valid && !map.bank && map.way == WAY_W'(w)) begin
+          assert (!dat_ce[w]);
+        end
+        if (dat_ce[w]) begin
+          assert (dat_fire && !to_spare && dat_req.way == WAY_W'(w));
+        end
+      end
+      assert (!(bp_spare_ce && other_ce));
+      if (u_spare.u_collar.ram_ce) assert ((dat_fire && to_spare) || (map.bank && other_ce));
+      if (dat_fire && to_spare) assert (u_spare.u_collar.ram_ce);
       for (int t = 0; t < TAGS_PER_BANK; t++) assert (unique_rows(tag_spare[t]));
       for (int s = 0; s < SFS_PER_BANK; s++) assert (unique_rows(sf_spare[s]));
 
@@ -276,7 +423,7 @@ module cnm_fml_remap
           // image has not retired it
           assert (dat_row < PHYS_ADDR_W'(DEPTH + NUM_SPARE_ROWS));
           assert (dat_usable[dat_row[SPARE_W-1:0]]);
-          assert (!image_retired[dat_req.way][dat_row[SPARE_W-1:0]]);
+          assert (!image_retired[target][dat_row[SPARE_W-1:0]]);
         end else begin
           // The main row only when no usable entry holds it
           assert (dat_row == PHYS_ADDR_W'(dat_req.addr));
@@ -285,7 +432,7 @@ module cnm_fml_remap
 
         // The failing I/O, or the unused spare I/O, never reaches read data
         assert (probe_back == probe_data);
-        if (!dat_col[dat_req.way].valid) assert (probe_phys[DAT_BITS] == 1'b0);
+        if (!tgt_col.valid) assert (probe_phys[DAT_BITS] == 1'b0);
       end
 
       for (int t = 0; t < TAGS_PER_BANK; t++) begin
