@@ -122,7 +122,7 @@ module tb_spare_pair #(
   cnm_spare_array #(
       .PAIR      (PAIR),
       .ENTRY_LOAD(ENTRY_LOAD)
-  ) u_spare (
+  ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_func_ce    (spare_ce),
@@ -271,23 +271,23 @@ module tb_spare_pair #(
     end
   end
 
-  `CNM_SNAP(SPARE, u_spare.u_collar.u_ram.g_split)
-  assign ce_seen[SPARE] = u_spare.u_collar.u_ram.i_ce;
+  `CNM_SNAP(SPARE, u_dut.u_collar.u_ram.g_split)
+  assign ce_seen[SPARE] = u_dut.u_collar.u_ram.i_ce;
 
   // Cell flips of the spare array, for the test path
   always @(flip_ev) begin
     if (flip_row < DAT_ROWS && flip_bit == DAT_BITS) begin
-      u_spare.u_collar.u_ram.g_split.u_main_top.mem[flip_row][0] ^= 1'b1;
+      u_dut.u_collar.u_ram.g_split.u_main_top.mem[flip_row][0] ^= 1'b1;
     end else if (flip_row < DAT_ROWS / 2) begin
-      u_spare.u_collar.u_ram.g_split.u_main_lo.mem[flip_row][flip_bit] ^= 1'b1;
+      u_dut.u_collar.u_ram.g_split.u_main_lo.mem[flip_row][flip_bit] ^= 1'b1;
     end else if (flip_row < DAT_ROWS) begin
-      u_spare.u_collar.u_ram.g_split.u_main_hi.mem[flip_row-DAT_ROWS/2][flip_bit] ^= 1'b1;
+      u_dut.u_collar.u_ram.g_split.u_main_hi.mem[flip_row-DAT_ROWS/2][flip_bit] ^= 1'b1;
     end else if (flip_bit < 46) begin
-      u_spare.u_collar.u_ram.g_split.g_spare[0].u_spare.mem[flip_row-DAT_ROWS][flip_bit] ^= 1'b1;
+      u_dut.u_collar.u_ram.g_split.g_spare[0].u_spare.mem[flip_row-DAT_ROWS][flip_bit] ^= 1'b1;
     end else if (flip_bit < 92) begin
-      u_spare.u_collar.u_ram.g_split.g_spare[1].u_spare.mem[flip_row-DAT_ROWS][flip_bit-46] ^= 1'b1;
+      u_dut.u_collar.u_ram.g_split.g_spare[1].u_spare.mem[flip_row-DAT_ROWS][flip_bit-46] ^= 1'b1;
     end else begin
-      u_spare.u_collar.u_ram.g_split.g_spare[2].u_spare.mem[flip_row-DAT_ROWS][flip_bit-92] ^= 1'b1;
+      u_dut.u_collar.u_ram.g_split.g_spare[2].u_spare.mem[flip_row-DAT_ROWS][flip_bit-92] ^= 1'b1;
     end
   end
 
