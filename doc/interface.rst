@@ -169,6 +169,17 @@ one segment of the serial repair chain. Bit 0, the low bit of the column
 index, leaves the collar first, and the chain input enters at the valid bit of
 spare entry 3. The remap and the I/O shift read the register directly.
 
+The chain enters at the data collar of bank 0, way 0, and runs through the data
+collars of each bank in way order, banks 0 to 7, then through the tag collars
+of banks 0 to 7, the snoop-filter collars of banks 0 to 7 and last the four
+spare-array collars, spare 0 first. One pipeline flop sits between consecutive
+segments (the 16 data collars of a bank, its four tag collars, its two
+snoop-filter collars, and each spare collar on its own), so the chain is
+``CHAIN_LEN`` = 9,027 bits long: 8,768 bits of the cache arrays' registers, 232
+of the spare collars and 27 flops. The repair distribution loads it by shifting
+the image in, highest id first, and checks it by shifting the same stream
+through once more.
+
 The register flops have no hold multiplexer. Every repair register of a bank
 runs on one repair clock, made in the bank port by the clock-gate wrapper,
 whose enable is latched while the clock is low. The gate is open only in a
@@ -176,6 +187,9 @@ chain shift cycle (the repair distribution's shift, common to all collars) and
 in a reset cycle of the collars. In the field build the four spare entries of
 a data collar each have a gate of their own, which opens in the same cycles
 and also in a cycle in which an entry load names that entry of that collar.
+A spare array belongs to no bank, so its collar has its own repair clock and
+collar reset, which follow the same rules. In the field build its map also
+has a gate of its own, which opens for a map load as well.
 
 Reset reaches the gated flops because reset opens the gates. The collars take
 their reset from a flop in the bank port, so they see ``i_rst_n`` one cycle
@@ -187,7 +201,9 @@ I/O) keep shifting along the chain during reset, so they hold undefined values
 until the next chain load, which is harmless while the valid bits are clear.
 We leave them unreset because an AND gate on each of about 7,900 flops would
 cost more than 10% of the collars' area. The field build's data entries get
-their reset for free from the AND-OR that the entry load needs anyway.
+their reset for free from the AND-OR that the entry load needs anyway. A spare
+collar's map follows the same rule: its ``valid`` bit is cleared at every edge
+of the collars' reset, and in the field build the whole map is cleared.
 
 Entry load (field build)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -643,10 +659,13 @@ Bits      Field   Meaning
 ========= ======= ===========================================================
 
 The spare collar's chain segment has 58 bits: the 52 bits of a data repair
-register and the map above them, so the map's ``valid`` bit is the first to
-enter and the last to leave. The four spare segments follow the snoop-filter
-segments in the chain, spare 0 first, each behind one pipeline flop like the
-other segments. The chain loads a map with ``valid & ~bad`` of its image word.
+register and the map above them. The chain input enters at the map's ``valid``
+bit, and bit 0 of the repair register still leaves first, so the map is the
+last part of the segment to leave. The four spare segments follow the
+snoop-filter segments in the chain, spare 0 first, each behind one pipeline
+flop like the other segments (see `Repair registers`_). The chain loads a map
+with ``valid & ~bad`` of its image word, and the chain check reads the map
+back with the rest of the segment.
 
 With a valid map, bank *b* = 2\ *p* + ``bank`` sends every data request for
 ``way`` to the spare array, with the spare's row remap and I/O shift, and
@@ -659,7 +678,19 @@ new map from the second cycle after an entry load, as for spare rows.
 In functional mode the spare array takes its requests from bank
 2\ *p* + ``bank`` whether or not ``valid`` is set, so the online engine can
 reach the spare through that bank before the map is valid (see `Migration
-(field build)`_). In offline test it takes them from bank 2\ *p*.
+(field build)`_). The engine marks such a request for the spare, and it then
+goes to the spare with the spare's row remap and I/O shift whatever its way.
+It must come from the bank that ``bank`` names. The request from the other
+bank of the pair never reaches the spare, and a request for the replaced way
+from that bank goes to its own array as usual. In offline test the spare takes
+its requests from bank 2\ *p*, whatever the map holds.
+
+The spare drives one read word for each bank of its pair. A word is zero
+unless the spare took a read for that bank in the previous cycle, so a bank
+ORs only its own reads of the spare into its way selection and the other bank
+never sees them. In offline test every read of the spare is for bank 2\ *p*,
+so a test read of the spare returns nothing at bank 2\ *p* + 1, and its slot
+0 compares only its own arrays.
 
 Offline test
 ~~~~~~~~~~~~
