@@ -29,11 +29,11 @@ module cnm_march
   localparam int unsigned ROW_FIELD_W = PHYS_ADDR_W - DAT_COL_W;
   localparam logic [ROW_FIELD_W-1:0] ROW_FIELD_LAST = ROW_FIELD_W'((DAT_PHYS_ROWS >> DAT_COL_W) - 1);
 
-  // Backgrounds that exist for a type
+  // Backgrounds that exist for a type. A spare array is a data array.
   function automatic logic [NUM_BG-1:0] bg_valid_mask(input arr_type_e t);
     logic [NUM_BG-1:0] m;
     for (int unsigned c = 0; c < NUM_BG; c++) begin
-      m[c] = (c < int'(BG_INTRA) + num_intra_bg(t));
+      m[c] = (c < int'(BG_INTRA) + num_intra_bg((t == ARR_SPARE) ? ARR_DAT : t));
     end
     return m;
   endfunction
@@ -219,7 +219,7 @@ module cnm_march
       if (i_start && !run_q && !fin_q) begin
         run_q <= (load_num != '0);
         fin_q <= (load_num == '0);
-        row_fast_q <= i_row_fast && (i_type == ARR_DAT);
+        row_fast_q <= i_row_fast && (i_type == ARR_DAT || i_type == ARR_SPARE);
         last_addr_q <= load_last_addr;
         alg_q <= i_alg;
         elem_idx_q <= '0;

@@ -72,7 +72,7 @@ package cnm_ra_pkg;
 
   // Lane window. The four data arrays of a lane differ only in way / 4, so
   // a session keeps those two bits per lane and rebuilds the id from them.
-  // A tag or snoop-filter lane has one array and window 0.
+  // A tag, snoop-filter or spare lane has one array and window 0.
   localparam int unsigned WINDOW_W = 2;
 
   function automatic logic [WINDOW_W-1:0] array_window(input logic [ARRAY_ID_W-1:0] id);
@@ -84,6 +84,7 @@ package cnm_ra_pkg;
     case (t)
       ARR_DAT: return {1'b0, l[4:2], w, l[1:0]};
       ARR_TAG: return ARRAY_ID_W'(TAG_ID_BASE) + ARRAY_ID_W'(l);
+      ARR_SPARE: return ARRAY_ID_W'(SPARE_ID_BASE) + ARRAY_ID_W'(l[4:3]);
       default: return ARRAY_ID_W'(SF_ID_BASE) + ARRAY_ID_W'({l[4:2], l[0]});
     endcase
   endfunction
@@ -91,7 +92,7 @@ package cnm_ra_pkg;
   // Column code of the spare I/O
   function automatic logic [COL_W-1:0] spio_col(input arr_type_e t);
     case (t)
-      ARR_DAT: return COL_W'(DAT_BITS);
+      ARR_DAT, ARR_SPARE: return COL_W'(DAT_BITS);
       ARR_TAG: return COL_W'(TAG_BITS);
       default: return COL_W'(SF_BITS);
     endcase
@@ -99,7 +100,7 @@ package cnm_ra_pkg;
 
   // First physical row of the spares
   function automatic logic [PHYS_ADDR_W-1:0] spare_base(input arr_type_e t);
-    return (t == ARR_DAT) ? PHYS_ADDR_W'(DAT_ROWS) : PHYS_ADDR_W'(TAG_ROWS);
+    return (t == ARR_DAT || t == ARR_SPARE) ? PHYS_ADDR_W'(DAT_ROWS) : PHYS_ADDR_W'(TAG_ROWS);
   endfunction
 
   // Column of a one-cell report
