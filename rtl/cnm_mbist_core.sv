@@ -198,6 +198,22 @@ module cnm_mbist_core
   logic [NUM_LANES-1:0] ra_retest;
   logic ra_unrep;
   logic ra_transient;
+  logic analysis_transient;
+  logic analysis_first_unrep;
+  img_req_t analysis_img_req;
+  res_wr_t analysis_res_wr;
+
+  // Shared spare arrays: allocation at the end of a pass
+  logic rerun_final;
+  logic alloc_start;
+  logic alloc_done;
+  img_req_t alloc_img_req;
+  res_wr_t alloc_res_wr;
+  res_rd_t alloc_res_rd;
+  logic alloc_res_rvalid;
+  logic alloc_transient;
+  logic sched_in_use_unrep;
+  logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
 
   // Repair image, result file and fuses
   img_req_t ra_img_req;
@@ -358,9 +374,11 @@ module cnm_mbist_core
     .i_clear      (res_clear),
     .o_clear_done (res_clear_done),
     .i_wr         (res_wr),
-    .i_rd         (res_rd),
-    .o_rdata      (res_rdata),
-    .o_rvalid     (res_rvalid)
+    .i_rd           (res_rd),
+    .i_alloc_rd     (alloc_res_rd),
+    .o_rdata        (res_rdata),
+    .o_rvalid       (res_rvalid),
+    .o_alloc_rvalid (alloc_res_rvalid)
   );
 
   // Scheduler and March engine
@@ -400,6 +418,9 @@ module cnm_mbist_core
     .o_run_end        (run_end),
     .i_ra_done        (ra_done),
     .i_ra_retest      (ra_retest),
+    .o_rerun_final    (rerun_final),
+    .o_alloc_start    (alloc_start),
+    .i_alloc_done     (alloc_done),
     .o_img_clear      (img_clear),
     .i_img_clear_done (img_clear_done),
     .o_res_clear      (res_clear),
@@ -551,12 +572,46 @@ module cnm_mbist_core
     .i_overflow    (lanes_overflow),
     .i_fail_count  (lanes_fail_count),
     .i_spio_seen   (lanes_spio_seen),
-    .o_img_req     (ra_img_req),
+    .o_img_req     (analysis_img_req),
     .i_img_rsp     (ra_img_rsp),
-    .o_res_wr      (res_wr),
+    .o_res_wr      (analysis_res_wr),
+    .o_res_first_unrep (analysis_first_unrep),
     .o_unrep       (ra_unrep),
-    .o_transient   (ra_transient)
+    .o_transient   (analysis_transient)
   );
+
+  cnm_spare_alloc u_spare_alloc (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_res_wr          (analysis_res_wr),
+    .i_res_first_unrep (analysis_first_unrep),
+    .i_run_second      (run_second),
+    .i_rerun_final     (rerun_final),
+    .i_start           (alloc_start),
+    .o_done            (alloc_done),
+    .o_img_req         (alloc_img_req),
+    .i_img_rsp         (ra_img_rsp),
+    .o_res_wr          (alloc_res_wr),
+    .o_res_rd          (alloc_res_rd),
+    .i_res_rdata       (res_rdata),
+    .i_res_rvalid      (alloc_res_rvalid),
+    .o_spare_usable    (spare_usable),
+    .o_in_use_unrep    (sched_in_use_unrep),
+    .o_transient       (alloc_transient)
+  );
+
+  // Only the online engine uses the spares' health
+  if (!FIELD) begin : g_no_spare_usable
+    logic unused_spare_usable;
+
+    assign unused_spare_usable = ^spare_usable;
+  end
+
+  // The allocation runs after the analysis has finished the pass, so the two
+  // share the analysis's image port and the result file's write port
+  assign ra_img_req = alloc_img_req.valid ? alloc_img_req : analysis_img_req;
+  assign res_wr = alloc_res_wr.valid ? alloc_res_wr : analysis_res_wr;
+  assign ra_transient = analysis_transient | alloc_transient;
 
   // Repair image, chain and fuses
   cnm_repair_dist u_repair_dist (
@@ -703,6 +758,11 @@ module cnm_mbist_core
 
 `ifndef SYNTHESIS
   // Assertions
+  a_alloc_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(alloc_img_req.valid && analysis_img_req.valid) && !(alloc_res_wr.valid && analysis_res_wr.valid))
+  else $error("spare allocation and analysis on the image or result port together");
+
   a_lbist_ports_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lbist_quiet |-> !o_func_ready && o_dat_ready == '0 && o_tag_ready == '0 && o_sf_ready == '0)

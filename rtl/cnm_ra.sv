@@ -29,6 +29,7 @@ module cnm_ra
     output img_req_t                       o_img_req,
     input  img_rsp_t                       i_img_rsp,
     output res_wr_t                        o_res_wr,
+    output logic                           o_res_first_unrep,
     output logic                           o_unrep,
     output logic                           o_transient
 );
@@ -176,6 +177,7 @@ module cnm_ra
       .o_img_req       (final_img_req),
       .i_img_rsp       (i_img_rsp),
       .o_res_wr        (o_res_wr),
+      .o_res_first_unrep(o_res_first_unrep),
       .o_done          (final_done),
       .o_retest        (o_retest),
       .o_unrep         (o_unrep),

@@ -33,6 +33,7 @@ module cnm_ra_final
     input  img_rsp_t                                i_img_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     output res_wr_t                                 o_res_wr,
+    output logic                                    o_res_first_unrep,
     output logic                                    o_done,
     output logic      [NUM_LANES-1:0]               o_retest,
     output logic                                    o_unrep,
@@ -375,6 +376,7 @@ module cnm_ra_final
   logic img_pending_r;
   img_req_t img_req_r;
   res_wr_t res_wr_r;
+  logic res_first_unrep_r;
   logic done_r;
   logic unrep_pulse_r;
   logic transient_pulse_r;
@@ -405,6 +407,7 @@ module cnm_ra_final
       img_pending_r <= 1'b0;
       img_req_r <= '0;
       res_wr_r <= '0;
+      res_first_unrep_r <= 1'b0;
       done_r <= 1'b0;
       unrep_pulse_r <= 1'b0;
       transient_pulse_r <= 1'b0;
@@ -529,6 +532,7 @@ module cnm_ra_final
           res_wr_r.valid <= 1'b1;
           res_wr_r.id <= lane_id;
           res_wr_r.data <= result;
+          res_first_unrep_r <= i_second & (first_run.excl_state == EXCL_UNREP);
           unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
           transient_pulse_r <= ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
           if (!overflow && !i_second) begin
@@ -602,6 +606,7 @@ module cnm_ra_final
   assign o_first_wr_state = first_wr_state_r;
   assign o_img_req = img_req_r;
   assign o_res_wr = res_wr_r;
+  assign o_res_first_unrep = res_first_unrep_r;
   assign o_done = done_r;
   assign o_retest = retest_r;
   assign o_unrep = unrep_pulse_r;

@@ -1,6 +1,7 @@
-// Result file: one 32-bit entry per array in a single-port RAM. Writes from
-// the analysis take priority, the clear sweep writes zero to every entry one
-// per cycle, and a held read request is served when neither is active.
+// Result file: one 32-bit entry per array in a single-port RAM. Writes take
+// priority, the clear sweep writes zero to every entry one per cycle, and a
+// held read request is served when neither is active, the spare allocation's
+// ahead of the registers'.
 module cnm_result_file
   import cnm_pkg::*;
 (
@@ -10,19 +11,23 @@ module cnm_result_file
     output logic                   o_clear_done,
     input  res_wr_t                i_wr,
     input  res_rd_t                i_rd,
+    input  res_rd_t                i_alloc_rd,
     output logic    [RESULT_W-1:0] o_rdata,
-    output logic                   o_rvalid
+    output logic                   o_rvalid,
+    output logic                   o_alloc_rvalid
 );
 
-  localparam int unsigned ADDR_W = $clog2(NUM_ARRAYS);
-  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(NUM_ARRAYS - 1);
+  localparam int unsigned ADDR_W = $clog2(NUM_ALL_ARRAYS);
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(NUM_ALL_ARRAYS - 1);
 
   logic clearing_r;
   logic [ADDR_W-1:0] clear_addr_r;
   logic clear_done_r;
   logic rd_pending_r;
+  logic alloc_pending_r;
 
   logic clear_step;
+  logic alloc_issue;
   logic rd_issue;
   logic ram_ce;
   logic ram_we;
@@ -31,7 +36,10 @@ module cnm_result_file
 
   // Port selection, nothing taken in reset
   assign clear_step = clearing_r && !i_wr.valid;
-  assign rd_issue   = i_rst_n && i_rd.valid && !rd_pending_r && !i_wr.valid && !clearing_r;
+  assign alloc_issue = i_rst_n && i_alloc_rd.valid && !alloc_pending_r && !i_wr.valid &&
+                       !clearing_r;
+  assign rd_issue = i_rst_n && i_rd.valid && !rd_pending_r && !i_wr.valid && !clearing_r &&
+                    !alloc_issue;
 
   always_comb begin
     ram_ce = 1'b0;
@@ -49,13 +57,16 @@ module cnm_result_file
       ram_ce   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = clear_addr_r;
+    end else if (alloc_issue) begin
+      ram_ce   = 1'b1;
+      ram_addr = ADDR_W'(i_alloc_rd.id);
     end else if (rd_issue) begin
       ram_ce = 1'b1;
     end
   end
 
   cnm_ram_sp #(
-      .DEPTH(NUM_ARRAYS),
+      .DEPTH(NUM_ALL_ARRAYS),
       .WIDTH(RESULT_W)
   ) u_ram (
       .i_clk  (i_clk),
@@ -93,21 +104,34 @@ module cnm_result_file
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pending_r <= 1'b0;
+      alloc_pending_r <= 1'b0;
     end else begin
       rd_pending_r <= rd_issue;
+      alloc_pending_r <= alloc_issue;
     end
   end
 
   assign o_rvalid = rd_pending_r;
+  assign o_alloc_rvalid = alloc_pending_r;
 
 `ifndef SYNTHESIS
   a_wr_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr.valid |-> (int'(i_wr.id) < NUM_ARRAYS));
+    i_wr.valid |-> (int'(i_wr.id) < NUM_ALL_ARRAYS));
 
   a_rd_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd.valid |-> (int'(i_rd.id) < NUM_ARRAYS));
+    i_rd.valid |-> (int'(i_rd.id) < NUM_ALL_ARRAYS));
+
+  a_alloc_rd_id_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_rd.valid |-> (int'(i_alloc_rd.id) < NUM_ALL_ARRAYS));
+
+  a_alloc_rd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_rd.valid && !alloc_issue && !alloc_pending_r |=> i_alloc_rd.valid && $stable(
+      i_alloc_rd.id
+  ));
 
   // A read request waiting behind writes or the clear is held
   a_rd_held :

@@ -2,10 +2,11 @@
 // image, loads the fuses, tests every array (March C- with redundancy analysis,
 // or the initialization sweep) in sessions of at most the budget, loads and
 // checks the repair chain and enables the functional ports. First-run sessions
-// walk each type's session order, in which 32 consecutive positions sit on 32
-// distinct lanes, and activate the arrays of the range one id per cycle. Each
-// lane remembers the window of its array, so a retest names its failing lanes
-// by id, and overflowed arrays are rerun after the pass in pairs, then alone.
+// walk each type's session order (data, spare, tag, snoop filter), in which 32
+// consecutive positions sit on 32 distinct lanes, and activate the arrays of
+// the range one id per cycle. Each lane remembers the window of its array, so
+// a retest names its failing lanes by id, and overflowed arrays are rerun
+// after the pass in pairs, then alone. The spare arrays are then allocated.
 // A logic BIST session of the cache controller is a fourth offline flow: the
 // scheduler accepts it, stops the ports and hands the controller to cnm_lbist
 // until it reports the end, also in the power-on flow after the fuse load.
@@ -48,6 +49,9 @@ module cnm_sched
     output logic                        o_run_end,
     input  logic                        i_ra_done,
     input  logic       [ NUM_LANES-1:0] i_ra_retest,
+    output logic                        o_rerun_final,
+    output logic                        o_alloc_start,
+    input  logic                        i_alloc_done,
     output logic                        o_img_clear,
     input  logic                        i_img_clear_done,
     output logic                        o_res_clear,
@@ -70,15 +74,17 @@ module cnm_sched
     output logic                        o_cmd_err
 );
 
-  // Overflow map: four data windows, then the tag and snoop-filter lanes
+  // Overflow map: four data windows, then the spare, tag and snoop-filter
+  // lanes
   localparam int unsigned NUM_DAT_WINDOWS = NUM_DAT_ARRAYS / NUM_LANES;  // 4
-  localparam int unsigned MAP_TAG = NUM_DAT_WINDOWS;
-  localparam int unsigned MAP_SF = NUM_DAT_WINDOWS + 1;
-  localparam int unsigned NUM_MAP_WORDS = NUM_DAT_WINDOWS + 2;
+  localparam int unsigned MAP_SPARE = NUM_DAT_WINDOWS;
+  localparam int unsigned MAP_TAG = NUM_DAT_WINDOWS + 1;
+  localparam int unsigned MAP_SF = NUM_DAT_WINDOWS + 2;
+  localparam int unsigned NUM_MAP_WORDS = NUM_DAT_WINDOWS + 3;
   localparam int unsigned MAP_W = 3;
   localparam int unsigned MAX_BUDGET = NUM_LANES;
   localparam int unsigned BUDGET_W = 6;
-  localparam logic [ARRAY_ID_W-1:0] LAST_ID = ARRAY_ID_W'(NUM_ARRAYS - 1);
+  localparam logic [ARRAY_ID_W-1:0] LAST_ID = ARRAY_ID_W'(NUM_ALL_ARRAYS - 1);
   localparam logic [NUM_BG-1:0] BG_MASK_SOLID = NUM_BG'(1);
 
   typedef enum logic [4:0] {
@@ -100,6 +106,8 @@ module cnm_sched
     ST_RERUN_PARTNER,
     ST_RERUN_PICK,
     ST_SOLO_NEXT,
+    ST_ALLOC_START,
+    ST_ALLOC_WAIT,
     ST_CHAIN_START,
     ST_CHAIN_WAIT,
     ST_ONL_STOP,
@@ -158,6 +166,7 @@ module cnm_sched
     logic [ARRAY_ID_W-1:0] size;
     case (t)
       ARR_DAT: size = ARRAY_ID_W'(NUM_DAT_ARRAYS);
+      ARR_SPARE: size = ARRAY_ID_W'(NUM_SPARE_ARRAYS);
       ARR_TAG: size = ARRAY_ID_W'(NUM_TAG_ARRAYS);
       default: size = ARRAY_ID_W'(NUM_SF_ARRAYS);
     endcase
@@ -168,6 +177,7 @@ module cnm_sched
     logic [ARRAY_ID_W-1:0] id;
     case (t)
       ARR_DAT: id = '0;
+      ARR_SPARE: id = ARRAY_ID_W'(SPARE_ID_BASE);
       ARR_TAG: id = ARRAY_ID_W'(TAG_ID_BASE);
       default: id = ARRAY_ID_W'(SF_ID_BASE);
     endcase
@@ -178,6 +188,7 @@ module cnm_sched
     logic [MAP_W-1:0] word;
     case (t)
       ARR_DAT: word = MAP_W'(w);
+      ARR_SPARE: word = MAP_W'(MAP_SPARE);
       ARR_TAG: word = MAP_W'(MAP_TAG);
       default: word = MAP_W'(MAP_SF);
     endcase
@@ -188,6 +199,8 @@ module cnm_sched
     arr_type_e t;
     if (word < MAP_W'(NUM_DAT_WINDOWS)) begin
       t = ARR_DAT;
+    end else if (word == MAP_W'(MAP_SPARE)) begin
+      t = ARR_SPARE;
     end else if (word == MAP_W'(MAP_TAG)) begin
       t = ARR_TAG;
     end else begin
@@ -241,6 +254,7 @@ module cnm_sched
   logic res_clear_q;
   logic fuse_load_q;
   logic chain_load_q;
+  logic alloc_start_q;
   logic busy_q;
   logic poweron_active_q;
   logic poweron_done_q;
@@ -443,6 +457,7 @@ module cnm_sched
       run_second_q <= 1'b0;
       run_end_q <= 1'b0;
       chain_load_q <= 1'b0;
+      alloc_start_q <= 1'b0;
       busy_q <= 1'b1;
       poweron_active_q <= 1'b1;
       poweron_done_q <= 1'b0;
@@ -459,6 +474,7 @@ module cnm_sched
       run_start_q <= 1'b0;
       run_end_q <= 1'b0;
       chain_load_q <= 1'b0;
+      alloc_start_q <= 1'b0;
       run_done_q <= 1'b0;
       cmd_err_q <= (cmd_any && !run_ok && !reload_ok) || (i_cmd_lbist && !lbist_ok);
       lbist_start_q <= 1'b0;
@@ -579,6 +595,8 @@ module cnm_sched
           if (!type_in_range || pos_q == type_size(type_q)) begin
             pos_q <= '0;
             if (type_q == ARR_DAT) begin
+              type_q <= ARR_SPARE;
+            end else if (type_q == ARR_SPARE) begin
               type_q <= ARR_TAG;
             end else if (type_q == ARR_TAG) begin
               type_q <= ARR_SF;
@@ -706,7 +724,7 @@ module cnm_sched
           if (scan_wait_q) begin
             scan_wait_q <= 1'b0;
           end else if (32'(rerun_w_q) >= NUM_MAP_WORDS) begin
-            state_q <= ST_CHAIN_START;
+            state_q <= ST_ALLOC_START;
           end else if (rerun_word == '0) begin
             rerun_w_q <= rerun_w_q + MAP_W'(1);
             scan_wait_q <= 1'b1;
@@ -774,6 +792,18 @@ module cnm_sched
           end
         end
 
+        // Spare arrays, after the last run of a pass with the analysis
+        ST_ALLOC_START: begin
+          if (rt_state_q == RT_DONE) begin
+            alloc_start_q <= 1'b1;
+            state_q <= ST_ALLOC_WAIT;
+          end
+        end
+
+        ST_ALLOC_WAIT: begin
+          if (i_alloc_done) state_q <= ST_CHAIN_START;
+        end
+
         // Repair chain load and check
         ST_CHAIN_START: begin
           if (rt_state_q == RT_DONE) begin
@@ -819,6 +849,10 @@ module cnm_sched
   assign o_run_start = run_start_q;
   assign o_run_second = run_second_q;
   assign o_run_end = run_end_q;
+  assign o_alloc_start = alloc_start_q;
+
+  // An overflow in this session is not run again
+  assign o_rerun_final = (phase_q == PH_SOLO) || (phase_q == PH_PAIR && !pair_multi_q);
   assign o_img_clear = img_clear_q;
   assign o_res_clear = res_clear_q;
   assign o_fuse_load = fuse_load_q;
@@ -872,6 +906,25 @@ module cnm_sched
       o_act.id
   )])
   else $error("two arrays of a session on one lane");
+
+  // A session never holds two arrays of one lane, whatever built it
+  a_session_lanes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_run_start || o_march_start |-> $countones(
+      sva_act_lanes_q
+  ) == int'(sva_act_count_q))
+  else $error("session holds two arrays of one lane");
+
+  a_alloc_after_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_start |-> with_ra_q && (flow_q == FLOW_POWERON || flow_q == FLOW_RUN) &&
+                      rt_state_q == RT_DONE)
+  else $error("spare allocation outside a pass with the analysis");
+
+  a_alloc_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_done |-> state_q == ST_ALLOC_WAIT)
+  else $error("unexpected spare allocation done");
 
   a_act_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,6 +25,7 @@ rtl/cnm_fail_lanes.sv
 rtl/cnm_ra_update.sv
 rtl/cnm_ra_final.sv
 rtl/cnm_ra.sv
+rtl/cnm_spare_alloc.sv
 rtl/cnm_repair_dist.sv
 rtl/cnm_fuse_ctrl.sv
 rtl/cnm_tp_ctrl.sv

@@ -3,15 +3,19 @@ module tb_cnm_sched;
   import cnm_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
-  localparam int N_ARRAYS = 176;
+  localparam int N_ARRAYS = 180;
+  localparam int LAST_ARRAY = N_ARRAYS - 1;
+  localparam int N_TYPES = 4;
 
-  // Observed session or chain load
+  // Observed session, spare allocation or chain load
   typedef struct {
     bit chain;
+    bit alloc;
     bit [N_ARRAYS-1:0] ids;
     int count;
     bit with_ra;
     bit second;
+    bit rerun_final;
     arr_type_e kind;
     march_alg_e alg;
     bit row_fast;
@@ -49,6 +53,9 @@ module tb_cnm_sched;
   logic run_end;
   logic ra_done;
   logic [NUM_LANES-1:0] ra_retest;
+  logic rerun_final;
+  logic alloc_start;
+  logic alloc_done;
   logic img_clear;
   logic img_clear_done;
   logic res_clear;
@@ -112,6 +119,9 @@ module tb_cnm_sched;
     .o_run_end        (run_end),
     .i_ra_done        (ra_done),
     .i_ra_retest      (ra_retest),
+    .o_rerun_final    (rerun_final),
+    .o_alloc_start    (alloc_start),
+    .i_alloc_done     (alloc_done),
     .o_img_clear      (img_clear),
     .i_img_clear_done (img_clear_done),
     .o_res_clear      (res_clear),
@@ -158,11 +168,7 @@ module tb_cnm_sched;
   endtask
 
   function automatic arr_type_e type_of(input int id);
-    return (id < 128) ? ARR_DAT : (id < 160) ? ARR_TAG : ARR_SF;
-  endfunction
-
-  function automatic int type_end(input int id);
-    return (id < 128) ? 127 : (id < 160) ? 159 : 175;
+    return (id < 128) ? ARR_DAT : (id < 160) ? ARR_TAG : (id < 176) ? ARR_SF : ARR_SPARE;
   endfunction
 
   function automatic int alg_len(input march_alg_e a);
@@ -178,10 +184,12 @@ module tb_cnm_sched;
   function automatic sess_t empty_sess();
     sess_t s;
     s.chain = 0;
+    s.alloc = 0;
     s.ids = '0;
     s.count = 0;
     s.with_ra = 0;
     s.second = 0;
+    s.rerun_final = 0;
     s.kind = ARR_DAT;
     s.alg = ALG_MATS_PLUS;
     s.row_fast = 0;
@@ -193,28 +201,32 @@ module tb_cnm_sched;
 
   // Lane map and session order, written from the specification. Slot k of
   // bank b is lane b*4 + k. Data position p is bank (p mod 32)/4 and way
-  // 4*(p/32) + p mod 4, tag and snoop-filter positions follow id order.
+  // 4*(p/32) + p mod 4, spare, tag and snoop-filter positions follow id
+  // order. Spare p is on lane 8p. Types are walked data, spare, tag, snoop
+  // filter.
   function automatic int type_index(input int id);
-    return (id < 128) ? 0 : (id < 160) ? 1 : 2;
+    return (id < 128) ? 0 : (id < 160) ? 2 : (id < 176) ? 3 : 1;
   endfunction
 
   function automatic int type_count(input int t);
-    return (t == 0) ? 128 : (t == 1) ? 32 : 16;
+    return (t == 0) ? 128 : (t == 1) ? 4 : (t == 2) ? 32 : 16;
   endfunction
 
   function automatic int lane_of(input int id);
     if (id < 128) return 4 * (id / 16) + (id % 16) % 4;
     if (id < 160) return 4 * ((id - 128) / 4) + (id - 128) % 4;
-    return 4 * ((id - 160) / 2) + (id - 160) % 2;
+    if (id < 176) return 4 * ((id - 160) / 2) + (id - 160) % 2;
+    return 8 * (id - 176);
   endfunction
 
   function automatic int position_of(input int id);
     if (id < 128) return 32 * ((id % 16) / 4) + 4 * (id / 16) + id % 4;
     if (id < 160) return id - 128;
-    return id - 160;
+    if (id < 176) return id - 160;
+    return id - 176;
   endfunction
 
-  int array_at[3][128];
+  int array_at[N_TYPES][128];
 
   initial begin
     for (int id = 0; id < N_ARRAYS; id++) array_at[type_index(id)][position_of(id)] = id;
@@ -245,7 +257,7 @@ module tb_cnm_sched;
       march_done <= 1'b0;
       if (march_start) begin
         int n;
-        n = (sess_type == ARR_DAT) ? 516 : 132;
+        n = (sess_type == ARR_DAT || sess_type == ARR_SPARE) ? 516 : 132;
         march_busy <= 1'b1;
         lanes_idle <= 1'b0;
         march_cnt <= realistic ? alg_len(march_alg) * n + 1 : $urandom_range(1, 40);
@@ -318,8 +330,11 @@ module tb_cnm_sched;
   int res_cnt;
   int fuse_cnt;
   int chain_cnt;
+  int alloc_cnt;
   always @(posedge clk) begin
     if (!rst_n) begin
+      alloc_done <= 1'b0;
+      alloc_cnt <= 0;
       img_clear_done <= 1'b0;
       res_clear_done <= 1'b0;
       fuse_load_done <= 1'b0;
@@ -335,19 +350,25 @@ module tb_cnm_sched;
       fuse_load_done <= 1'b0;
       chain_done <= 1'b0;
       chain_err <= 1'b0;
-      if (img_clear) img_cnt <= realistic ? 176 : $urandom_range(1, 60);
+      alloc_done <= 1'b0;
+      if (alloc_start) alloc_cnt <= realistic ? 4 * 16 : $urandom_range(1, 50);
+      else if (alloc_cnt > 0) begin
+        alloc_cnt <= alloc_cnt - 1;
+        if (alloc_cnt == 1) alloc_done <= 1'b1;
+      end
+      if (img_clear) img_cnt <= realistic ? NUM_IMG_WORDS : $urandom_range(1, 60);
       else if (img_cnt > 0) begin
         img_cnt <= img_cnt - 1;
         if (img_cnt == 1) img_clear_done <= 1'b1;
       end
-      if (res_clear) res_cnt <= realistic ? 176 : $urandom_range(1, 60);
+      if (res_clear) res_cnt <= realistic ? N_ARRAYS : $urandom_range(1, 60);
       else if (res_cnt > 0) begin
         res_cnt <= res_cnt - 1;
         if (res_cnt == 1) res_clear_done <= 1'b1;
       end
       if (fuse_load) begin
         if (fuse_cycles != 0) fuse_cnt <= fuse_cycles;
-        else fuse_cnt <= realistic ? 128 * 4 + 176 : $urandom_range(1, 200);
+        else fuse_cnt <= realistic ? 128 * 4 + N_ARRAYS : $urandom_range(1, 200);
       end else if (fuse_cnt > 0) begin
         fuse_cnt <= fuse_cnt - 1;
         if (fuse_cnt == 1) fuse_load_done <= 1'b1;
@@ -558,6 +579,7 @@ module tb_cnm_sched;
         run_started = 1;
         cur.with_ra = 1;
         cur.second = run_second;
+        cur.rerun_final = rerun_final;
       end
       if (ra_ready && run_started && !march_started) ready_seen = 1;
       if (march_start) begin
@@ -588,6 +610,17 @@ module tb_cnm_sched;
         sessions_seen++;
         events.push_back(cur);
         open = 0;
+      end
+      if (run_started && !run_ended && rerun_final != cur.rerun_final) begin
+        fail("rerun_final changed during the run");
+      end
+      if (alloc_start) begin
+        sess_t c;
+        if (open) fail("spare allocation inside a session");
+        if (!fuse_loaded) fail("spare allocation before the fuse load");
+        c = empty_sess();
+        c.alloc = 1;
+        events.push_back(c);
       end
       if (chain_load) begin
         sess_t c;
@@ -659,8 +692,8 @@ module tb_cnm_sched;
 
     static task check_cfg(input sess_t s, input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
                           input bit with_ra, input string ctx);
-      if (s.chain) begin
-        fail({ctx, ": chain load instead of a session"});
+      if (s.chain || s.alloc) begin
+        fail({ctx, ": chain load or spare allocation instead of a session"});
         return;
       end
       if (s.alg != a || s.row_fast != rf || s.bg != bg) begin
@@ -686,18 +719,23 @@ module tb_cnm_sched;
     // arrays that overflowed in either run.
     static task expect_session(input bit [N_ARRAYS-1:0] want, input int bud, input bit with_ra,
                                input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg,
-                               input string ctx, output bit [N_ARRAYS-1:0] ovf);
+                               input string ctx, output bit [N_ARRAYS-1:0] ovf, input bit rerun = 0);
       sess_t s;
       sess_t r;
       bit [N_ARRAYS-1:0] rt;
+      bit final_ovf;
       ovf = '0;
       next_event(s);
       check_cfg(s, a, rf, bg, with_ra, ctx);
-      if (s.chain) return;
+      if (s.chain || s.alloc) return;
       if (s.ids != want) fail($sformatf("%s: ids %s expected %s", ctx, idlist(s.ids), idlist(want)));
       if (s.second) fail({ctx, ": first run marked second"});
       check_lanes(s, bud, ctx);
       if (!with_ra) return;
+
+      // An overflow is final only in a rerun of one array
+      final_ovf = rerun && $countones(want) == 1;
+      if (s.rerun_final != final_ovf) fail($sformatf("%s: rerun_final %0d", ctx, s.rerun_final));
       ovf = lanes_to_ids(s, s.ovf);
       rt = lanes_to_ids(s, s.retest) & ~ovf;
       if (rt != '0) begin
@@ -707,6 +745,7 @@ module tb_cnm_sched;
         check_cfg(r, a, rf, bg, 1, {ctx, " retest"});
         if (r.ids != rt) fail($sformatf("%s retest: ids %s expected %s", ctx, idlist(r.ids), idlist(rt)));
         if (!r.second) fail({ctx, ": retest not marked second"});
+        if (r.rerun_final != final_ovf) fail($sformatf("%s retest: rerun_final %0d", ctx, r.rerun_final));
         check_lanes(r, bud, {ctx, " retest"});
         ovf |= lanes_to_ids(r, r.ovf);
       end
@@ -717,14 +756,16 @@ module tb_cnm_sched;
                          input march_alg_e a, input bit rf, input bit [NUM_BG-1:0] bg);
       int pending[$];
       bit [N_ARRAYS-1:0] ovf;
+      bit [N_ARRAYS-1:0] walked;
       sess_t s;
       first_runs.delete();
       retests.delete();
       reruns.delete();
+      walked = '0;
 
       // First runs: consecutive positions of the range, at most the budget and
       // less than 32 positions from the session's first array
-      for (int t = 0; t < 3; t++) begin
+      for (int t = 0; t < N_TYPES; t++) begin
         int p;
         p = 0;
         forever begin
@@ -744,6 +785,8 @@ module tb_cnm_sched;
             p++;
           end
           first_runs.push_back(want);
+          if ((walked & want) != '0) fail($sformatf("walk takes %s twice", idlist(walked & want)));
+          walked |= want;
           expect_session(want, bud, with_ra, a, rf, bg, $sformatf("session at type %0d position %0d", t, start),
                          ovf);
           for (int id = 0; id < N_ARRAYS; id++) if (ovf[id]) pending.push_back(id);
@@ -777,7 +820,7 @@ module tb_cnm_sched;
         end
         stat_reruns++;
         reruns.push_back(want);
-        expect_session(want, bud, 1, a, rf, bg, $sformatf("rerun of %s", idlist(want)), ovf);
+        expect_session(want, bud, 1, a, rf, bg, $sformatf("rerun of %s", idlist(want)), ovf, 1);
         if (partner >= 0) begin
           int order[2];
           order = '{lead, partner};
@@ -789,11 +832,20 @@ module tb_cnm_sched;
             again[order[i]] = 1;
             stat_reruns++;
             reruns.push_back(again);
-            expect_session(again, bud, 1, a, rf, bg, $sformatf("lone rerun of %0d", order[i]), lost);
+            expect_session(again, bud, 1, a, rf, bg, $sformatf("lone rerun of %0d", order[i]), lost, 1);
           end
         end
       end
 
+      for (int id = 0; id < N_ARRAYS; id++) begin
+        if (walked[id] != in_range(id, first, last)) fail($sformatf("walk: array %0d taken %0d", id, walked[id]));
+      end
+
+      // A pass with the analysis allocates the spare arrays before the chain load
+      if (with_ra) begin
+        next_event(s);
+        if (!s.alloc) fail($sformatf("expected the spare allocation, got a session of %s", idlist(s.ids)));
+      end
       next_event(s);
       if (!s.chain) fail($sformatf("expected the chain load, got a session of %s", idlist(s.ids)));
     endtask
@@ -847,7 +899,7 @@ module tb_cnm_sched;
       stat_reruns = 0;
       do_reset(bist, bud, lbist);
       if (!busy || func_en || poweron_done) fail({ctx, ": state in the first cycle after reset"});
-      ref_flow(0, 175, bud, bist, bist ? ALG_MARCH_CM : ALG_INIT, 1'b0, NUM_BG'(1));
+      ref_flow(0, LAST_ARRAY, bud, bist, bist ? ALG_MARCH_CM : ALG_INIT, 1'b0, NUM_BG'(1));
       wait_idle(ctx);
 
       // One power-on logic BIST session with the strap, none without, and
@@ -1120,7 +1172,7 @@ module tb_cnm_sched;
     cfg_row_fast = 1'b0;
     cfg_bg_mask = NUM_BG'(1);
     range_first = '0;
-    range_last = 8'd175;
+    range_last = 8'(LAST_ARRAY);
     cmd_run = 0;
     cmd_reload = 0;
     fuse_busy = 0;
@@ -1146,7 +1198,7 @@ module tb_cnm_sched;
 
       // A budget-16 data session holds ways 0 to 3 of banks 0 to 3
       poweron(1'b0, 16, "init power-on budget 16 again");
-      if (first_runs.size() != 11 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19, 32, 33, 34, 35,
+      if (first_runs.size() != 12 || first_runs[0] != id_set('{0, 1, 2, 3, 16, 17, 18, 19, 32, 33, 34, 35,
                                                                    48, 49, 50, 51})) begin
         fail($sformatf("budget 16: %0d sessions, first %s", first_runs.size(), idlist(first_runs[0])));
       end
@@ -1163,9 +1215,11 @@ module tb_cnm_sched;
       forced_rt = '0;
       forced_rt[0] = 1;
       forced_rt[5] = 1;
-      poweron(1'b1, 16, "retests at positions 0 and 33");
-      if (retests.size() != 2 || retests[0] != id_set('{0}) || retests[1] != id_set('{5})) begin
-        fail($sformatf("retests at positions 0 and 33: %0d retest sessions", retests.size()));
+      forced_rt[179] = 1;
+      poweron(1'b1, 16, "retests at positions 0 and 33 and of spare 3");
+      if (retests.size() != 3 || retests[0] != id_set('{0}) || retests[1] != id_set('{5}) ||
+          retests[2] != id_set('{179})) begin
+        fail($sformatf("retests at positions 0 and 33 and of spare 3: %0d retest sessions", retests.size()));
       end
       forced_rt = '0;
 
@@ -1197,10 +1251,13 @@ module tb_cnm_sched;
         forced_ovf[150] = 1;
         forced_ovf[151] = 1;
         forced_ovf[170] = 1;
+        forced_ovf[177] = 1;
+        forced_ovf[178] = 1;
         pairs_before = cross_window_pairs;
         poweron(1'b1, 16, "forced overflow power-on");
-        if (reruns.size() != 4 || reruns[0] != id_set('{0, 9}) || reruns[1] != id_set('{8}) ||
-            reruns[2] != id_set('{150, 151}) || reruns[3] != id_set('{170})) begin
+        if (reruns.size() != 5 || reruns[0] != id_set('{0, 9}) || reruns[1] != id_set('{8}) ||
+            reruns[2] != id_set('{177, 178}) || reruns[3] != id_set('{150, 151}) ||
+            reruns[4] != id_set('{170})) begin
           fail($sformatf("forced overflow: %0d rerun sessions, first %s", reruns.size(),
                          (reruns.size() != 0) ? idlist(reruns[0]) : ""));
         end
@@ -1244,9 +1301,11 @@ module tb_cnm_sched;
       range_last = 8'd10;
       command(1, 0, 1, "first above last");
       range_first = 8'd0;
-      range_last = 8'd176;
-      command(1, 0, 1, "last above 175");
-      range_last = 8'd175;
+      range_last = 8'd180;
+      command(1, 0, 1, "last above 179");
+      range_last = 8'd255;
+      command(1, 0, 1, "last 255");
+      range_last = 8'(LAST_ARRAY);
       fuse_busy = 1;
       command(1, 0, 1, "run while fuse programming");
       command(0, 1, 1, "reload while fuse programming");
@@ -1254,7 +1313,7 @@ module tb_cnm_sched;
       if (!func_en) fail("func_en dropped by a refused command");
 
       // On-demand runs
-      on_demand(0, 175, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
+      on_demand(0, LAST_ARRAY, 16, ALG_MARCH_B, 1'b1, 13'h0F3, "full range march b");
       on_demand(100, 170, 32, ALG_TABLE, 1'b0, 13'h1FFF, "table across types budget 32");
       on_demand(5, 5, 1, ALG_MATS_PLUS, 1'b0, 13'h1, "single array");
 
@@ -1271,15 +1330,50 @@ module tb_cnm_sched;
           first_runs[1] != id_set('{4, 5, 6, 7}) || first_runs[3] != id_set('{12, 13, 14, 15})) begin
         fail($sformatf("sparse range: %0d sessions", first_runs.size()));
       end
+
+      // Spare walk at budgets that cut the data positions anywhere, over the
+      // whole range and from id 4. The spares are one session from budget 4
+      // up, and sessions of consecutive spares below.
+      begin
+        int walk_budgets[10];
+        int walk_firsts[2];
+        walk_budgets = '{1, 3, 4, 12, 16, 20, 24, 28, 30, 32};
+        walk_firsts = '{0, 4};
+        foreach (walk_budgets[b]) begin
+          foreach (walk_firsts[f]) begin
+            int spare_sessions;
+            string ctx;
+            ctx = $sformatf("spare walk budget %0d from %0d", walk_budgets[b], walk_firsts[f]);
+            on_demand(walk_firsts[f], LAST_ARRAY, walk_budgets[b], ALG_MATS_PLUS, 1'b0, 13'h1, ctx);
+            spare_sessions = 0;
+            foreach (first_runs[i]) begin
+              bit [N_ARRAYS-1:0] spares;
+              spares = first_runs[i] & id_set('{176, 177, 178, 179});
+              if (spares == '0) continue;
+              if (spares != first_runs[i]) fail({ctx, ": spare session with other arrays"});
+              spare_sessions++;
+              if (walk_budgets[b] >= 4 && spares != id_set('{176, 177, 178, 179})) fail({ctx, ": spares split"});
+              if (walk_budgets[b] == 3 && spare_sessions == 1 && spares != id_set('{176, 177, 178})) begin
+                fail({ctx, ": first spare session"});
+              end
+            end
+            if (spare_sessions != ((walk_budgets[b] >= 4) ? 1 : (walk_budgets[b] == 3) ? 2 : 4)) begin
+              fail($sformatf("%s: %0d spare sessions", ctx, spare_sessions));
+            end
+          end
+        end
+      end
+
       p_ovf = 8;
       p_retest = 30;
       on_demand(10, 140, 7, ALG_MARCH_X, 1'b0, 13'h1, "range across types, budget 7");
+      on_demand(170, LAST_ARRAY, 2, ALG_MARCH_X, 1'b0, 13'h1, "snoop filter and spares, budget 2");
       on_demand(60, 75, 8, ALG_MARCH_X, 1'b0, 13'h1, "run and reload together", 1'b1);
       for (int i = 0; i < 6; i++) begin
         int f;
         int l;
-        f = $urandom_range(175);
-        l = $urandom_range(f, 175);
+        f = $urandom_range(LAST_ARRAY);
+        l = $urandom_range(f, LAST_ARRAY);
         on_demand(f, l, $urandom_range(0, 40), march_alg_e'(3'($urandom_range(4))), 1'($urandom()),
                   NUM_BG'($urandom()), $sformatf("random run %0d", i));
       end
@@ -1307,7 +1401,7 @@ module tb_cnm_sched;
       range_last = 8'd10;
       command(1, 0, 1, "session with a refused run", 0, 1);
       range_first = 8'd0;
-      range_last = 8'd175;
+      range_last = 8'(LAST_ARRAY);
       if (busy || !func_en) fail("session with a refused run: scheduler not idle");
       on_demand(30, 45, 8, ALG_MARCH_X, 1'b0, 13'h1, "session with a run", 1'b0, 0, 1'b1);
       reload("session with a reload", 0, 1'b1);
@@ -1374,9 +1468,9 @@ module tb_cnm_sched;
       lbist_len = 40;
 
       p_ovf = 20;
-      on_demand(0, 175, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
+      on_demand(0, LAST_ARRAY, 16, ALG_MARCH_CM, 1'b0, 13'h1, "run before a mid-run reset");
       range_first = 8'd0;
-      range_last = 8'd175;
+      range_last = 8'(LAST_ARRAY);
       command(1, 0, 0, "run cut by reset", 0);
       repeat ($urandom_range(100, 2000)) @(negedge clk);
       poweron(1'b1, 16, "power-on after a mid-run reset");

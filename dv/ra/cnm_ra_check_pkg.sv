@@ -22,7 +22,7 @@ package cnm_ra_check_pkg;
 
   function automatic int main_rows(input arr_type_e t);
     /*verilator no_inline_task*/
-    return (t == ARR_DAT) ? DAT_ROWS : TAG_ROWS;
+    return (t == ARR_DAT || t == ARR_SPARE) ? DAT_ROWS : TAG_ROWS;
   endfunction
 
   function automatic int spio_index(input arr_type_e t);

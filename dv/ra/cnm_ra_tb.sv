@@ -43,6 +43,7 @@ module cnm_ra_tb;
   img_req_t img_req;
   img_rsp_t img_rsp;
   res_wr_t res_wr;
+  logic res_first_unrep;
 
   cnm_fail_lanes u_lanes (
       .i_clk       (clk),
@@ -80,6 +81,7 @@ module cnm_ra_tb;
       .o_img_req   (img_req),
       .i_img_rsp   (img_rsp),
       .o_res_wr    (res_wr),
+      .o_res_first_unrep(res_first_unrep),
       .o_unrep     (unrep_pulse),
       .o_transient (transient_pulse)
   );
@@ -92,23 +94,25 @@ module cnm_ra_tb;
   fault_map_t trans2_map[NUM_LANES];
   int trans_run[NUM_LANES];
   bit stuck_one[NUM_LANES][DAT_PHYS_ROWS];  // polarity per row, see make_tables
-  fused_t fused[NUM_ARRAYS];
+  fused_t fused[NUM_ALL_ARRAYS];
   fail_rpt_t rpt_table[NUM_LANES][2][DAT_PHYS_ROWS];
 
   // Session mapping of lanes to bank report slots
-  bit in_session[NUM_ARRAYS];
+  bit in_session[NUM_ALL_ARRAYS];
   bit lane_active[NUM_LANES];
   int lane_bank[NUM_LANES];
   int lane_slot[NUM_LANES];
   int lane_id[NUM_LANES];
 
   // Image and result file models
-  img_entry_t image[NUM_ARRAYS];
-  result_t results[NUM_ARRAYS];
-  int result_writes[NUM_ARRAYS];
+  img_entry_t image[NUM_ALL_ARRAYS];
+  result_t results[NUM_ALL_ARRAYS];
+  int result_writes[NUM_ALL_ARRAYS];
   int image_writes;
   int unrep_pulses;
   int transient_pulses;
+  bit first_run_unrep[NUM_ALL_ARRAYS];
+  int first_unrep_flags;
   logic [IMG_RD_LATENCY-1:0] img_rd_valid;
   logic [IMG_RD_LATENCY-1:0][IMG_W-1:0] img_rd_data;
 
@@ -138,6 +142,13 @@ module cnm_ra_tb;
           fail($sformatf("result for array %0d outside the session", res_wr.id));
         results[res_wr.id] = result_t'(res_wr.data);
         result_writes[res_wr.id]++;
+
+        // A retest's result says whether the first run was unrepairable
+        if (res_first_unrep !== (had_retest[res_wr.id] && first_run_unrep[res_wr.id])) begin
+          fail($sformatf("array %0d: first-run unrepairable flag %0d", res_wr.id, res_first_unrep));
+        end
+        if (res_first_unrep) first_unrep_flags++;
+        if (!had_retest[res_wr.id]) first_run_unrep[res_wr.id] = results[res_wr.id].unrepairable;
       end
       if (unrep_pulse) unrep_pulses++;
       if (transient_pulse) transient_pulses++;
@@ -338,13 +349,14 @@ module cnm_ra_tb;
   endfunction
 
   // Lane map and data session order, from the specification: slot k of bank
-  // b is lane b*4 + k, and data position p is bank (p mod 32)/4, way
-  // 4*(p/32) + p mod 4
+  // b is lane b*4 + k, data position p is bank (p mod 32)/4, way
+  // 4*(p/32) + p mod 4, and spare array p is on lane 8p
   function automatic int lane_of(int id);
     /*verilator no_inline_task*/
     if (id < TAG_ID_BASE) return 4 * (id / 16) + (id % 16) % 4;
     if (id < SF_ID_BASE) return 4 * ((id - TAG_ID_BASE) / 4) + (id - TAG_ID_BASE) % 4;
-    return 4 * ((id - SF_ID_BASE) / 2) + (id - SF_ID_BASE) % 2;
+    if (id < SPARE_ID_BASE) return 4 * ((id - SF_ID_BASE) / 2) + (id - SF_ID_BASE) % 2;
+    return 8 * (id - SPARE_ID_BASE);
   endfunction
 
   function automatic int data_at(int p);
@@ -444,7 +456,7 @@ module cnm_ra_tb;
                           output logic [NUM_LANES-1:0] retest_mask,
                           output logic [NUM_LANES-1:0] overflow_mask);
     for (int l = 0; l < NUM_LANES; l++) lane_active[l] = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) in_session[id] = 0;
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) in_session[id] = 0;
     foreach (ids[i]) begin
       int l;
       l = lane_of(ids[i]);
@@ -489,8 +501,8 @@ module cnm_ra_tb;
   // of overflowed arrays. One process runs every session, so callers hand it
   // the session through sess_type and sess_ids.
   int overflow_reruns;
-  bit had_retest[NUM_ARRAYS];
-  img_entry_t image_before_run[NUM_ARRAYS];
+  bit had_retest[NUM_ALL_ARRAYS];
+  img_entry_t image_before_run[NUM_ALL_ARRAYS];
   arr_type_e sess_type;
   int sess_ids[$];
   event sess_go;
@@ -766,6 +778,11 @@ module cnm_ra_tb;
           t = ARR_SF;
           base = SF_ID_BASE;
           size = NUM_SF_ARRAYS;
+        end
+        5: begin
+          t = ARR_SPARE;
+          base = SPARE_ID_BASE;
+          size = NUM_SPARE_ARRAYS;
         end
         default: begin
           t = ARR_DAT;
@@ -1329,6 +1346,51 @@ module cnm_ra_tb;
     end
   endtask
 
+  // Spare arrays are analysed as data arrays on lane 8p: a repair with a
+  // spare row in the data's spare rows (512 and up), a column repair at the
+  // data's spare I/O, and the first-run flag of arrays unrepairable in both
+  // runs or in the retest only
+  task automatic directed_spare_arrays();
+    int ids[$];
+    int flags_before;
+    ids = '{176, 177, 178, 179};
+    foreach (ids[i]) begin
+      map_clear(lane_of(ids[i]), ARR_SPARE);
+      fused_clear(fused[ids[i]]);
+      image[ids[i]] = '0;
+      result_writes[ids[i]] = 0;
+    end
+
+    // 176: one row and a failing spare row; 177: a whole column, spare rows
+    // included; 178: five rows in two columns in both runs; 179: a cell
+    // that gets a spare row, and the five rows in the retest only
+    add_cell(lane_of(176), 300, 17);
+    add_cell(lane_of(176), 300, 90);
+    add_cell(lane_of(176), DAT_ROWS + 1, 40);
+    add_cell(lane_of(176), DAT_ROWS + 1, 41);
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) add_cell(lane_of(177), r, 64);
+    for (int k = 0; k < 5; k++) begin
+      add_cell(lane_of(178), 100 + 20 * k, 3);
+      add_cell(lane_of(178), 100 + 20 * k, 9);
+      add_cell(lane_of(179), 100 + 20 * k, 3, 2);
+      add_cell(lane_of(179), 100 + 20 * k, 9, 2);
+    end
+    add_cell(lane_of(179), 7, 120);
+    flags_before = first_unrep_flags;
+    run_session(ARR_SPARE, ids);
+
+    if (!check_array(176, 1, "spare 176")) fail("spare 176 not repaired");
+    if (results[176].spare_bad != 4'b0010) fail("spare 176: spare row 1 not reported bad");
+    if (!check_array(177, 1, "spare 177") || !image[177].col.valid || image[177].col.idx != 7'd64) begin
+      fail("spare 177: column 64 not excluded");
+    end
+    if (!results[178].unrepairable || !results[179].unrepairable) fail("spares 178 and 179 not unrepairable");
+    if (!had_retest[178] || !had_retest[179]) fail("spares 178 and 179 not retested");
+    if (first_unrep_flags != flags_before + 1 || !first_run_unrep[178] || first_run_unrep[179]) begin
+      fail("first-run unrepairable flags of spares 178 and 179");
+    end
+  endtask
+
   function automatic bit has_row_cand(img_entry_t e, int row);
     /*verilator no_inline_task*/
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
@@ -1667,7 +1729,7 @@ module cnm_ra_tb;
     bank_rpt = '0;
     for (int l = 0; l < NUM_LANES; l++) lane_active[l] = 0;
     for (int k = 0; k < BANK_DELAY; k++) op_hist[k] = '0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       image[id] = '0;
       results[id] = '0;
       result_writes[id] = 0;
@@ -1691,6 +1753,7 @@ module cnm_ra_tb;
         directed_column_at_limit();
         directed_lockstep();
         directed_hard_and_transient();
+        directed_spare_arrays();
         directed_repeat_run();
         directed_first_run_only();
         directed_row_replaced();

@@ -1,0 +1,3 @@
+rtl/cnm_pkg.sv
+rtl/cnm_spare_alloc.sv
+dv/ra/tb_cnm_spare_alloc.sv
