@@ -165,10 +165,10 @@ module cnm_sched
   function automatic logic [ARRAY_ID_W-1:0] type_size(input arr_type_e t);
     logic [ARRAY_ID_W-1:0] size;
     case (t)
-      ARR_DAT: size = ARRAY_ID_W'(NUM_DAT_ARRAYS);
+      ARR_DAT:   size = ARRAY_ID_W'(NUM_DAT_ARRAYS);
       ARR_SPARE: size = ARRAY_ID_W'(NUM_SPARE_ARRAYS);
-      ARR_TAG: size = ARRAY_ID_W'(NUM_TAG_ARRAYS);
-      default: size = ARRAY_ID_W'(NUM_SF_ARRAYS);
+      ARR_TAG:   size = ARRAY_ID_W'(NUM_TAG_ARRAYS);
+      default:   size = ARRAY_ID_W'(NUM_SF_ARRAYS);
     endcase
     return size;
   endfunction
@@ -176,10 +176,10 @@ module cnm_sched
   function automatic logic [ARRAY_ID_W-1:0] type_first_id(input arr_type_e t);
     logic [ARRAY_ID_W-1:0] id;
     case (t)
-      ARR_DAT: id = '0;
+      ARR_DAT:   id = '0;
       ARR_SPARE: id = ARRAY_ID_W'(SPARE_ID_BASE);
-      ARR_TAG: id = ARRAY_ID_W'(TAG_ID_BASE);
-      default: id = ARRAY_ID_W'(SF_ID_BASE);
+      ARR_TAG:   id = ARRAY_ID_W'(TAG_ID_BASE);
+      default:   id = ARRAY_ID_W'(SF_ID_BASE);
     endcase
     return id;
   endfunction
@@ -187,10 +187,10 @@ module cnm_sched
   function automatic logic [MAP_W-1:0] map_word(input arr_type_e t, input logic [WINDOW_W-1:0] w);
     logic [MAP_W-1:0] word;
     case (t)
-      ARR_DAT: word = MAP_W'(w);
+      ARR_DAT:   word = MAP_W'(w);
       ARR_SPARE: word = MAP_W'(MAP_SPARE);
-      ARR_TAG: word = MAP_W'(MAP_TAG);
-      default: word = MAP_W'(MAP_SF);
+      ARR_TAG:   word = MAP_W'(MAP_TAG);
+      default:   word = MAP_W'(MAP_SF);
     endcase
     return word;
   endfunction
@@ -726,7 +726,7 @@ module cnm_sched
           end else if (32'(rerun_w_q) >= NUM_MAP_WORDS) begin
             state_q <= ST_ALLOC_START;
           end else if (rerun_word == '0) begin
-            rerun_w_q <= rerun_w_q + MAP_W'(1);
+            rerun_w_q   <= rerun_w_q + MAP_W'(1);
             scan_wait_q <= 1'b1;
           end else if (budget_q == BUDGET_W'(1)) begin
             rerun_first_q <= rerun_low;

@@ -9,23 +9,23 @@
 module cnm_spare_alloc
   import cnm_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  res_wr_t                           i_res_wr,
-    input  logic                              i_res_first_unrep,
-    input  logic                              i_run_second,
-    input  logic                              i_rerun_final,
-    input  logic                              i_start,
-    output logic                              o_done,
-    output img_req_t                          o_img_req,
-    input  img_rsp_t                          i_img_rsp,
-    output res_wr_t                           o_res_wr,
-    output res_rd_t                           o_res_rd,
-    input  logic     [         RESULT_W-1:0]  i_res_rdata,
-    input  logic                              i_res_rvalid,
-    output logic     [NUM_SPARE_ARRAYS-1:0]   o_spare_usable,
-    output logic                              o_in_use_unrep,
-    output logic                              o_transient
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  res_wr_t                         i_res_wr,
+    input  logic                            i_res_first_unrep,
+    input  logic                            i_run_second,
+    input  logic                            i_rerun_final,
+    input  logic                            i_start,
+    output logic                            o_done,
+    output img_req_t                        o_img_req,
+    input  img_rsp_t                        i_img_rsp,
+    output res_wr_t                         o_res_wr,
+    output res_rd_t                         o_res_rd,
+    input  logic     [        RESULT_W-1:0] i_res_rdata,
+    input  logic                            i_res_rvalid,
+    output logic     [NUM_SPARE_ARRAYS-1:0] o_spare_usable,
+    output logic                            o_in_use_unrep,
+    output logic                            o_transient
 );
 
   typedef enum logic [3:0] {
@@ -108,6 +108,7 @@ module cnm_spare_alloc
   img_entry_t entry_clean;
   result_t res_rd;
   result_t res_marked;
+  img_map_t new_word;
   need_t pair_best;
   logic spare_free;
   logic best_replaced;
@@ -126,6 +127,15 @@ module cnm_spare_alloc
       entry_clean.spare[i].cand = 1'b0;
     end
     entry_clean.col.cand = 1'b0;
+  end
+
+  // Map word of a new allocation, a fuse candidate for a hard need
+  always_comb begin
+    new_word = '0;
+    new_word.cand = pair_best.hard;
+    new_word.map.valid = 1'b1;
+    new_word.map.bank = pair_best.target[WAY_W];
+    new_word.map.way = pair_best.target[WAY_W-1:0];
   end
 
   // Result marks: replaced (with the spare's index) on the data array, in
@@ -220,13 +230,7 @@ module cnm_spare_alloc
             new_map_r <= spare_free && pair_best.valid;
             mapped_r <= (map_rd.map.valid && !map_rd.bad) || (spare_free && pair_best.valid);
             target_r <= map_rd.map.valid ? {map_rd.map.bank, map_rd.map.way} : pair_best.target;
-            word_r <= IMG_W'(img_map_t'{
-                reserved: '0,
-                bad: 1'b0,
-                cand: pair_best.hard,
-                fused: 1'b0,
-                map: '{valid: 1'b1, bank: pair_best.target[WAY_W], way: pair_best.target[WAY_W-1:0]}
-            });
+            word_r <= IMG_W'(new_word);
             if (spare_free && pair_best.valid) begin
               state_r <= A_MAP_WR;
             end else if (map_rd.map.valid && !map_rd.bad) begin
@@ -333,8 +337,7 @@ module cnm_spare_alloc
   else $error("spare allocation started while running");
 
   a_no_results_while_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_res_wr.valid |-> state_r == A_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_wr.valid |-> state_r == A_IDLE)
   else $error("analysis result written during the spare allocation");
 
   a_img_req_held :
@@ -357,8 +360,9 @@ module cnm_spare_alloc
   else $error("spare mapped while not free");
 
   a_target_in_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_res_wr.valid |-> array_type(o_res_wr.id) inside {ARR_DAT, ARR_SPARE})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_wr.valid |-> array_type(
+      o_res_wr.id
+  ) inside {ARR_DAT, ARR_SPARE})
   else $error("allocation wrote the result of an array outside the pairs");
 `endif
 
