@@ -270,20 +270,22 @@ A session never holds two arrays on the same lane, and it holds arrays of one
 type only. We walk each type in its session order. Data position *p* is bank
 ``(p mod 32)/4`` and way ``4*(p/32) + (p mod 4)``, with integer division, so
 positions 0 to 3 are ways 0 to 3 of bank 0, positions 4 to 7 are ways 0 to 3
-of bank 1, and position 32 is way 4 of bank 0. Tag and snoop-filter positions
-follow the id. Any 32 consecutive positions of a type are on different lanes.
+of bank 1, and position 32 is way 4 of bank 0. Spare, tag and snoop-filter
+positions follow the id. Any 32 consecutive positions of a type are on
+different lanes.
 
-A run tests the arrays whose ids lie in RANGE (0 to 175 at power-on). The
-types are taken in the order data, tag, snoop filter. A first-run session
+A run tests the arrays whose ids lie in RANGE (0 to 179 at power-on). The
+types are taken in the order data, spare, tag, snoop filter. A first-run session
 starts at the first position not yet walked whose array is in the range. It
 then takes the arrays of the range at the following positions, in order, until
 it holds ``BUDGET`` arrays, the type ends or the next position is 32 past its
 first array. The next session starts after the last position walked. With the
 full range and a budget of 16, the first data session holds ways 0 to 3 of
-banks 0 to 3 and the eleventh session holds all 16 snoop-filter arrays. With
-RANGE 0 to 19 and a budget of 16, four sessions are needed, because ids 0, 4,
-8 and 12 are all on lane 0: ids 0 to 3 and 16 to 19, then 4 to 7, 8 to 11 and
-12 to 15.
+banks 0 to 3, the ninth holds the four spare arrays and the twelfth all 16
+snoop-filter arrays. At a budget of 3 the spares take two sessions (ids 176
+to 178, then 179), and at a budget of 1 four. With RANGE 0 to 19 and a budget
+of 16, four sessions are needed, because ids 0, 4, 8 and 12 are all on lane 0:
+ids 0 to 3 and 16 to 19, then 4 to 7, 8 to 11 and 12 to 15.
 
 When the analysis runs, every session is followed at once by its retest if
 any of its arrays needs one. The retest holds exactly the arrays of the
@@ -477,13 +479,14 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
    180 arrays in the sessions of the Offline test section, with the analysis,
    the retest sessions and the overflow reruns; if it is 0, writes 0 to every
    word of every array in the same first-run sessions, without analysis,
-5. loads the repair image into the collars through the serial chain and reads it
+5. with BIST, allocates the spare arrays (see `Allocation`_),
+6. loads the repair image into the collars through the serial chain and reads it
    back to check it,
-6. raises ``o_func_ready`` and every port's ``ready``.
+7. raises ``o_func_ready`` and every port's ``ready``.
 
 Without BIST and without the logic BIST session the write sweep does not wait
 for the fuse load, because it touches no repair. It runs beside steps 1 and 2,
-and the chain load of step 5 starts when both have ended. With
+and the chain load of step 6 starts when both have ended. With
 ``i_lbist_on_reset`` set, step 4 starts in the cycle after the session's
 results are set, whichever of March C- and the sweep it is. The 150,000-cycle
 target is for the flow without the session.
@@ -492,29 +495,30 @@ If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
 CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
 from the first cycle after ``i_rst_n`` rises until the flow ends, which is
 one cycle before ``o_func_ready`` rises. ``o_func_ready`` and the ports'
-``ready`` rise in the same cycle and fall in the same cycle. With a budget of 16 this is at most 150,000 cycles for
-the fault populations of the power-on test.
+``ready`` rise in the same cycle and fall in the same cycle. With a budget of
+16 this is at most 150,000 cycles for the fault populations of the power-on
+test.
 
-At a budget of 16 the first runs take 11 sessions: 8 data sessions of 5,160
-cycles (March C- is 10n with n = 516) and 3 tag and snoop-filter sessions of
-1,320 cycles, 45,240 cycles of March operations in all. A retest costs one more
-session of the same length for each first-run session that has a failing
-array. The worst case without overflow, with every first-run session followed
-by its retest, is therefore 22 sessions and 90,480 cycles of March operations.
-The chain load and check add about 17,600 cycles, the fuse load about 700, and
-the analysis about 35 cycles per array at the end of each run, which gives
-about 122,000 cycles in all. The spare arrays add one session of 5,160
-cycles and its retest, and their chain segments about 500 cycles of load and
-check, so the worst case without overflow is about 133,000 cycles. An
-overflow rerun of data arrays adds a session of 5,160 cycles and, if it needs
-one, a retest of the same length, so in that worst case the limit leaves room
-for one such rerun.
+At a budget of 16 the first runs take 12 sessions: 8 data sessions and the
+spare session of 5,160 cycles each (March C- is 10n with n = 516) and 3 tag
+and snoop-filter sessions of 1,320 cycles, 50,400 cycles of March operations
+in all. A retest costs one more session of the same length for each first-run
+session that has a failing array. The worst case without overflow, with every
+first-run session followed by its retest, is therefore 24 sessions and 100,800
+cycles of March operations. The chain load and check add about 18,100 cycles,
+the fuse load about 700, the analysis about 35 cycles per array at the end of
+each run and the spare allocation about 100, which gives about 132,000 cycles
+in all. An overflow rerun of data arrays adds a session of 5,160 cycles and,
+if it needs one, a retest of the same length, so in that worst case the limit
+leaves room for one such rerun.
 
 Result file
 -----------
 
-One 32-bit entry per array, read through SEL and RESULT. Entries are cleared at
-power-on and written when an array's test ends.
+One 32-bit entry per array, ids 0 to 179, read through SEL and RESULT. Entries
+are cleared at power-on and written when an array's test ends. The
+``replaced``, ``spare`` and ``in_use`` fields are written by the spare
+allocation at the end of a pass with the analysis (see `Allocation`_).
 
 ========= ================ ======================================================
 Bits      Field            Meaning
@@ -712,9 +716,12 @@ a RUN) and before the chain load, each pair's spare is given to at most one
 data array. A data array of the pair needs the spare when its kept result is
 unrepairable, its range covered it in this pass and it is not already
 replaced. Its need is *hard* when the first run was unrepairable too, and
-*kept only* otherwise. The spare is free when its map is not valid, it is not
-bad, and its own kept result since the last power-on is tested and not
-unrepairable.
+*kept only* otherwise. An array that overflows when run alone has no retest,
+and its need is hard, because its first run overflowed as well. The spare is
+free when its map is not valid, it is not bad, and its own kept result since
+the last power-on is tested and not unrepairable. A result from a first run
+that a retest or rerun replaces is not a kept result, so an array that is
+unrepairable in its first run and repairable in its retest needs nothing.
 
 =============================================== ==============================
 Case                                            Outcome
@@ -737,15 +744,36 @@ unrepairable                                    unrepairable (STATUS.IN_USE_UNRE
 =============================================== ==============================
 
 A replaced array's own new allocations, in the pass that maps it and in every
-later one, are never fuse candidates, so they spend no fuse slots. Its result
-entry still shows what its run found.
+later one, are never fuse candidates, so they spend no fuse slots. At the end
+of every pass with the analysis, the replaced array of each valid map has
+every ``cand`` bit of its image entry cleared, so candidates of its own
+from an earlier pass are dropped as well. Its result entry still shows what
+its run found, ``hard`` included.
 
 The result entry of a replaced data array has ``replaced`` set and ``spare`` =
-*p*, and the spare's entry has ``in_use`` set. STATUS.IN_USE_UNREP (bit 13,
-sticky) is set at the end of a pass when an array in use is unrepairable: a
-data array that is not replaced, a spare with a valid map, or any tag or
-snoop-filter array. STATUS.UNREPAIRABLE keeps its meaning and is set by any
-unrepairable result.
+*p*, and the spare's entry has ``in_use`` set. Both are written at the end of
+every pass with the analysis for every valid map, a map from the fuses
+included, after the analysis has written the pass's results, so a later RUN
+that tests either array keeps them. A power-on without BIST writes no result
+entries, so there they stay 0 and SPARE_MAP shows the maps. A map given to a
+kept-only need also sets STATUS.TRANSIENT.
+
+STATUS.IN_USE_UNREP (bit 13, sticky) is set at the end of a pass when an
+array in use is unrepairable: a data array that is not replaced, a spare with
+a valid map, or any tag or snoop-filter array. Only the kept results of the
+pass count, so an array outside the pass's RANGE never sets it. The bit is set
+after the last pair is allocated and before the chain load starts.
+STATUS.UNREPAIRABLE keeps its meaning and is set by any unrepairable result.
+
+For example, in a power-on flow with BIST id 33 is unrepairable in its retest
+only and id 57 is unrepairable in both runs, both in pair 1. Id 57 has the
+hard need and gets spare 1 (map word 181 = valid, bank 1, way 9, ``cand``),
+id 33 stays unrepairable and STATUS.IN_USE_UNREP is set. Id 57's image entry
+loses its candidates, and its result entry reads ``replaced`` with ``spare``
+= 1.
+
+The pairs are allocated in order, 0 to 3, and the allocation adds at most
+about 100 cycles to a pass.
 
 Image and fuses
 ~~~~~~~~~~~~~~~
