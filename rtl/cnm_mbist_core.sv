@@ -168,7 +168,6 @@ module cnm_mbist_core
   logic fuse_load;
   logic fuse_load_done;
   logic chain_load;
-  logic sched_in_use_unrep;
   logic chain_done;
   logic chain_err;
   logic img_clear;
@@ -316,8 +315,6 @@ module cnm_mbist_core
     assign reg_req     = tap_reg_req;
     assign tap_reg_rsp = reg_rsp;
   end
-
-  assign sched_in_use_unrep = 1'b0;
 
   cnm_regs #(
     .BUILD (BUILD)
@@ -514,11 +511,6 @@ module cnm_mbist_core
   logic [NUM_BANKS-1:0][NUM_SPARE_ROWS-1:0] bp_load_hit;
   logic [NUM_BANKS-1:0][NUM_SPARE_ROWS-1:0] bp_load_set;
   logic [NUM_BANKS-1:0][ROW_W-1:0] bp_load_row;
-
-  // Usable spares, until the scheduler drives them
-  logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
-
-  assign spare_usable = '0;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     cnm_bank_port #(
