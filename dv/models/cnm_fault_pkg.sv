@@ -20,7 +20,11 @@ package cnm_fault_pkg;
   //   2. state coupling: a victim takes `value` while its aggressor holds
   //      `state`,
   //   3. stuck-at: the cell takes `value` (a whole-column fault does so in
-  //      every row).
+  //      every row), and every cell of a block fault takes its value. A
+  //      block covers `rows` rows from `row` and `cols` columns from `col`.
+  //      Its value is `value` in every cell, or with `garbage` set a fixed
+  //      pseudo-random bit of the cell, which is how a dead macro is
+  //      modelled: its outputs never follow the writes.
   //
   // A write of row r with (mask, data):
   //   1. Decoder. A FLT_AF_MAP fault on r sends the access to its other row
@@ -64,7 +68,8 @@ package cnm_fault_pkg;
     FLT_CF_ST,
     FLT_AF_MAP,
     FLT_AF_MULTI,
-    FLT_RETENTION
+    FLT_RETENTION,
+    FLT_BLOCK
   } fault_kind_e;
 
   // Fault record. (row, col) is the faulty cell or the victim, and for a
@@ -85,6 +90,9 @@ package cnm_fault_pkg;
     int unsigned live_from;  // write window, see above
     int unsigned live_until;
     int unsigned row_writes;
+    int unsigned rows;  // block: rows and columns covered
+    int unsigned cols;
+    logic garbage;  // block: a fixed pseudo-random value per cell
   } fault_t;
 
   typedef fault_t fault_q_t[$];
@@ -110,10 +118,10 @@ package cnm_fault_pkg;
   // Array state. An array's cells are held here only while it has faults
   // (array_faulty), from the first falling clock edge after its first fault
   // is added to the first one after its faults are cleared.
-  word_t cells[NUM_ARRAYS][];
-  fault_q_t faults[NUM_ARRAYS];
-  bit array_faulty[NUM_ARRAYS];
-  int unsigned macros_found[NUM_ARRAYS];
+  word_t cells[NUM_ALL_ARRAYS][];
+  fault_q_t faults[NUM_ALL_ARRAYS];
+  bit array_faulty[NUM_ALL_ARRAYS];
+  int unsigned macros_found[NUM_ALL_ARRAYS];
   pending_t pending[$];
   longint unsigned last_cycle;
   int unsigned next_link = 1;
@@ -176,7 +184,19 @@ package cnm_fault_pkg;
       if (flist[i].kind == FLT_STUCK_AT && (flist[i].whole_column || flist[i].row == row)) begin
         mem[row][flist[i].col] = flist[i].value;
       end
+      if (flist[i].kind == FLT_BLOCK && row >= flist[i].row && row < flist[i].row + flist[i].rows) begin
+        for (int unsigned c = flist[i].col; c < flist[i].col + flist[i].cols; c++)
+          mem[row][c] = flist[i].garbage ? garbage_bit(row, c) : flist[i].value;
+      end
     end
+  endfunction
+
+  // Fixed output bit of a dead macro's cell
+  function automatic logic garbage_bit(input int unsigned row, input int unsigned col);
+    int unsigned h;
+    h = (row * 32'h9E37_79B1) ^ (col * 32'h85EB_CA77);
+    h ^= h >> 15;
+    return h[3];
   endfunction
 
   function automatic void sem_write(ref word_t mem[], ref fault_q_t flist, input int unsigned row,
@@ -291,6 +311,10 @@ package cnm_fault_pkg;
                          f.link != 0 ? $sformatf(" link %0d", f.link) : "");
       FLT_AF_MAP: return $sformatf("AF row %0d reaches row %0d", f.row, f.aggr_row);
       FLT_AF_MULTI: return $sformatf("AF row %0d also writes row %0d", f.row, f.aggr_row);
+      FLT_BLOCK:
+        return $sformatf("block rows %0d to %0d, columns %0d to %0d %s", f.row, f.row + f.rows - 1,
+                         f.col, f.col + f.cols - 1,
+                         f.garbage ? "garbage" : $sformatf("stuck at %0d", f.value));
       default:
         return $sformatf("DRF%0d (%0d,%0d) after %0d cycles", f.value, f.row, f.col, f.cycles);
     endcase
@@ -318,13 +342,16 @@ package cnm_fault_pkg;
     f.live_from = 0;
     f.live_until = 0;
     f.row_writes = 0;
+    f.rows = 1;
+    f.cols = 1;
+    f.garbage = 1'b0;
     return f;
   endfunction
 
   // Adds one fault; returns 0 and reports an error for impossible coordinates
   function automatic bit add_fault(input int unsigned id, input fault_t f);
     bit ok;
-    if (id >= NUM_ARRAYS) begin
+    if (id >= NUM_ALL_ARRAYS) begin
       $error("cnm_fault_pkg: no array %0d", id);
       return 0;
     end
@@ -337,6 +364,9 @@ package cnm_fault_pkg;
     end
     if (is_decoder(f.kind)) ok &= f.aggr_row != f.row;
     if (f.kind == FLT_RETENTION) ok &= f.cycles != 0;
+    if (f.kind == FLT_BLOCK)
+      ok &= f.rows != 0 && f.cols != 0 && f.row + f.rows <= rows_of(id) &&
+          f.col + f.cols <= bits_of(id);
     if (f.live_until != 0) ok &= f.live_from < f.live_until && !f.whole_column;
     if (!ok) begin
       $error("cnm_fault_pkg: array %0d cannot hold %s", id, fault_string(f));
@@ -467,6 +497,72 @@ package cnm_fault_pkg;
     return add_fault(id, f);
   endfunction
 
+  // A cluster: every cell of `rows` rows from `row` and `cols` columns from
+  // `col` stuck at `value`
+  function automatic bit add_block(input int unsigned id, input int unsigned row,
+                                   input int unsigned rows, input int unsigned col,
+                                   input int unsigned cols, input logic value);
+    fault_t f = new_fault(FLT_BLOCK);
+    f.row = row;
+    f.rows = rows;
+    f.col = col;
+    f.cols = cols;
+    f.value = value;
+    return add_fault(id, f);
+  endfunction
+
+  // Place of macro m of an array in its physical rows and columns. A data
+  // or spare array has 0 and 1 for the two main macros (rows 0 to 255 and
+  // 256 to 511), 2 for the one of bit 128 and 3 to 5 for the three of the
+  // spare rows. A tag or snoop-filter array has its one macro, 0.
+  function automatic bit macro_region(input int unsigned id, input int unsigned m,
+                                      output int unsigned row, output int unsigned rows,
+                                      output int unsigned col, output int unsigned cols);
+    row = 0;
+    rows = rows_of(id);
+    col = 0;
+    cols = bits_of(id);
+    if (array_type(ARRAY_ID_W'(id)) inside {ARR_TAG, ARR_SF}) return m == 0;
+    case (m)
+      0: begin
+        rows = 256;
+        cols = DAT_BITS;
+      end
+      1: begin
+        row = 256;
+        rows = 256;
+        cols = DAT_BITS;
+      end
+      2: begin
+        rows = DAT_ROWS;
+        col = DAT_BITS;
+        cols = 1;
+      end
+      3, 4, 5: begin
+        row = DAT_ROWS;
+        rows = NUM_SPARE_ROWS;
+        col = 46 * (m - 3);
+        cols = (m == 5) ? DAT_PHYS_BITS - 92 : 46;
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // A dead macro: its outputs hold a fixed pseudo-random word per row, or
+  // `value` in every bit with `garbage` clear, whatever is written
+  function automatic bit add_dead_macro(input int unsigned id, input int unsigned m,
+                                        input bit garbage = 1'b1, input logic value = 1'b0);
+    fault_t f = new_fault(FLT_BLOCK);
+    if (!macro_region(id, m, f.row, f.rows, f.col, f.cols)) begin
+      $error("cnm_fault_pkg: array %0d has no macro %0d", id, m);
+      return 0;
+    end
+    f.garbage = garbage;
+    f.value = value;
+    return add_fault(id, f);
+  endfunction
+
   function automatic void clear_faults(input int unsigned id);
     commit();
     faults[id].delete();
@@ -522,6 +618,24 @@ package cnm_fault_pkg;
     return digits.atoi();
   endfunction
 
+  // Index of a spare array's collar level, "<name with spare>[p]", or -1.
+  // The data arrays' spare-row macros (g_spare[k] inside u_ram) never reach
+  // this, because it is asked only for the level above u_collar.
+  function automatic int spare_array_index(input string part);
+    int bracket;
+    string name;
+    bracket = -1;
+    for (int i = 0; i < part.len(); i++) if (part.getc(i) == "[") begin
+      bracket = i;
+      break;
+    end
+    if (bracket <= 0) return -1;
+    name = part.substr(0, bracket - 1);
+    for (int i = 0; i + 5 <= name.len(); i++)
+      if (name.substr(i, i + 4) == "spare") return index_of(part, name);
+    return -1;
+  endfunction
+
   // Finds the place of a macro from its hierarchical name. Anything outside
   // <..>.g_{dat,tag,sf}[s].u_collar.u_ram.<..> is a plain RAM.
   function automatic macro_map_t find_place(input string path, input string macro);
@@ -574,6 +688,9 @@ package cnm_fault_pkg;
           end else if (index_of(parts[i], "g_sf") >= 0) begin
             kind = ARR_SF;
             slot = index_of(parts[i], "g_sf");
+          end else if (spare_array_index(parts[i]) >= 0) begin
+            kind = ARR_SPARE;
+            slot = spare_array_index(parts[i]);
           end else begin
             level = 0;
           end
@@ -590,9 +707,10 @@ package cnm_fault_pkg;
     if (level < 3) return map;
 
     case (kind)
-      ARR_DAT: begin
-        if (bank >= NUM_BANKS || slot >= NUM_WAYS) role = "";
-        map.id = bank * NUM_WAYS + slot;
+      ARR_DAT, ARR_SPARE: begin
+        if (kind == ARR_DAT && (bank >= NUM_BANKS || slot >= NUM_WAYS)) role = "";
+        if (kind == ARR_SPARE && slot >= NUM_SPARE_ARRAYS) role = "";
+        map.id = (kind == ARR_SPARE) ? SPARE_ID_BASE + slot : bank * NUM_WAYS + slot;
         if (role == "u_main_lo" && macro == "fakeram_256x128") begin
           map.rows = 256;
           map.cols = DAT_BITS;
@@ -644,8 +762,9 @@ package cnm_fault_pkg;
   // Number of arrays whose every macro model has registered
   function automatic int unsigned arrays_registered();
     int unsigned count = 0;
-    for (int unsigned id = 0; id < NUM_ARRAYS; id++) begin
-      if (macros_found[id] == ((array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? 6 : 1)) count++;
+    for (int unsigned id = 0; id < NUM_ALL_ARRAYS; id++) begin
+      if (macros_found[id] == ((array_type(ARRAY_ID_W'(id)) inside {ARR_DAT, ARR_SPARE}) ? 6 : 1))
+        count++;
     end
     return count;
   endfunction
@@ -654,7 +773,7 @@ package cnm_fault_pkg;
   // with the same set of arrays, kept while activity_on is set. A session of
   // a March run shows as one run whose length is its operation count. Idle
   // cycles between two runs with the same set do not split them.
-  typedef bit [NUM_ARRAYS-1:0] id_set_t;
+  typedef bit [NUM_ALL_ARRAYS-1:0] id_set_t;
 
   typedef struct {
     id_set_t ids;
@@ -697,6 +816,23 @@ package cnm_fault_pkg;
 
   int watch_id = -1;
   array_op_t watch_ops[$];
+
+  // Macro pins of the arrays marked in pins_wanted, merged per array into
+  // one operation at each falling edge, where they hold what the next rising
+  // edge takes. A reader takes the sample at the rising edge and clears it.
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic unknown;  // an X on an enable or address
+    logic mixed;  // read and write in one cycle
+    logic two_rows;  // macros of one array on different rows
+    logic [9:0] row;
+    word_t covered;
+    word_t data;
+  } pin_sample_t;
+
+  bit pins_wanted[NUM_ALL_ARRAYS];
+  pin_sample_t pin_sample[NUM_ALL_ARRAYS];
 
   // Entry points of the macro models. They sit in a class so that a
   // simulator that copies functions into every caller builds them once.
@@ -779,6 +915,11 @@ package cnm_fault_pkg;
       cycle_set[map.id] = 1'b1;
     endfunction
 
+    static function void pins(input macro_map_t map, input logic ce, input logic we,
+                              input logic [127:0] addr, input logic [127:0] wd);
+      pin_pkg_merge(map, ce, we, addr, wd);
+    endfunction
+
     // Applies the writes of the last clock edge, merged per row
     static function void commit();
       foreach (pending[p]) begin
@@ -792,6 +933,40 @@ package cnm_fault_pkg;
 
   function automatic void commit();
     macro_port::commit();
+  endfunction
+
+  function automatic void pin_pkg_merge(input macro_map_t map, input logic ce, input logic we,
+                                        input logic [127:0] addr, input logic [127:0] wd);
+    pin_sample_t op;
+    int unsigned row;
+    if (ce === 1'b0) return;
+    op = pin_sample[map.id];
+    if (ce !== 1'b1 || $isunknown(we) || $isunknown(addr)) begin
+      op.unknown = 1'b1;
+    end else begin
+      row = map.row_base + int'(addr);
+      if (!op.valid) begin
+        op.valid = 1'b1;
+        op.write = we;
+        op.row = 10'(row);
+      end else begin
+        if (op.write != we) op.mixed = 1'b1;
+        if (int'(op.row) != row) op.two_rows = 1'b1;
+      end
+      for (int unsigned c = 0; c < map.cols; c++) begin
+        op.covered[map.col_base+c] = 1'b1;
+        op.data[map.col_base+c] = wd[c];
+      end
+    end
+    pin_sample[map.id] = op;
+  endfunction
+
+  // Takes and clears the pin sample of an array
+  function automatic pin_sample_t take_pins(input int unsigned id);
+    pin_sample_t op;
+    op = pin_sample[id];
+    pin_sample[id] = '0;
+    return op;
   endfunction
 
   // Fault populations
@@ -909,16 +1084,16 @@ package cnm_fault_pkg;
   // Makes `percent` of the arrays faulty, each with a repairable map, and
   // returns how many
   function automatic int unsigned populate(input int unsigned seed, input int unsigned percent);
-    int unsigned order[NUM_ARRAYS];
+    int unsigned order[NUM_ALL_ARRAYS];
     int unsigned count;
     int unsigned pick;
     int unsigned swap;
     clear_all_faults();
     rng_seed(seed);
-    count = (NUM_ARRAYS * percent + 50) / 100;
+    count = (NUM_ALL_ARRAYS * percent + 50) / 100;
     foreach (order[i]) order[i] = i;
     for (int unsigned i = 0; i < count; i++) begin
-      pick = i + rng_below(NUM_ARRAYS - i);
+      pick = i + rng_below(NUM_ALL_ARRAYS - i);
       swap = order[i];
       order[i] = order[pick];
       order[pick] = swap;

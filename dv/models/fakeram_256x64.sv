@@ -85,6 +85,9 @@ module fakeram_256x64 (
 
   // Writes of an edge land once every macro of the array has taken part
   always @(negedge clk) begin
+    if (map.mapped && cnm_fault_pkg::pins_wanted[map.id]) begin
+      cnm_fault_pkg::macro_port::pins(map, ce_in, we_in, 128'(addr_in), 128'(wd_in));
+    end
     if (map.mapped) begin
       if (in_package) cnm_fault_pkg::macro_port::commit();
       if (cnm_fault_pkg::array_faulty[map.id] != in_package) begin

@@ -2,14 +2,18 @@
 package cnm_ref_pkg;
   import cnm_pkg::*;
 
-  // Geometry
+  // Geometry. The spare arrays (ids 176 to 179) are data arrays in shape.
+  function automatic bit data_shaped(input int id);
+    return array_type(ARRAY_ID_W'(id)) inside {ARR_DAT, ARR_SPARE};
+  endfunction
+
   function automatic int logical_rows(input int id);
-    return (array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? DAT_ROWS : TAG_ROWS;
+    return data_shaped(id) ? DAT_ROWS : TAG_ROWS;
   endfunction
 
   function automatic int main_bits(input int id);
     case (array_type(ARRAY_ID_W'(id)))
-      ARR_DAT: return DAT_BITS;
+      ARR_DAT, ARR_SPARE: return DAT_BITS;
       ARR_TAG: return TAG_BITS;
       default: return SF_BITS;
     endcase
@@ -25,27 +29,31 @@ package cnm_ref_pkg;
 
   // Compare slots. Slot k of bank b is lane b*4 + k and serves data ways k,
   // k+4, k+8 and k+12, tag array k and snoop-filter array k of the bank.
+  // Spare array p sits on slot 0 of bank 2p, lane 8p.
   function automatic int kind_of(input int id);
     if (id < TAG_ID_BASE) return ARR_DAT;
     if (id < SF_ID_BASE) return ARR_TAG;
-    return ARR_SF;
+    if (id < SPARE_ID_BASE) return ARR_SF;
+    return ARR_SPARE;
   endfunction
 
   function automatic int lane_of(input int id);
     case (kind_of(id))
       ARR_DAT: return (id / NUM_WAYS) * SLOTS_PER_BANK + (id % NUM_WAYS) % SLOTS_PER_BANK;
       ARR_TAG: return id - TAG_ID_BASE;
+      ARR_SPARE: return 8 * (id - SPARE_ID_BASE);
       default: return ((id - SF_ID_BASE) / SFS_PER_BANK) * SLOTS_PER_BANK + (id - SF_ID_BASE) % SFS_PER_BANK;
     endcase
   endfunction
 
   // Session order. Data position p holds bank (p mod 32)/4, way
-  // 4*(p/32) + p mod 4, so 32 consecutive positions cover 32 lanes. Tag and
-  // snoop-filter positions follow the ids.
+  // 4*(p/32) + p mod 4, so 32 consecutive positions cover 32 lanes. Spare,
+  // tag and snoop-filter positions follow the ids.
   function automatic int array_at(input int kind, input int position);
     case (kind)
       ARR_DAT: return ((position % 32) / 4) * NUM_WAYS + 4 * (position / 32) + position % 4;
       ARR_TAG: return TAG_ID_BASE + position;
+      ARR_SPARE: return SPARE_ID_BASE + position;
       default: return SF_ID_BASE + position;
     endcase
   endfunction
@@ -60,6 +68,7 @@ package cnm_ref_pkg;
         return 32 * (way / 4) + 4 * bank + way % 4;
       end
       ARR_TAG: return id - TAG_ID_BASE;
+      ARR_SPARE: return id - SPARE_ID_BASE;
       default: return id - SF_ID_BASE;
     endcase
   endfunction
@@ -68,12 +77,26 @@ package cnm_ref_pkg;
     case (kind)
       ARR_DAT: return NUM_DAT_ARRAYS;
       ARR_TAG: return NUM_TAG_ARRAYS;
+      ARR_SPARE: return NUM_SPARE_ARRAYS;
       default: return NUM_SF_ARRAYS;
     endcase
   endfunction
 
+  // Types in the order a run walks them
+  localparam int KIND_ORDER[4] = '{ARR_DAT, ARR_SPARE, ARR_TAG, ARR_SF};
+
+  // Pair of a data array or of a spare array, and the spare of a pair
+  function automatic int pair_of(input int id);
+    if (kind_of(id) == ARR_SPARE) return id - SPARE_ID_BASE;
+    return (id / NUM_WAYS) / 2;
+  endfunction
+
+  function automatic int spare_id(input int pair);
+    return SPARE_ID_BASE + pair;
+  endfunction
+
   // Session plan of a run. First-run sessions take the arrays of the range
-  // type by type (data, tag, snoop filter) in session order: a session
+  // type by type (data, spare, tag, snoop filter) in session order: a session
   // starts at the first array not yet run and takes the following arrays of
   // the range while it holds fewer than `budget` and they lie within 32
   // positions of its first. The retest session of a first-run session
@@ -89,7 +112,7 @@ package cnm_ref_pkg;
     SESSION_RERUN
   } session_kind_e;
 
-  typedef bit [NUM_ARRAYS-1:0] id_set_t;
+  typedef bit [NUM_ALL_ARRAYS-1:0] id_set_t;
 
   typedef struct {
     session_kind_e kind;
@@ -105,7 +128,7 @@ package cnm_ref_pkg;
   function automatic string set_string(input id_set_t ids);
     string text;
     text = "";
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
       if (ids[id]) text = {text, (text == "") ? "" : " ", $sformatf("%0d", id)};
     return {"{", text, "}"};
   endfunction
@@ -121,7 +144,9 @@ package cnm_ref_pkg;
     int id;
     int pair;
     plan.delete();
-    for (int kind = ARR_DAT; kind <= ARR_SF; kind++) begin
+    foreach (KIND_ORDER[k]) begin
+      int kind;
+      kind = KIND_ORDER[k];
       current = '0;
       count = 0;
       start = 0;
@@ -140,7 +165,9 @@ package cnm_ref_pkg;
       if (count != 0) add_session_pair(SESSION_FIRST, current, needs_retest & ~overflowed);
     end
 
-    for (int kind = ARR_DAT; kind <= ARR_SF; kind++) begin
+    foreach (KIND_ORDER[k]) begin
+      int kind;
+      kind = KIND_ORDER[k];
       left = '0;
       for (int p = 0; p < arrays_of_kind(kind); p++) begin
         id = array_at(kind, p);
@@ -248,13 +275,13 @@ package cnm_ref_pkg;
                                                 input march_elem_t table_elems[MAX_ELEMS],
                                                 input int table_len, input id_set_t needs_retest,
                                                 input int extra = 1);
-    longint unsigned ops[NUM_ARRAYS];
+    longint unsigned ops[NUM_ALL_ARRAYS];
     id_set_t result;
-    for (int id = 0; id < NUM_ARRAYS; id++) ops[id] = 0;
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) ops[id] = 0;
     foreach (seen[i])
-      for (int id = 0; id < NUM_ARRAYS; id++) if (seen[i].ids[id]) ops[id] += seen[i].cycles;
+      for (int id = 0; id < NUM_ALL_ARRAYS; id++) if (seen[i].ids[id]) ops[id] += seen[i].cycles;
     result = '0;
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
       if (ops[id] >= (extra + (needs_retest[id] ? 2 : 1)) *
           session_ops(id, alg, bgsel, table_elems, table_len))
         result[id] = 1'b1;
@@ -327,39 +354,73 @@ package cnm_ref_pkg;
   endfunction
 
   function automatic bit fuse_slot_good(input logic [31:0] word);
-    return word[31] && (word[30:29] != 2'd0) && (fuse_crc(word) == word[7:0]);
+    return word[31] && (fuse_crc(word) == word[7:0]);
+  endfunction
+
+  // Array-map records (kind 0): a map of spare p to a data array of its
+  // pair with address 0, or a bad mark with id 0 and address bit 8 set.
+  // Returns 1 for a map, 2 for a bad mark and 0 for a bad record.
+  function automatic int map_record_use(input logic [31:0] word);
+    int id;
+    int pair;
+    id = int'(word[28:21]);
+    pair = int'(word[20:19]);
+    if (word[18:10] == 9'h100 && id == 0) return 2;
+    if (word[18:10] == '0 && id < NUM_DAT_ARRAYS && pair_of(id) == pair) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] map_record(input int pair, input int id);
+    return fuse_record(FREC_MAP, id, pair, 0);
+  endfunction
+
+  function automatic logic [31:0] bad_record(input int pair);
+    return fuse_record(FREC_MAP, 0, pair, 9'h100);
   endfunction
 
   // Model state
-  img_entry_t img[NUM_ARRAYS];
-  img_entry_t img_start[NUM_ARRAYS];  // image after the fuse load
+  img_entry_t img[NUM_ALL_ARRAYS];
+  img_entry_t img_start[NUM_ALL_ARRAYS];  // image after the fuse load
   int fuse_used;
   int fuse_bad;
 
+  // Map words of the spare arrays (image words 180 to 183), as the image
+  // holds them now and as the fuse load left them
+  img_map_t img_map[NUM_SPARE_ARRAYS];
+  img_map_t img_map_start[NUM_SPARE_ARRAYS];
+
+  // Data arrays mapped on a need of their kept run only
+  bit kept_only_map[NUM_ALL_ARRAYS];
+
   // Failing cells of the kept run and of both runs, one mask per physical row
-  bit [MAX_PHYS_BITS-1:0] fail_map[NUM_ARRAYS][DAT_PHYS_ROWS];
-  bit [MAX_PHYS_BITS-1:0] hard_map[NUM_ARRAYS][DAT_PHYS_ROWS];
-  bit [MAX_PHYS_BITS-1:0] first_map[NUM_ARRAYS][DAT_PHYS_ROWS];  // first run of a retested array
-  bit first_varies[NUM_ARRAYS];  // retention makes the first run depend on spacing
-  int fail_count[NUM_ARRAYS];
-  int fail_count_max[NUM_ARRAYS];
-  bit timing_sensitive[NUM_ARRAYS];  // retention makes the kept map depend on spacing
-  bit tested[NUM_ARRAYS];
-  bit retested[NUM_ARRAYS];
+  bit [MAX_PHYS_BITS-1:0] fail_map[NUM_ALL_ARRAYS][DAT_PHYS_ROWS];
+  bit [MAX_PHYS_BITS-1:0] hard_map[NUM_ALL_ARRAYS][DAT_PHYS_ROWS];
+  bit [MAX_PHYS_BITS-1:0] first_map[NUM_ALL_ARRAYS][DAT_PHYS_ROWS];  // first run of a retested array
+  bit first_varies[NUM_ALL_ARRAYS];  // retention makes the first run depend on spacing
+  int fail_count[NUM_ALL_ARRAYS];
+  int fail_count_max[NUM_ALL_ARRAYS];
+  bit timing_sensitive[NUM_ALL_ARRAYS];  // retention makes the kept map depend on spacing
+  bit tested[NUM_ALL_ARRAYS];
+  bit retested[NUM_ALL_ARRAYS];
 
   // Scratch of one simulated run
   bit [MAX_PHYS_BITS-1:0] run_fails[DAT_PHYS_ROWS];
   int run_count;
 
   function automatic void clear_image();
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       img[id] = '0;
       img_start[id] = '0;
+      kept_only_map[id] = 0;
+    end
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      img_map[p] = '0;
+      img_map_start[p] = '0;
     end
   endfunction
 
   function automatic void clear_results();
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       tested[id] = 0;
       retested[id] = 0;
       fail_count[id] = 0;
@@ -375,7 +436,7 @@ package cnm_ref_pkg;
   endfunction
 
   function automatic logic [ROW_W-1:0] row_field(input int id, input int addr);
-    return (array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? ROW_W'(addr) : ROW_W'(addr[SET_W-1:0]);
+    return data_shaped(id) ? ROW_W'(addr) : ROW_W'(addr[SET_W-1:0]);
   endfunction
 
   // Power-on load of the fuse records into the image
@@ -394,11 +455,28 @@ package cnm_ref_pkg;
       id = int'(word[28:21]);
       sp = int'(word[20:19]);
       addr = int'(word[18:10]);
-      if (!fuse_slot_good(word) || id >= NUM_ARRAYS) begin
+      if (!fuse_slot_good(word) || id >= NUM_ALL_ARRAYS) begin
         fuse_bad++;
         continue;
       end
       case (word[30:29])
+        FREC_MAP: begin
+          case (map_record_use(word))
+            1: begin
+              img_map[sp] = '0;
+              img_map[sp].map.valid = 1'b1;
+              img_map[sp].map.bank = 1'(id / NUM_WAYS);
+              img_map[sp].map.way = WAY_W'(id % NUM_WAYS);
+              img_map[sp].fused = 1'b1;
+            end
+            2: begin
+              img_map[sp] = '0;
+              img_map[sp].bad = 1'b1;
+              img_map[sp].fused = 1'b1;
+            end
+            default: fuse_bad++;
+          endcase
+        end
         FREC_ROW: begin
           for (int i = 0; i < NUM_SPARE_ROWS; i++)
             if (i != sp && img[id].spare[i].valid && img[id].spare[i].row == row_field(id, addr))
@@ -425,7 +503,8 @@ package cnm_ref_pkg;
         end
       endcase
     end
-    for (int id = 0; id < NUM_ARRAYS; id++) img_start[id] = img[id];
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) img_start[id] = img[id];
+    img_map_start = img_map;
   endfunction
 
   // Backgrounds and March sequences
@@ -433,7 +512,7 @@ package cnm_ref_pkg;
     case (code)
       0: return 1'b0;
       1: return 1'(j) ^ 1'(addr);
-      2: return (array_type(ARRAY_ID_W'(id)) == ARR_DAT) ? addr[2] : addr[0];
+      2: return data_shaped(id) ? addr[2] : addr[0];
       3: return 1'(j);
       default: return j[code-4];
     endcase
@@ -455,7 +534,7 @@ package cnm_ref_pkg;
   endfunction
 
   function automatic int num_backgrounds(input int id);
-    return 4 + num_intra_bg(array_type(ARRAY_ID_W'(id)));
+    return 4 + num_intra_bg(data_shaped(id) ? ARR_DAT : array_type(ARRAY_ID_W'(id)));
   endfunction
 
   function automatic march_elem_t elem(input int num_ops, input int dir, input march_op_e op0,
@@ -523,7 +602,7 @@ package cnm_ref_pkg;
 
   // Physical address of step s of an ascending pass
   function automatic int march_addr(input int id, input int step, input bit row_fast);
-    if (row_fast && array_type(ARRAY_ID_W'(id)) == ARR_DAT) begin
+    if (row_fast && data_shaped(id)) begin
       int rows_per_col;
       rows_per_col = DAT_PHYS_ROWS / 4;  // row field 0 to 128
       return (step % rows_per_col) * 4 + step / rows_per_col;
@@ -875,13 +954,17 @@ package cnm_ref_pkg;
     bit replaced;
     bit retire_hard[NUM_SPARE_ROWS];
     bit fused_col;
+    bit mapped_out;
+    string msg;
     int r;
     start = img_start[id];
+    mapped_out = is_replaced(id);
     rows = logical_rows(id);
     width = main_bits(id);
 
     if (!tested[id]) begin
-      if (res != '0) return $sformatf("untested array has result %08h", res);
+      msg = check_untested_result(id, res);
+      if (msg != "") return msg;
       if (dut != start) return $sformatf("untested array image %016h, fused %016h", dut, start);
       return "";
     end
@@ -893,10 +976,19 @@ package cnm_ref_pkg;
       return $sformatf("fail_count=%0d expected %0d to %0d", res.fail_count, fail_count[id],
                        fail_count_max[id]);
     if (res.reserved != '0 || dut.reserved) return "reserved bits set";
+    msg = check_map_fields(id, res);
+    if (msg != "") return msg;
 
+    // A replaced array's own allocations are never fuse candidates, and a
+    // map on a need of the kept run only makes the array transient
     best = ra_min_cost(id, start);
     if (best < 0) begin
       if (!res.unrepairable) return "unrepairable map not flagged";
+      if (mapped_out && (dut.col.cand || dut.spare[0].cand || dut.spare[1].cand ||
+                         dut.spare[2].cand || dut.spare[3].cand))
+        return $sformatf("replaced array holds fuse candidates, image %016h", dut);
+      if (mapped_out && kept_only_map[id] && !res.transient)
+        return "mapped on a kept-only need without the transient flag";
       return "";
     end
     if (res.unrepairable) return $sformatf("MISS repairable map (cost %0d) flagged unrepairable", best);
@@ -930,7 +1022,8 @@ package cnm_ref_pkg;
     // candidate. One that fails in the kept run only is retired as a transient.
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
       retire_hard[s] = (fail_map[id][rows+s] & included) != '0 &&
-          (first_unrepairable || (retested[id] && (first_map[id][rows+s] & included) != '0));
+          (first_unrepairable || (retested[id] && (first_map[id][rows+s] & included) != '0)) &&
+          !mapped_out;
 
     // spare rows in use
     for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
@@ -981,6 +1074,7 @@ package cnm_ref_pkg;
           expect_cand = first_unrepairable || replaced || hard_either[0];
           if (!first_unrepairable && !replaced && hard_either[0] != hard_either[1])
             expect_cand = dut.spare[s].cand;
+          if (mapped_out) expect_cand = 0;
           if (dut.spare[s].cand != expect_cand)
             return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand, expect_cand);
           if (expect_cand) any_cand = 1;
@@ -1009,6 +1103,7 @@ package cnm_ref_pkg;
       end
       expect_cand = first_unrepairable || hard_either[0];
       if (!first_unrepairable && hard_either[0] != hard_either[1]) expect_cand = dut.col.cand;
+      if (mapped_out) expect_cand = 0;
       if (dut.col.fused) return "new column marked fused";
       if (dut.col.cand != expect_cand)
         return $sformatf("column cand=%0d expected %0d", dut.col.cand, expect_cand);
@@ -1043,17 +1138,153 @@ package cnm_ref_pkg;
       if (retested[id] && start.spare[s].valid && start.spare[s].fused && !start.retired[s] &&
           !dut.retired[s] && (first_map[id][rows+s] & included) != '0)
         dropped = 1;
-    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
+    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient) &&
+        !mapped_out)
       return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
                        any_transient || dropped, dropped);
     return "";
+  endfunction
+
+  // Shared spare arrays
+  // A kept result is unrepairable when the analysis finds no valid repair.
+  // The need of such a data array is hard when its first run was
+  // unrepairable too.
+  function automatic bit kept_unrepairable(input int id);
+    return tested[id] && ra_min_cost(id, img_start[id]) < 0;
+  endfunction
+
+  function automatic bit hard_need(input int id);
+    int column;
+    return !retested[id] || ra_preferred(id, img_start[id], 1, column) < 0;
+  endfunction
+
+  // Whether data array id is replaced by its pair's spare under the image's maps
+  function automatic bit is_replaced(input int id);
+    img_map_t word;
+    if (kind_of(id) != ARR_DAT) return 0;
+    word = img_map[pair_of(id)];
+    return word.map.valid && !word.bad && int'(word.map.bank) == (id / NUM_WAYS) % 2 &&
+        int'(word.map.way) == id % NUM_WAYS;
+  endfunction
+
+  // The array whose macros serve functional requests for array id
+  function automatic int serving_id(input int id);
+    return is_replaced(id) ? spare_id(pair_of(id)) : id;
+  endfunction
+
+  function automatic bit spare_free(input int pair);
+    return !img_map[pair].map.valid && !img_map[pair].bad && tested[spare_id(pair)] &&
+        ra_min_cost(spare_id(pair), img_start[spare_id(pair)]) >= 0;
+  endfunction
+
+  // Allocation at the end of a pass over the ids first to last. Each free
+  // spare goes to the pair's array with the strongest need, a hard need
+  // before a kept-only one and the lower id between equals.
+  function automatic void allocate_spares(input int first, input int last);
+    int best;
+    bit best_hard;
+    int id;
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      if (!spare_free(p)) continue;
+      best = -1;
+      best_hard = 0;
+      for (int b = 2 * p; b < 2 * p + 2; b++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          id = dat_id(b, w);
+          if (id < first || id > last || !kept_unrepairable(id)) continue;
+          if (best < 0 || (hard_need(id) && !best_hard)) begin
+            best = id;
+            best_hard = hard_need(id);
+          end
+        end
+      end
+      if (best < 0) continue;
+      img_map[p] = '0;
+      img_map[p].map.valid = 1'b1;
+      img_map[p].map.bank = 1'(best / NUM_WAYS);
+      img_map[p].map.way = WAY_W'(best % NUM_WAYS);
+      img_map[p].cand = best_hard;
+      kept_only_map[best] = !best_hard;
+    end
+  endfunction
+
+  // STATUS.IN_USE_UNREP: an array in use (a data array not replaced, a
+  // mapped spare, any tag or snoop-filter array) is unrepairable
+  function automatic bit in_use_unrepairable();
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+      if (!kept_unrepairable(id)) continue;
+      case (kind_of(id))
+        ARR_DAT: if (!is_replaced(id)) return 1;
+        ARR_SPARE: if (img_map[pair_of(id)].map.valid) return 1;
+        default: return 1;
+      endcase
+    end
+    return 0;
+  endfunction
+
+  function automatic bit any_kept_only_map();
+    for (int id = 0; id < NUM_DAT_ARRAYS; id++) if (kept_only_map[id] && is_replaced(id)) return 1;
+    return 0;
+  endfunction
+
+  // Result fields of the spare arrays' maps. An array that was not tested
+  // may show them or not.
+  function automatic string check_map_fields(input int id, input result_t res);
+    result_t want;
+    want = '0;
+    if (kind_of(id) == ARR_DAT && is_replaced(id)) begin
+      want.replaced = 1'b1;
+      want.spare = PAIR_W'(pair_of(id));
+    end
+    if (kind_of(id) == ARR_SPARE) want.in_use = img_map[pair_of(id)].map.valid;
+    if (res.replaced != want.replaced || res.spare != want.spare || res.in_use != want.in_use)
+      return $sformatf("replaced=%0d spare=%0d in_use=%0d, expected %0d %0d %0d", res.replaced,
+                       res.spare, res.in_use, want.replaced, want.spare, want.in_use);
+    return "";
+  endfunction
+
+  function automatic string check_untested_result(input int id, input result_t res);
+    result_t map_only;
+    if (res == '0) return "";
+    map_only = res;
+    map_only.replaced = 1'b0;
+    map_only.spare = '0;
+    map_only.in_use = 1'b0;
+    if (map_only == '0 && check_map_fields(id, res) == "") return "";
+    return $sformatf("untested array has result %08h", res);
+  endfunction
+
+  // Map word check against the model
+  function automatic string check_map_word(input int pair, input img_map_t dut);
+    if (dut != img_map[pair])
+      return $sformatf("map word of spare %0d is %03h, expected %03h", pair, 9'(dut),
+                       9'(img_map[pair]));
+    return "";
+  endfunction
+
+  // Map words after FUSE_PROG: every candidate fused
+  function automatic void maps_programmed();
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      if (!img_map[p].cand) continue;
+      img_map[p].cand = 1'b0;
+      img_map[p].fused = 1'b1;
+    end
+  endfunction
+
+  // SPARE_MAP register, byte p for spare p
+  function automatic logic [31:0] spare_map_register();
+    logic [31:0] value;
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++)
+      value[8*p+:8] = {img_map[p].bad, img_map[p].cand, img_map[p].map.valid, img_map[p].map.bank,
+                       img_map[p].map.way};
+    return value;
   endfunction
 
   // Whether the run saw every injected fault, so that the repair keeps the
   // array's functional cells clear of it. Linked coupling faults can mask
   // each other and escape March C-, and the logical rows they sit in are
   // marked, so functional reads of them are not judged.
-  bit escaped_row[NUM_ARRAYS][DAT_ROWS];
+  bit escaped_row[NUM_ALL_ARRAYS][DAT_ROWS];
 
   function automatic bit faults_detected(input int id);
     cnm_fault_pkg::fault_q_t flist;
@@ -1069,6 +1300,13 @@ package cnm_ref_pkg;
       case (flist[i].kind)
         cnm_fault_pkg::FLT_AF_MAP, cnm_fault_pkg::FLT_AF_MULTI:
           seen = fail_map[id][flist[i].row] != '0 || fail_map[id][flist[i].aggr_row] != '0;
+        cnm_fault_pkg::FLT_BLOCK: begin
+          // a block that a run sees anywhere leaves the array unrepairable or
+          // under a repair that the analysis check judges
+          seen = 0;
+          for (int r = flist[i].row; r < flist[i].row + flist[i].rows; r++)
+            if (fail_map[id][r] != '0) seen = 1;
+        end
         default:
           if (flist[i].whole_column) begin
             seen = 0;
@@ -1089,12 +1327,12 @@ package cnm_ref_pkg;
   // Fuse records expected from programming, taken in order from image entries
   // that the analysis check has accepted. Within an array the row maps and
   // the column map come before the retire records.
-  function automatic int program_records(input img_entry_t entries[NUM_ARRAYS],
+  function automatic int program_records(input img_entry_t entries[NUM_ALL_ARRAYS],
                                          output logic [31:0] recs[NUM_FUSE_RECORDS]);
     int n;
     n = 0;
     for (int r = 0; r < NUM_FUSE_RECORDS; r++) recs[r] = '0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
         if (!entries[id].spare[s].cand || entries[id].retired[s]) continue;
         recs[n] = fuse_record(FREC_ROW, id, s, int'(entries[id].spare[s].row));
@@ -1113,6 +1351,19 @@ package cnm_ref_pkg;
     return n;
   endfunction
 
+  // Records of the candidate map words, appended after those of the arrays,
+  // spare 0 first
+  function automatic void program_map_records(input img_map_t maps[NUM_SPARE_ARRAYS],
+                                              ref logic [31:0] recs[NUM_FUSE_RECORDS],
+                                              inout int n);
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      if (!maps[p].cand) continue;
+      if (maps[p].bad) recs[n] = bad_record(p);
+      else recs[n] = map_record(p, dat_id(2 * p + int'(maps[p].map.bank), int'(maps[p].map.way)));
+      n++;
+    end
+  endfunction
+
   // Compares a programmed record with the expected one. A column map's spare
   // field and a row retire's low address bits carry no meaning.
   function automatic bit record_matches(input logic [31:0] got, input logic [31:0] expected);
@@ -1128,7 +1379,7 @@ package cnm_ref_pkg;
   // absent reads as the array's default, which is 0 after a power-on flow and
   // unknown after an on-demand run or reload.
   logic [DAT_BITS-1:0] func_mem[int];
-  bit func_default_known[NUM_ARRAYS];
+  bit func_default_known[NUM_ALL_ARRAYS];
 
   function automatic int func_key(input int id, input int row);
     return id * 1024 + row;
@@ -1136,11 +1387,14 @@ package cnm_ref_pkg;
 
   function automatic void func_power_on();
     func_mem.delete();
-    for (int id = 0; id < NUM_ARRAYS; id++) func_default_known[id] = 1;
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) func_default_known[id] = 1;
   endfunction
 
+  // Words of the arrays whose macros a run overwrote, a replaced way
+  // following the spare that serves it
   function automatic void func_forget(input int first, input int last);
-    for (int id = first; id <= last; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+      if (serving_id(id) < first || serving_id(id) > last) continue;
       func_default_known[id] = 0;
       for (int r = 0; r < DAT_ROWS; r++) if (func_mem.exists(func_key(id, r))) func_mem.delete(func_key(id, r));
     end

@@ -26,7 +26,7 @@ module tb_ref_check;
                        set_size(plan[n].ids)));
       foreach (lane_used[l]) lane_used[l] = 0;
       kind = -1;
-      for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
         if (!plan[n].ids[id]) continue;
         if (kind >= 0 && kind_of(id) != kind) fail($sformatf("budget %0d: session %0d mixes types", budget, n));
         kind = kind_of(id);
@@ -106,10 +106,54 @@ module tb_ref_check;
       fail($sformatf("unsealed record: image %016h bad %0d used %0d", img[23], fuse_bad, fuse_used));
     if (!img[24].retired[2]) fail("spare row retire not applied");
 
+    // Array-map records: a later record for the same spare wins, a bad mark
+    // clears the map and a map after it maps the spare again. A map to an
+    // array of another pair, a map with an address, a bad mark naming an
+    // array and a row map of an id above 179 are bad records.
+    for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = '0;
+    slots[0] = map_record(1, 33);
+    slots[1] = map_record(1, 57);
+    slots[2] = map_record(2, 70);
+    slots[3] = bad_record(2);
+    slots[4] = bad_record(3);
+    slots[5] = map_record(3, 120);
+    slots[6] = map_record(0, 40);
+    slots[7] = fuse_record(FREC_MAP, 5, 0, 3);
+    slots[8] = fuse_record(FREC_MAP, 7, 0, 9'h100);
+    slots[9] = fuse_record(FREC_ROW, 180, 0, 3);
+    slots[10] = fuse_record(FREC_ROW, 179, 2, 311);
+    fuse_load(slots);
+    if (img_map[1] != img_map_t'(64'(9'b0_0_1_1_1_1001)) || img_map[2] != img_map_t'(64'(9'b1_0_1_000000)) ||
+        img_map[3] != img_map_t'(64'(9'b0_0_1_1_1_1000)) || img_map[0] != '0)
+      fail($sformatf("map records give %03h %03h %03h %03h", 9'(img_map[0]), 9'(img_map[1]),
+                     9'(img_map[2]), 9'(img_map[3])));
+    if (fuse_bad != 4 || fuse_used != 11 || !img[179].spare[2].valid || img[179].spare[2].row != 311)
+      fail($sformatf("map records: bad %0d used %0d, spare array 179 image %016h", fuse_bad,
+                     fuse_used, img[179]));
+    if (!is_replaced(57) || is_replaced(33) || serving_id(57) != 177 || serving_id(120) != 179 ||
+        is_replaced(121))
+      fail("fused maps route the wrong ways");
+    begin
+      logic [31:0] recs[NUM_FUSE_RECORDS];
+      img_map_t maps[NUM_SPARE_ARRAYS];
+      int n;
+      n = 0;
+      maps = '{default: '0};
+      maps[0].map = '{1'b1, 1'b1, 4'd3};
+      maps[0].cand = 1'b1;
+      maps[2].bad = 1'b1;
+      maps[2].cand = 1'b1;
+      maps[3].map = '{1'b1, 1'b0, 4'd1};
+      maps[3].fused = 1'b1;
+      program_map_records(maps, recs, n);
+      if (n != 2 || recs[0] != map_record(0, 19) || recs[1] != bad_record(2))
+        fail($sformatf("map records programmed: %0d, %08h %08h", n, recs[0], recs[1]));
+    end
+
     // Lanes and session order
     begin
       bit lane_used[NUM_LANES];
-      for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
         if (array_at(kind_of(id), position_of(id)) != id)
           fail($sformatf("array %0d: position %0d maps back to %0d", id, position_of(id),
                          array_at(kind_of(id), position_of(id))));
@@ -120,7 +164,9 @@ module tb_ref_check;
           fail($sformatf("data array %0d: lane %0d at position %0d", id, lane_of(id),
                          position_of(id)));
       end
-      for (int kind = ARR_DAT; kind <= ARR_SF; kind++) begin
+      foreach (KIND_ORDER[k]) begin
+        int kind;
+        kind = KIND_ORDER[k];
         for (int p = 0; p < arrays_of_kind(kind); p++)
           if (array_at(kind, p) != int'(cnm_pkg::session_array(arr_type_e'(kind), ARRAY_ID_W'(p))))
             fail($sformatf("type %0d position %0d: array %0d, package says %0d", kind, p,
@@ -140,22 +186,44 @@ module tb_ref_check;
         fail("positions 33 and 64 are not bank 0 ways 5 and 8 on lanes 1 and 0");
     end
 
-    // Session plans: budget 16 over all arrays gives 8 data, 2 tag and 1
-    // snoop-filter sessions, the first holding ways 0 to 3 of banks 0 to 3
+    // Session plans: budget 16 over all arrays gives 8 data, 1 spare, 2 tag
+    // and 1 snoop-filter sessions, the first holding ways 0 to 3 of banks 0
+    // to 3
     begin
       id_set_t expected;
       id_set_t needs;
       id_set_t overflowed;
-      plan_run(0, NUM_ARRAYS - 1, 16, '0, '0);
+      id_set_t spares;
+      int budgets[6];
+      plan_run(0, NUM_ALL_ARRAYS - 1, 16, '0, '0);
       expected = '0;
       for (int b = 0; b < 4; b++) for (int w = 0; w < 4; w++) expected[b*NUM_WAYS+w] = 1;
-      if (plan.size() != 11 || plan[0].ids != expected || set_size(plan[8].ids) != 16 ||
-          set_size(plan[10].ids) != 16 || !plan[10].ids[SF_ID_BASE])
-        fail($sformatf("budget 16: %0d sessions, first %s", plan.size(), set_string(plan[0].ids)));
+      spares = '0;
+      for (int p = 0; p < NUM_SPARE_ARRAYS; p++) spares[SPARE_ID_BASE+p] = 1;
+      if (plan.size() != 12 || plan[0].ids != expected || plan[8].ids != spares ||
+          set_size(plan[9].ids) != 16 || set_size(plan[11].ids) != 16 ||
+          !plan[11].ids[SF_ID_BASE])
+        fail($sformatf("budget 16: %0d sessions, first %s, ninth %s", plan.size(),
+                       set_string(plan[0].ids), set_string(plan[8].ids)));
       for (int budget = 1; budget <= 32; budget++) begin
-        plan_run(3, 170, budget, '0, '0);
-        check_plan(budget, 3, 170);
+        plan_run(3, 179, budget, '0, '0);
+        check_plan(budget, 3, 179);
       end
+      // The budgets at which spares walked as data positions 128 to 131
+      // would share a session with data arrays of their lanes
+      budgets = '{12, 20, 24, 28, 30, 16};
+      foreach (budgets[i]) begin
+        plan_run((budgets[i] == 16) ? 4 : 0, 179, budgets[i], '0, '0);
+        check_plan(budgets[i], (budgets[i] == 16) ? 4 : 0, 179);
+        foreach (plan[n])
+          if ((plan[n].ids & spares) != '0 && (plan[n].ids & ~spares) != '0)
+            fail($sformatf("budget %0d: session %s mixes spares with other arrays", budgets[i],
+                           set_string(plan[n].ids)));
+      end
+      // Budgets below 4 split the spares
+      plan_run(176, 179, 3, '0, '0);
+      if (plan.size() != 2 || set_size(plan[0].ids) != 3 || !plan[1].ids[179])
+        fail($sformatf("spares at budget 3: %0d sessions", plan.size()));
       // the specification's example: RANGE 0 to 19 at budget 16 takes four
       // sessions, because ids 0, 4, 8 and 12 are all on lane 0
       plan_run(0, 19, 16, '0, '0);
@@ -167,24 +235,24 @@ module tb_ref_check;
       overflowed[0] = 1;
       overflowed[8] = 1;
       overflowed[9] = 1;
-      plan_run(0, NUM_ARRAYS - 1, 16, '0, overflowed);
-      if (plan.size() != 13 || plan[11].ids != id_set_t'(32'h0201) ||
-          plan[12].ids != id_set_t'(32'h0100))
-        fail($sformatf("overflow of 0, 8 and 9: reruns %s %s", set_string(plan[11].ids),
-                       set_string(plan[12].ids)));
+      plan_run(0, NUM_ALL_ARRAYS - 1, 16, '0, overflowed);
+      if (plan.size() != 14 || plan[12].ids != id_set_t'(32'h0201) ||
+          plan[13].ids != id_set_t'(32'h0100))
+        fail($sformatf("overflow of 0, 8 and 9: reruns %s %s", set_string(plan[12].ids),
+                       set_string(plan[13].ids)));
       // a pair that overflows again runs alone, the earlier array first
-      plan_run(0, NUM_ARRAYS - 1, 16, overflowed, overflowed, id_set_t'(32'h0201));
-      if (plan.size() != 18 || plan[11].ids != id_set_t'(32'h0201) ||
-          plan[12].ids != id_set_t'(1) || plan[13].kind != SESSION_RETEST ||
-          plan[14].ids != id_set_t'(32'h0200) || plan[16].ids != id_set_t'(32'h0100))
+      plan_run(0, NUM_ALL_ARRAYS - 1, 16, overflowed, overflowed, id_set_t'(32'h0201));
+      if (plan.size() != 19 || plan[12].ids != id_set_t'(32'h0201) ||
+          plan[13].ids != id_set_t'(1) || plan[14].kind != SESSION_RETEST ||
+          plan[15].ids != id_set_t'(32'h0200) || plan[17].ids != id_set_t'(32'h0100))
         fail($sformatf("pair 0 and 9 overflowing again: %0d sessions, %s %s %s", plan.size(),
-                       set_string(plan[12].ids), set_string(plan[14].ids), set_string(plan[16].ids)));
+                       set_string(plan[13].ids), set_string(plan[15].ids), set_string(plan[17].ids)));
       // retests follow their own session at once
       needs = '0;
       needs[0] = 1;
       needs[5] = 1;
-      plan_run(0, NUM_ARRAYS - 1, 16, needs, '0);
-      if (plan.size() != 13 || plan[1].kind != SESSION_RETEST || plan[1].ids != id_set_t'(1) ||
+      plan_run(0, NUM_ALL_ARRAYS - 1, 16, needs, '0);
+      if (plan.size() != 14 || plan[1].kind != SESSION_RETEST || plan[1].ids != id_set_t'(1) ||
           plan[4].kind != SESSION_RETEST || plan[4].ids != (id_set_t'(1) << 5))
         fail($sformatf("retests of positions 0 and 33: %0d sessions, second %s, fifth %s",
                        plan.size(), set_string(plan[1].ids), set_string(plan[4].ids)));
@@ -192,15 +260,15 @@ module tb_ref_check;
       overflowed = '0;
       overflowed[0] = 1;
       overflowed[8] = 1;
-      plan_run(0, NUM_ARRAYS - 1, 16, needs, overflowed);
-      if (plan.size() != 15 || plan[1].kind != SESSION_FIRST ||
+      plan_run(0, NUM_ALL_ARRAYS - 1, 16, needs, overflowed);
+      if (plan.size() != 16 || plan[1].kind != SESSION_FIRST ||
           plan[plan.size()-3].ids != id_set_t'(1) || plan[plan.size()-2].kind != SESSION_RETEST ||
           plan[plan.size()-1].ids != (id_set_t'(1) << 8))
         fail($sformatf("overflow pair 0 and 8: %0d sessions, last three %s %s %s", plan.size(),
                        set_string(plan[plan.size()-3].ids), set_string(plan[plan.size()-2].ids),
                        set_string(plan[plan.size()-1].ids)));
       overflowed[1] = 1;
-      plan_run(0, NUM_ARRAYS - 1, 16, '0, overflowed);
+      plan_run(0, NUM_ALL_ARRAYS - 1, 16, '0, overflowed);
       if (plan[plan.size()-2].ids != id_set_t'(3) || plan[plan.size()-1].ids != (id_set_t'(1) << 8))
         fail($sformatf("overflow of 0, 1 and 8: reruns %s %s", set_string(plan[plan.size()-2].ids),
                        set_string(plan[plan.size()-1].ids)));
@@ -278,13 +346,59 @@ module tb_ref_check;
       cnm_fault_pkg::clear_all_faults();
     end
 
+    // Allocation. Id 33 fails a cell in its first run and six rows in two
+    // columns each in its retest only, a kept-only need. Id 57 of the same
+    // pair has a dead macro, a hard need, and takes spare 177 as a fuse
+    // candidate. With 57 clean, 33 takes it, not a candidate. Ids 64 and 80
+    // of pair 2 have equal hard needs and the lower id wins. Spare 179 is
+    // not tested, so pair 3 maps nothing.
+    begin
+      int ids[$];
+      cnm_fault_pkg::clear_all_faults();
+      for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = '0;
+      for (int round = 0; round < 2; round++) begin
+        fuse_load(slots);
+        clear_results();
+        cnm_fault_pkg::clear_all_faults();
+        void'(cnm_fault_pkg::add_stuck_at(33, 5, 3, 1'b1));
+        for (int row = 100; row < 106; row++) begin
+          void'(cnm_fault_pkg::add_windowed_stuck_at(33, row, 20, 1'b1, 6, 11));
+          void'(cnm_fault_pkg::add_windowed_stuck_at(33, row, 90, 1'b0, 6, 11));
+        end
+        if (round == 0) void'(cnm_fault_pkg::add_dead_macro(57, 0));
+        void'(cnm_fault_pkg::add_block(64, 10, 6, 40, 2, 1'b1));
+        void'(cnm_fault_pkg::add_dead_macro(80, 1, 1'b0, 1'b1));
+        void'(cnm_fault_pkg::add_block(120, 200, 8, 0, 3, 1'b0));
+        ids = '{33, 57, 64, 80, 120, 176, 177, 178};
+        foreach (ids[i]) begin
+          mem = new[array_rows(ids[i])];
+          predict_array(ids[i], mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
+        end
+        allocate_spares(0, 179);
+        if (!kept_unrepairable(33) || hard_need(33) || !retested[33])
+          fail("array 33 is not a kept-only need");
+        if (round == 0) begin
+          if (!kept_unrepairable(57) || !hard_need(57)) fail("dead macro of 57 is not a hard need");
+          if (!is_replaced(57) || is_replaced(33) || !img_map[1].cand || kept_only_map[57])
+            fail($sformatf("hard need of 57 against 33: map %03h", 9'(img_map[1])));
+        end else if (!is_replaced(33) || img_map[1].cand || !kept_only_map[33]) begin
+          fail($sformatf("kept-only need of 33 alone: map %03h", 9'(img_map[1])));
+        end
+        if (!is_replaced(64) || is_replaced(80) || !img_map[2].cand)
+          fail($sformatf("equal needs of 64 and 80: map %03h", 9'(img_map[2])));
+        if (img_map[3] != '0 || !in_use_unrepairable())
+          fail("pair 3 mapped with its spare untested, or nothing in use unrepairable");
+      end
+      cnm_fault_pkg::clear_all_faults();
+    end
+
     // Generator maps are repairable under March C- and the analysis rules
     for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = '0;
     for (int seed = 1; seed <= num_seeds; seed++) begin
       void'(cnm_fault_pkg::populate(seed, 100));
       fuse_load(slots);
       clear_results();
-      for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
         if (cnm_fault_pkg::faults[id].size() == 0) continue;
         mem = new[array_rows(id)];
         predict_array(id, mem, ALG_MARCH_CM, NUM_BG'(1), 1'b0, none, 0);
