@@ -64,7 +64,7 @@ class field_tests;
     for (int round = 0; round < 2; round++) begin
       foreach (addrs[i]) begin
         value = $urandom;
-        if (addrs[i] == REG_RANGE) value = 32'h0000_AF00;
+        if (addrs[i] == REG_RANGE) value = 32'h0000_B300;
         // the element count is given for 1 to 16 only
         if (addrs[i] == REG_ALGO) value[8:4] = 5'($urandom_range(1, 16));
         reg_write(round == 0, addrs[i], value);
@@ -223,7 +223,7 @@ class field_tests;
     end
 
     // unknown registers, over the APB and the TAP
-    unknown = '{12'h00D, 12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0, 12'h100, 12'h7FF, 12'hFFF};
+    unknown = '{12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0, 12'h100, 12'h7FF, 12'hFFF};
     for (int a = REG_REC_BASE + REC_NUM_REGS; a < REG_REC_BASE + 32; a++)
       unknown.push_back(REG_ADDR_W'(a));
     for (int a = REG_LBIST_BASE + LBIST_STATUS + 1; a < REG_LBIST_BASE + 32; a++)

@@ -13,7 +13,7 @@ package cnm_ref_field_pkg;
   } reg_block_e;
 
   function automatic reg_block_e block_of(input logic [REG_ADDR_W-1:0] addr);
-    if (addr <= REG_IMAGE_HI) return BLK_CORE;
+    if (addr <= REG_SPARE_MAP) return BLK_CORE;
     if (addr >= REG_ELEM0 && addr < REG_ELEM0 + MAX_ELEMS) return BLK_CORE;
     if (addr == REG_IRQ_STATUS || addr == REG_IRQ_ENABLE) return BLK_IRQ;
     if (addr >= REG_ONL_BASE && addr < REG_ONL_BASE + 32) return BLK_ONL;
@@ -52,7 +52,7 @@ package cnm_ref_field_pkg;
       REG_BUDGET: return 32'd16;
       REG_ALGO: return 32'd2;
       REG_BGSEL: return 32'd1;
-      REG_RANGE: return 32'h0000_AF00;
+      REG_RANGE: return 32'h0000_B300;
       default: return 32'h0;
     endcase
   endfunction

@@ -1400,6 +1400,11 @@ package cnm_ref_pkg;
     end
   endfunction
 
+  function automatic void func_forget_way(input int id);
+    func_default_known[id] = 0;
+    for (int r = 0; r < DAT_ROWS; r++) if (func_mem.exists(func_key(id, r))) func_mem.delete(func_key(id, r));
+  endfunction
+
   function automatic void func_write(input int id, input int row, input logic [DAT_BITS-1:0] data);
     func_mem[func_key(id, row)] = data;
   endfunction

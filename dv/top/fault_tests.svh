@@ -152,7 +152,7 @@ class fault_tests;
   // assumes
   static function void zero_faulty_arrays();
     cnm_fault_pkg::commit();
-    for (int unsigned id = 0; id < NUM_ARRAYS; id++) begin
+    for (int unsigned id = 0; id < NUM_ALL_ARRAYS; id++) begin
       if (cnm_fault_pkg::faults[id].size() == 0) continue;
       foreach (cnm_fault_pkg::cells[id][r]) cnm_fault_pkg::cells[id][r] = '0;
       cnm_fault_pkg::restamp(cnm_fault_pkg::faults[id], cnm_fault_pkg::last_cycle);
@@ -331,8 +331,8 @@ class fault_tests;
     start = u_h.cycle;
     while (u_h.func_ready !== 1'b1 && u_h.cycle - start < POWERON_TIMEOUT) @(posedge u_h.clk);
     if (u_h.func_ready !== 1'b1) fail("func_ready not raised");
-    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
-      fail($sformatf("%0d of %0d arrays found by the SRAM models", cnm_fault_pkg::arrays_registered(), NUM_ARRAYS
+    if (cnm_fault_pkg::arrays_registered() != NUM_ALL_ARRAYS) begin
+      fail($sformatf("%0d of %0d arrays found by the SRAM models", cnm_fault_pkg::arrays_registered(), NUM_ALL_ARRAYS
            ));
     end
     u_h.tap_read(REG_ID, id_value);

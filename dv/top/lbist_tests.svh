@@ -464,7 +464,7 @@ class lbist_tests;
   static function void check_sweep(input string label);
     int unsigned missing;
     missing = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
       if (init_count[id] != cnm_march_gen_pkg::depth(cnm_march_gen_pkg::kind_of(id))) missing++;
     if (missing != 0) fail($sformatf("%s: %0d arrays not fully swept", label, missing));
   endfunction
@@ -733,8 +733,8 @@ class lbist_tests;
     logic [31:0] wdata[$];
     logic [31:0] rdata[$];
     int ids[$];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     logic [31:0] records[NUM_FUSE_RECORDS];
     int count;
 

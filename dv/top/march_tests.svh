@@ -26,7 +26,7 @@ class march_tests;
     shadow[REG_BUDGET] = 32'd16;
     shadow[REG_ALGO] = 32'd2;
     shadow[REG_BGSEL] = 32'd1;
-    shadow[REG_RANGE] = 32'h0000_af00;
+    shadow[REG_RANGE] = 32'h0000_b300;
   endfunction
 
   static task write_config(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
@@ -114,12 +114,12 @@ class march_tests;
       u_h.finish_test();
     end
     rise_cycle = u_h.cycle;
-    check_session_order(0, NUM_ARRAYS - 1, INIT_BUDGET, ALG_INIT, 13'h1, no_elems, "power-on");
+    check_session_order(0, NUM_ALL_ARRAYS - 1, INIT_BUDGET, ALG_INIT, 13'h1, no_elems, "power-on");
     @(negedge u_h.clk);
     mon_mode = MON_FUNC;
 
     missing = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       kind = cnm_march_gen_pkg::kind_of(id);
       if (init_count[id] != cnm_march_gen_pkg::depth(kind)) begin
         missing++;
@@ -215,8 +215,9 @@ class march_tests;
     exp_list[ARR_DAT] = cnm_march_gen_pkg::expected_ops(ARR_DAT, elems, cfg.row_fast, cfg.bgsel);
     exp_list[ARR_TAG] = cnm_march_gen_pkg::expected_ops(ARR_TAG, elems, cfg.row_fast, cfg.bgsel);
     exp_list[ARR_SF] = cnm_march_gen_pkg::expected_ops(ARR_SF, elems, cfg.row_fast, cfg.bgsel);
+    exp_list[ARR_SPARE] = cnm_march_gen_pkg::expected_ops(ARR_SPARE, elems, cfg.row_fast, cfg.bgsel);
     in_range_count = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       in_range[id] = (id >= cfg.first && id <= cfg.last);
       if (in_range[id]) begin
         in_range_count++;
@@ -255,16 +256,18 @@ class march_tests;
     check_session_order(cfg.first, cfg.last, cfg.budget, cfg.alg, cfg.bgsel, cfg.table_elems, label);
 
     // Every array of the range ran its list once
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       if (in_range[id] && !run_bad[id] && run_index[id] != exp_list[cnm_march_gen_pkg::kind_of(id)].size()) begin
         fail($sformatf("%s: array %0d ran %0d of %0d operations", label, id, run_index[id],
                        exp_list[cnm_march_gen_pkg::kind_of(id)].size()));
       end
     end
 
-    if (outside_ops[ARR_DAT] + outside_ops[ARR_TAG] + outside_ops[ARR_SF] != 0) begin
-      fail($sformatf("%s: operations outside RANGE on data %0d, tag %0d, snoop-filter %0d arrays",
-                     label, outside_ops[ARR_DAT], outside_ops[ARR_TAG], outside_ops[ARR_SF]));
+    if (outside_ops[ARR_DAT] + outside_ops[ARR_TAG] + outside_ops[ARR_SF] + outside_ops[ARR_SPARE] != 0)
+    begin
+      fail($sformatf("%s: operations outside RANGE on data %0d, spare %0d, tag %0d, snoop-filter %0d arrays",
+                     label, outside_ops[ARR_DAT], outside_ops[ARR_SPARE], outside_ops[ARR_TAG],
+                     outside_ops[ARR_SF]));
     end
 
     // Gaps
@@ -329,17 +332,17 @@ class march_tests;
     return ids;
   endfunction
 
-  // Up to five array ids, ids of NUM_ARRAYS and above left out
-  static function cnm_march_gen_pkg::uint_q_t id_list(input int unsigned a, input int unsigned b = NUM_ARRAYS,
-                                                      input int unsigned c = NUM_ARRAYS,
-                                                      input int unsigned d = NUM_ARRAYS,
-                                                      input int unsigned e = NUM_ARRAYS);
+  // Up to five array ids, ids of NUM_ALL_ARRAYS and above left out
+  static function cnm_march_gen_pkg::uint_q_t id_list(input int unsigned a, input int unsigned b = NUM_ALL_ARRAYS,
+                                                      input int unsigned c = NUM_ALL_ARRAYS,
+                                                      input int unsigned d = NUM_ALL_ARRAYS,
+                                                      input int unsigned e = NUM_ALL_ARRAYS);
     cnm_march_gen_pkg::uint_q_t ids;
-    if (a < NUM_ARRAYS) ids.push_back(a);
-    if (b < NUM_ARRAYS) ids.push_back(b);
-    if (c < NUM_ARRAYS) ids.push_back(c);
-    if (d < NUM_ARRAYS) ids.push_back(d);
-    if (e < NUM_ARRAYS) ids.push_back(e);
+    if (a < NUM_ALL_ARRAYS) ids.push_back(a);
+    if (b < NUM_ALL_ARRAYS) ids.push_back(b);
+    if (c < NUM_ALL_ARRAYS) ids.push_back(c);
+    if (d < NUM_ALL_ARRAYS) ids.push_back(d);
+    if (e < NUM_ALL_ARRAYS) ids.push_back(e);
     return ids;
   endfunction
 
@@ -356,7 +359,7 @@ class march_tests;
       cfg = run_cfg(march_alg_e'(alg), 127, 160);
       cfg.budget = 32;
       run(cfg, $sformatf("algorithm %0d", alg));
-      for (int id = 0; id < NUM_ARRAYS; id++) begin
+      for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
         n = (id >= 127 && id <= 160) ? cnm_march_gen_pkg::depth(cnm_march_gen_pkg::kind_of(id)) : 0;
         if (read_count[id] != reads[alg] * n || write_count[id] != writes[alg] * n ||
             read_count[id] + write_count[id] != length[alg] * n) begin

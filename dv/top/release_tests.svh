@@ -39,9 +39,9 @@ class release_tests;
     u_h.u_tap.trst_release();
     u_h.tap_idle(1);
     repeat (4) @(negedge u_h.clk);
-    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+    if (cnm_fault_pkg::arrays_registered() != NUM_ALL_ARRAYS) begin
       fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
-                     cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
+                     cnm_fault_pkg::arrays_registered(), NUM_ALL_ARRAYS));
       u_h.finish_test();
     end
   endtask
@@ -196,9 +196,9 @@ class release_tests;
   // model. Only a spare row failing in both runs gives records, a row map
   // for its row's new spare and its own retire.
   static task release_fused_spare_retire();
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
-    img_entry_t entries[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
+    img_entry_t entries[NUM_ALL_ARRAYS];
     logic [31:0] recs[NUM_FUSE_RECORDS];
     logic [31:0] status;
     logic [31:0] data;
@@ -225,7 +225,7 @@ class release_tests;
 
     power_on("power-on");
     run(trials[0].id, trials[$].id, status);
-    for (int id = 0; id < NUM_ARRAYS; id++) entries[id] = img_start[id];
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) entries[id] = img_start[id];
     foreach (trials[i]) begin
       int id;
       id = trials[i].id;

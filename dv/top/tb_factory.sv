@@ -15,6 +15,7 @@ module tb_factory;
     bit pending;
     bit known;
     int id;
+    int served_by;  // the array whose macros serve the read
     int row;
     logic [DAT_BITS-1:0] data;
   } expect_t;
@@ -22,7 +23,7 @@ module tb_factory;
   expect_t dat_expect[NUM_BANKS];
   expect_t tag_expect[NUM_BANKS][TAGS_PER_BANK];
   expect_t sf_expect[NUM_BANKS][SFS_PER_BANK];
-  bit traffic_checked[NUM_ARRAYS];  // reads of arrays with an escaped fault are not judged
+  bit traffic_checked[NUM_ALL_ARRAYS];  // reads of arrays with an escaped fault are not judged
   bit port_checks = 1'b0;
   int unsigned reads_checked = 0;
   int unsigned reads_unknown = 0;
@@ -36,7 +37,7 @@ module tb_factory;
       for (int t = 0; t < TAGS_PER_BANK; t++) tag_expect[b][t].pending = 0;
       for (int s = 0; s < SFS_PER_BANK; s++) sf_expect[b][s].pending = 0;
     end
-    for (int id = 0; id < NUM_ARRAYS; id++) traffic_checked[id] = 1;
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) traffic_checked[id] = 1;
   end
 
   function automatic logic [DAT_BITS-1:0] width_cut(input int id, input logic [DAT_BITS-1:0] data);
@@ -51,7 +52,7 @@ module tb_factory;
   function automatic void judge(input expect_t e, input logic [DAT_BITS-1:0] got,
                                 input string port, input int bank);
     if (!e.pending) return;
-    if (!e.known || !traffic_checked[e.id] || escaped_row[e.id][e.row]) begin
+    if (!e.known || !traffic_checked[e.served_by] || escaped_row[e.served_by][e.row]) begin
       reads_unknown++;
       return;
     end
@@ -69,6 +70,7 @@ module tb_factory;
     expect_t e;
     e.pending = 1;
     e.id = id;
+    e.served_by = serving_id(id);
     e.row = row;
     e.known = func_read(id, row, e.data);
     return e;
@@ -169,6 +171,7 @@ module tb_factory;
   } pin_op_t;
 
   pin_op_t pin_op[NUM_ARRAYS];
+  pin_op_t spare_pin_op[NUM_SPARE_ARRAYS];
 
   // Returns the operation with one macro's pins merged in. It takes the
   // operation by value and returns it, because Verilator kept only the last
@@ -265,6 +268,10 @@ module tb_factory;
 `undef CNM_TAG_RAM
 `undef CNM_SF_RAM
 
+  // The spare arrays' macros report their pins through the fault package,
+  // which finds them by their instance paths
+  initial for (int id = NUM_ARRAYS; id < NUM_ALL_ARRAYS; id++) cnm_fault_pkg::pins_wanted[id] = 1'b1;
+
   // Ready of all 24 ports, sampled with the pins
   logic [3*NUM_BANKS-1:0] ready_pins;
   logic func_ready_pin;
@@ -306,20 +313,20 @@ module tb_factory;
   int unsigned prev_first_id;
 
   // Initialization sweep
-  logic [515:0] init_rows[NUM_ARRAYS];
-  int unsigned init_count[NUM_ARRAYS];
+  logic [515:0] init_rows[NUM_ALL_ARRAYS];
+  int unsigned init_count[NUM_ALL_ARRAYS];
 
   // Run
-  cnm_march_gen_pkg::exp_q_t exp_list[3];
-  bit in_range[NUM_ARRAYS];
-  int unsigned run_index[NUM_ARRAYS];
-  longint unsigned last_cycle[NUM_ARRAYS];
-  int unsigned read_count[NUM_ARRAYS];
-  int unsigned write_count[NUM_ARRAYS];
-  bit run_bad[NUM_ARRAYS];
-  bit tested_since_reset[NUM_ARRAYS];
+  cnm_march_gen_pkg::exp_q_t exp_list[4];
+  bit in_range[NUM_ALL_ARRAYS];
+  int unsigned run_index[NUM_ALL_ARRAYS];
+  longint unsigned last_cycle[NUM_ALL_ARRAYS];
+  int unsigned read_count[NUM_ALL_ARRAYS];
+  int unsigned write_count[NUM_ALL_ARRAYS];
+  bit run_bad[NUM_ALL_ARRAYS];
+  bit tested_since_reset[NUM_ALL_ARRAYS];
   int unsigned range_first;
-  int unsigned outside_ops[3];
+  int unsigned outside_ops[4];
   int boundary_gap_min;
   int boundary_gap_max;
   int bg_gap_min;
@@ -350,12 +357,12 @@ module tb_factory;
     bg_gap_max = -1;
     pause_gap.delete();
     pause_len.delete();
-    outside_ops = '{0, 0, 0};
+    outside_ops = '{0, 0, 0, 0};
     ready_seen_low = 1'b0;
     ready_seen_rise = 1'b0;
     ready_fall_cycle = 0;
     ready_rise_cycle = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       run_index[id] = 0;
       last_cycle[id] = 0;
       read_count[id] = 0;
@@ -457,12 +464,14 @@ module tb_factory;
     int unsigned first_id;
     pin_op_t op;
     pin_op_t first_op;
+    for (int unsigned p = 0; p < NUM_SPARE_ARRAYS; p++)
+      spare_pin_op[p] = pin_op_t'(cnm_fault_pkg::take_pins(NUM_ARRAYS + p));
     if (mon_mode != MON_OFF && u_h.rst_n) begin
       active = 0;
       first_id = 0;
       first_op = '0;
-      for (int unsigned id = 0; id < NUM_ARRAYS; id++) begin
-        op = pin_op[id];
+      for (int unsigned id = 0; id < NUM_ALL_ARRAYS; id++) begin
+        op = (id < NUM_ARRAYS) ? pin_op[id] : spare_pin_op[id-NUM_ARRAYS];
         if (!op.valid && !op.unknown) continue;
         if (op.unknown || op.mixed || op.two_rows) begin
           u_h.fail($sformatf("array %0d: macro pins disagree (unknown %0b, read and write %0b, two rows %0b)",
@@ -538,6 +547,7 @@ module tb_factory;
 `include "fault_tests.svh"
 `include "release_tests.svh"
 `include "lbist_tests.svh"
+`include "spare_tests.svh"
 `endif
 
   initial begin
@@ -566,6 +576,8 @@ module tb_factory;
       release_tests::release_fused_spare_retire();
     end else if (name.substr(0, 5) == "lbist_") begin
       lbist_tests::run(name);
+    end else if (name.substr(0, 5) == "spare_") begin
+      spare_tests::run(name);
     end else begin
       top_tests::run(name);
     end

@@ -124,8 +124,8 @@ class top_tests;
   endtask
 
   // Every array's result and image entry
-  static task read_arrays(input int first, input int last, output result_t results[NUM_ARRAYS],
-                          output img_entry_t images[NUM_ARRAYS]);
+  static task read_arrays(input int first, input int last, output result_t results[NUM_ALL_ARRAYS],
+                          output img_entry_t images[NUM_ALL_ARRAYS]);
     bit writes[$];
     logic [REG_ADDR_W-1:0] addrs[$];
     logic [31:0] wdata[$];
@@ -152,11 +152,11 @@ class top_tests;
   endtask
 
   // Entries of a list of arrays; the others keep the model's fused image
-  static task read_array_list(input int ids[$], output result_t results[NUM_ARRAYS],
-                              output img_entry_t images[NUM_ARRAYS]);
-    result_t one_result[NUM_ARRAYS];
-    img_entry_t one_image[NUM_ARRAYS];
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+  static task read_array_list(input int ids[$], output result_t results[NUM_ALL_ARRAYS],
+                              output img_entry_t images[NUM_ALL_ARRAYS]);
+    result_t one_result[NUM_ALL_ARRAYS];
+    img_entry_t one_image[NUM_ALL_ARRAYS];
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       results[id] = '0;
       images[id] = img_start[id];
     end
@@ -168,15 +168,15 @@ class top_tests;
   endtask
 
   static task check_arrays(input int first, input int last, input string label);
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     read_arrays(first, last, results, images);
     judge_arrays(first, last, label, results, images);
   endtask
 
   static function void judge_arrays(input int first, input int last, input string label,
-                                    input result_t results[NUM_ARRAYS],
-                                    input img_entry_t images[NUM_ARRAYS]);
+                                    input result_t results[NUM_ALL_ARRAYS],
+                                    input img_entry_t images[NUM_ALL_ARRAYS]);
     string msg;
     int bad;
     bad = 0;
@@ -194,6 +194,44 @@ class top_tests;
 
   static task check_array_list(input int ids[$], input string label);
     foreach (ids[i]) check_arrays(ids[i], ids[i], label);
+  endtask
+
+  // Map words of the spare arrays, SEL 180 to 183, and SPARE_MAP
+  static task read_maps(output img_map_t maps[NUM_SPARE_ARRAYS], output logic [31:0] spare_map);
+    bit writes[$];
+    logic [REG_ADDR_W-1:0] addrs[$];
+    logic [31:0] wdata[$];
+    logic [31:0] rdata[$];
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      writes.push_back(1'b1);
+      addrs.push_back(REG_SEL);
+      wdata.push_back(32'(IMG_MAP_BASE + p));
+      writes.push_back(1'b0);
+      addrs.push_back(REG_IMAGE_LO);
+      wdata.push_back('0);
+      writes.push_back(1'b0);
+      addrs.push_back(REG_IMAGE_HI);
+      wdata.push_back('0);
+    end
+    writes.push_back(1'b0);
+    addrs.push_back(REG_SPARE_MAP);
+    wdata.push_back('0);
+    reg_stream(writes, addrs, wdata, rdata);
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) maps[p] = img_map_t'({rdata[3*p+2], rdata[3*p+1]});
+    spare_map = rdata[3*NUM_SPARE_ARRAYS];
+  endtask
+
+  static task check_maps(input string label);
+    img_map_t maps[NUM_SPARE_ARRAYS];
+    logic [31:0] spare_map;
+    string msg;
+    read_maps(maps, spare_map);
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      msg = check_map_word(p, maps[p]);
+      if (msg != "") fail($sformatf("%s: %s", label, msg));
+    end
+    if (spare_map !== spare_map_register())
+      fail($sformatf("%s: SPARE_MAP %08h, expected %08h", label, spare_map, spare_map_register()));
   endtask
 
   // Power-on flow
@@ -277,7 +315,24 @@ class top_tests;
         $display("note: array %0d keeps a fault that the run misses, reads of its rows not judged", id);
       traffic_checked[id] = ra_min_cost(id, img_start[id]) >= 0;
     end
+    model_allocate(run_first, run_last, 1'b1);
   endtask
+
+  // Spares mapped by the pass over first to last. A way that a RUN moves to
+  // a spare reads what the spare holds, which the model does not know. A
+  // power-on flow leaves every word 0, the spares' included.
+  static function void model_allocate(input int first, input int last, input bit forget);
+    img_map_t old_maps[NUM_SPARE_ARRAYS];
+    old_maps = img_map;
+    allocate_spares(first, last);
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      if (img_map[p] == old_maps[p] || !img_map[p].map.valid) continue;
+      if (forget) func_forget_way(dat_id(2 * p + int'(img_map[p].map.bank), int'(img_map[p].map.way)));
+      $display("model: spare %0d replaces array %0d%s", p,
+               dat_id(2 * p + int'(img_map[p].map.bank), int'(img_map[p].map.way)),
+               img_map[p].cand ? ", a fuse candidate" : "");
+    end
+  endfunction
 
   static task model_power_on(input bit bist);
     logic [31:0] slots[NUM_FUSE_RECORDS];
@@ -289,10 +344,10 @@ class top_tests;
     clear_results();
     func_power_on();
     cnm_fault_pkg::commit();
-    set_session_params(0, NUM_ARRAYS - 1, 16, bist ? ALG_MARCH_CM : ALG_INIT, NUM_BG'(1), 1'b0, none,
+    set_session_params(0, NUM_ALL_ARRAYS - 1, 16, bist ? ALG_MARCH_CM : ALG_INIT, NUM_BG'(1), 1'b0, none,
                        0);
     model_needs = '0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       traffic_checked[id] = 1;
       for (int r = 0; r < DAT_ROWS; r++) escaped_row[id][r] = 0;
       if (!bist) continue;
@@ -305,9 +360,11 @@ class top_tests;
         $display("note: array %0d keeps a fault that March C- misses, reads of its rows not judged", id);
       if (ra_min_cost(id, img_start[id]) < 0) begin
         traffic_checked[id] = 0;
-        $display("note: array %0d cannot be repaired, its reads are not judged", id);
+        $display("note: array %0d cannot be repaired%s", id,
+                 (kind_of(id) == ARR_DAT) ? ", its reads are judged only if a spare takes it" : "");
       end
     end
+    if (bist) model_allocate(0, NUM_ALL_ARRAYS - 1, 1'b0);
   endtask
 
   static task power_on(input bit bist, input string label);
@@ -340,7 +397,7 @@ class top_tests;
   endtask
 
   static function bit may_be_transient();
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
       if (tested[id] && retested[id])
         for (int r = 0; r < array_rows(id); r++)
           if (fail_map[id][r] != hard_map[id][r] || first_map[id][r] != hard_map[id][r]) return 1;
@@ -348,7 +405,7 @@ class top_tests;
   endfunction
 
   static function bit any_unrepairable();
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
       if (tested[id] && ra_min_cost(id, img_start[id]) < 0) return 1;
     return 0;
   endfunction
@@ -368,10 +425,13 @@ class top_tests;
     expected[ST_FUNC_READY] = 1'b1;
     expected[ST_POWERON_DONE] = 1'b1;
     expected[ST_UNREPAIRABLE] = unrepairable;
+    expected[ST_IN_USE_UNREP] = bist && in_use_unrepairable();
+    expected[ST_TRANSIENT] = bist && any_kept_only_map() && !may_be_transient();
     reg_read(REG_STATUS, data);
     // a cell seen in one run only may leave or drop a transient allocation
     mask_transient(data);
     if (data !== expected) fail($sformatf("%s: STATUS %08h, expected %08h", label, data, expected));
+    check_maps(label);
     reg_read(REG_FUSE, data);
     if (data[7:0] != 8'(fuse_used) || data[15:8] != 8'(fuse_bad) || data[31:16] != '0)
       fail($sformatf("%s: FUSE %08h, expected used %0d bad %0d", label, data, fuse_used, fuse_bad));
@@ -387,7 +447,7 @@ class top_tests;
     cnm_fault_pkg::fault_q_t flist;
     int rows[$];
     int id;
-    for (id = 0; id < NUM_ARRAYS; id++) begin
+    for (id = 0; id < NUM_ALL_ARRAYS; id++) begin
       flist = cnm_fault_pkg::get_faults(id);
       if (flist.size() == 0) continue;
       rows.delete();
@@ -410,6 +470,15 @@ class top_tests;
 
   static task access_array(input int id, input bit write, input int row,
                            input logic [DAT_BITS-1:0] data);
+    int pair;
+    img_map_t word;
+    // a spare array is reached only through the way it replaces
+    if (kind_of(id) == ARR_SPARE) begin
+      pair = pair_of(id);
+      word = img_map[pair];
+      if (!word.map.valid) return;
+      id = dat_id(2 * pair + int'(word.map.bank), int'(word.map.way));
+    end
     case (array_type(ARRAY_ID_W'(id)))
       ARR_DAT: post_access(PORT_DAT, id / NUM_WAYS, write, id % NUM_WAYS, row, data);
       ARR_TAG:
@@ -461,7 +530,7 @@ class top_tests;
   static function void show_population(input string name);
     int count;
     count = 0;
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       if (cnm_fault_pkg::faults[id].size() == 0) continue;
       count++;
       cnm_fault_pkg::print_faults(id);
@@ -471,7 +540,7 @@ class top_tests;
 
   static function void faulty_ids(output int ids[$]);
     ids.delete();
-    for (int id = 0; id < NUM_ARRAYS; id++) if (cnm_fault_pkg::faults[id].size() != 0) ids.push_back(id);
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) if (cnm_fault_pkg::faults[id].size() != 0) ids.push_back(id);
   endfunction
 
   // Tests
@@ -545,9 +614,9 @@ class top_tests;
     if (short_run) begin
       check_array_list(ids, "power-on with BIST");
       check_arrays(0, 1, "power-on with BIST");
-      check_arrays(NUM_ARRAYS - 2, NUM_ARRAYS - 1, "power-on with BIST");
+      check_arrays(NUM_ALL_ARRAYS - 2, NUM_ALL_ARRAYS - 1, "power-on with BIST");
     end else begin
-      check_arrays(0, NUM_ARRAYS - 1, "power-on with BIST");
+      check_arrays(0, NUM_ALL_ARRAYS - 1, "power-on with BIST");
     end
 
     directed_traffic();
@@ -601,7 +670,7 @@ class top_tests;
     if (short_run) begin
       check_array_list(ids, "power-on without BIST");
     end else begin
-      check_arrays(0, NUM_ARRAYS - 1, "power-on without BIST");
+      check_arrays(0, NUM_ALL_ARRAYS - 1, "power-on without BIST");
     end
     drain_ports();
     read_everything();
@@ -631,7 +700,7 @@ class top_tests;
     expected = 32'h1 << ST_CMD_ERR | 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
     if (data !== expected) fail($sformatf("STATUS %08h after a refused RUN, expected %08h", data, expected));
     reg_write(REG_STATUS, 32'h1 << ST_CMD_ERR);
-    reg_write(REG_RANGE, 32'h0000_AF00);
+    reg_write(REG_RANGE, 32'h0000_B300);
 
     // two strobes write nothing and set PORT_ERR
     post_raw_strobe(PORT_TAG, 2, 4'b0110, 9, '1);
@@ -736,8 +805,8 @@ class top_tests;
   // A later row map for a row that another spare holds clears the older entry
   static task test_row_map_override();
     int ids[$];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     preset_record(0, FREC_ROW, 21, 0, 300);
@@ -772,9 +841,9 @@ class top_tests;
     int count;
     logic [31:0] data;
     logic [31:0] expected[NUM_FUSE_RECORDS];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
-    img_entry_t after[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
+    img_entry_t after[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     stuck_at(10, 40, 3, 1'b1);
@@ -813,7 +882,7 @@ class top_tests;
       if (s >= count && u_h.u_efuse.peek(s) != '0) fail($sformatf("fuse slot %0d written", s));
     end
     read_array_list(ids, results, after);
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       img_entry_t want;
       want = images[id];
       for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
@@ -875,8 +944,8 @@ class top_tests;
     int count;
     logic [31:0] data;
     logic [31:0] expected[NUM_FUSE_RECORDS];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     windowed(40, 100, 5, 1, 0, 6);
@@ -946,8 +1015,8 @@ class top_tests;
     int count;
     logic [31:0] data;
     logic [31:0] expected[NUM_FUSE_RECORDS];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     stuck_at(44, 30, 11, 1'b1);
@@ -991,8 +1060,8 @@ class top_tests;
     int count;
     logic [31:0] data;
     logic [31:0] expected[NUM_FUSE_RECORDS];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     read_array_list(ids, results, images);
     count = program_records(images, expected);
     if (count != want_count)
@@ -1025,8 +1094,8 @@ class top_tests;
   static task test_transient_row_column();
     int ids[$];
     logic [31:0] data;
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     stuck_at(46, 30, 11, 1'b1);
@@ -1058,8 +1127,8 @@ class top_tests;
   static task test_transient_same_column();
     int ids[$];
     logic [31:0] data;
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     stuck_at(47, 30, 11, 1'b1);
@@ -1100,8 +1169,8 @@ class top_tests;
   // (bank 0 ways 0 and 5, lanes 0 and 1), each right after its own session
   static task test_r19_retest();
     int ids[$];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     stuck_at(0, 77, 8, 1'b1);
@@ -1264,9 +1333,9 @@ class top_tests;
     u_h.u_tap.trst_release();
     u_h.tap_idle(1);
     repeat (4) @(negedge u_h.clk);
-    if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+    if (cnm_fault_pkg::arrays_registered() != NUM_ALL_ARRAYS) begin
       fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
-                     cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
+                     cnm_fault_pkg::arrays_registered(), NUM_ALL_ARRAYS));
       u_h.finish_test();
     end
 

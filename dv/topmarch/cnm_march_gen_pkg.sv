@@ -23,7 +23,7 @@ package cnm_march_gen_pkg;
   // Geometry
   function automatic int unsigned depth(input arr_type_e kind);
     case (kind)
-      ARR_DAT: return 516;
+      ARR_DAT, ARR_SPARE: return 516;
       ARR_TAG: return 132;
       default: return 132;
     endcase
@@ -31,7 +31,7 @@ package cnm_march_gen_pkg;
 
   function automatic int unsigned width(input arr_type_e kind);
     case (kind)
-      ARR_DAT: return 129;
+      ARR_DAT, ARR_SPARE: return 129;
       ARR_TAG: return 105;
       default: return 61;
     endcase
@@ -40,7 +40,8 @@ package cnm_march_gen_pkg;
   function automatic arr_type_e kind_of(input int unsigned id);
     if (id < 128) return ARR_DAT;
     if (id < 160) return ARR_TAG;
-    return ARR_SF;
+    if (id < 176) return ARR_SF;
+    return ARR_SPARE;
   endfunction
 
   function automatic word_t width_mask(input arr_type_e kind);
@@ -122,7 +123,7 @@ package cnm_march_gen_pkg;
   function automatic uint_q_t address_order(input arr_type_e kind, input bit row_fast);
     uint_q_t order;
     int unsigned rows;
-    if (kind == ARR_DAT && row_fast) begin
+    if (kind inside {ARR_DAT, ARR_SPARE} && row_fast) begin
       rows = depth(kind) / 4;
       for (int unsigned col = 0; col < 4; col++) begin
         for (int unsigned row = 0; row < rows; row++) order.push_back(row * 4 + col);
@@ -143,7 +144,7 @@ package cnm_march_gen_pkg;
       case (code)
         0: word[j] = 1'b0;
         1: word[j] = j[0] ^ a[0];
-        2: word[j] = (kind == ARR_DAT) ? a[2] : a[0];
+        2: word[j] = (kind inside {ARR_DAT, ARR_SPARE}) ? a[2] : a[0];
         3: word[j] = j[0];
         default: word[j] = j[code-4];
       endcase

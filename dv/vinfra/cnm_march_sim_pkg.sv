@@ -77,7 +77,7 @@ package cnm_march_sim_pkg;
     case (bg)
       BG_SOLID: return 1'b0;
       BG_CHECKER: return 1'(j) ^ 1'(addr);
-      BG_ROW_STRIPE: return (kind == ARR_DAT) ? 1'(addr >> 2) : 1'(addr);
+      BG_ROW_STRIPE: return (kind inside {ARR_DAT, ARR_SPARE}) ? 1'(addr >> 2) : 1'(addr);
       BG_COL_STRIPE: return 1'(j);
       default: return 1'(j >> (bg - BG_INTRA));
     endcase
@@ -95,7 +95,7 @@ package cnm_march_sim_pkg;
   function automatic int unsigned address(input arr_type_e kind, input bit row_fast,
                                           input int unsigned k);
     int unsigned row_fields;
-    if (!row_fast || kind != ARR_DAT) return k;
+    if (!row_fast || !(kind inside {ARR_DAT, ARR_SPARE})) return k;
     row_fields = DAT_PHYS_ROWS / 4;
     return (k % row_fields) * 4 + k / row_fields;
   endfunction
