@@ -11,6 +11,10 @@ package cnm_ref_online_pkg;
   localparam int LOG_KIND_LOCK_TIMEOUT = 4;
   localparam int LOG_KIND_UNREPAIRABLE = 5;
   localparam int LOG_KIND_REPAIRED = 6;
+  localparam int LOG_KIND_MIGRATED = 7;
+  localparam int LOG_KIND_SPARE_BAD = 8;
+  localparam int LOG_KIND_MIGRATE_REFUSED = 9;
+  localparam int LOG_KIND_MIGRATE_STOPPED = 10;
 
   typedef struct {
     int kind;
@@ -19,9 +23,10 @@ package cnm_ref_online_pkg;
   } onl_log_t;
 
   function automatic string log_string(input onl_log_t entry);
-    string names[7] = '{"none", "not-init", "transient", "unlocated", "lock-timeout",
-                        "unrepairable", "repaired"};
-    if (entry.kind < 0 || entry.kind > 6) return $sformatf("kind %0d array %0d addr %0d",
+    string names[11] = '{"none", "not-init", "transient", "unlocated", "lock-timeout",
+                         "unrepairable", "repaired", "migrated", "spare-bad", "migrate-refused",
+                         "migrate-stopped"};
+    if (entry.kind < 0 || entry.kind > 10) return $sformatf("kind %0d array %0d addr %0d",
                                                           entry.kind, entry.id, entry.addr);
     return $sformatf("%s array %0d addr %0d", names[entry.kind], entry.id, entry.addr);
   endfunction
@@ -267,6 +272,318 @@ package cnm_ref_online_pkg;
           rows.push_back(r);
       end
     end
+  endfunction
+
+
+  // Migration to the shared spare arrays
+  // The model keeps what the registers show of each spare (its image map
+  // word and image entry) and what makes it free (tested since power-on, not
+  // unrepairable). The tests set these from the fuses and the runs they make.
+
+  localparam int MIG_STEP_IMAGE = 0;
+  localparam int MIG_STEP_SPARE_TEST = 1;
+  localparam int MIG_STEP_COPY = 2;
+  localparam int MIG_STEP_SWITCH = 3;
+
+  // ONL_STATUS state codes of steps 1 to 3
+  localparam int STATE_SPARE_TEST = 12;
+  localparam int STATE_COPY = 13;
+  localparam int STATE_SWITCH = 14;
+
+  // Addresses of MIGRATE_REFUSED and SPARE_BAD entries
+  localparam int REFUSED_MAP_VALID = 1;
+  localparam int REFUSED_BAD = 2;
+  localparam int REFUSED_NOT_FREE = 3;
+  localparam int SPARE_BAD_TEST = 1;
+  localparam int SPARE_BAD_READBACK = 2;
+
+  img_map_t map_word[NUM_SPARE_ARRAYS];
+  img_entry_t spare_img[NUM_SPARE_ARRAYS];
+  bit spare_tested[NUM_SPARE_ARRAYS];
+  bit spare_unrep[NUM_SPARE_ARRAYS];
+
+  function automatic int pair_of(input int bank);
+    return bank / 2;
+  endfunction
+
+  function automatic int spare_array(input int pair);
+    return SPARE_ID_BASE + pair;
+  endfunction
+
+  function automatic spare_map_t map_of(input int bank, input int way, input bit valid);
+    spare_map_t m;
+    m.valid = valid;
+    m.bank = bank[0];
+    m.way = WAY_W'(way);
+    return m;
+  endfunction
+
+  // Byte p of SPARE_MAP: way, bank, valid, fuse candidate, bad
+  function automatic logic [7:0] spare_map_byte(input img_map_t word);
+    return {word.bad, word.cand, word.map.valid, word.map.bank, word.map.way};
+  endfunction
+
+  function automatic logic [31:0] spare_map_reg();
+    logic [31:0] value;
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) value[8*p+:8] = spare_map_byte(map_word[p]);
+    return value;
+  endfunction
+
+  // Array-map record of spare p for data array id, or its bad mark (id < 0)
+  function automatic logic [31:0] map_record(input int pair, input int id);
+    if (id < 0) return fuse_record(FREC_MAP, 0, pair, 1 << 8);
+    return fuse_record(FREC_MAP, id, pair, 0);
+  endfunction
+
+  // Map words and spare image entries at power-on: the sealed records with a
+  // good check, in order, a later record for the same spare winning. A spare
+  // is tested at power-on only with BIST.
+  function automatic void spare_power_on(input logic [31:0] slots[NUM_FUSE_RECORDS], input bit bist);
+    int p;
+    int s;
+    logic [31:0] rec;
+    for (p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      map_word[p] = '0;
+      spare_img[p] = '0;
+      spare_tested[p] = bist;
+      spare_unrep[p] = 1'b0;
+    end
+    foreach (slots[i]) begin
+      rec = slots[i];
+      if (!rec[31] || fuse_crc(rec) != rec[7:0]) continue;
+      s = int'(rec[20:19]);
+      if (rec[30:29] == FREC_MAP) begin
+        p = s;
+        if (rec[18] && rec[28:21] == 0) begin
+          map_word[p] = '0;
+          map_word[p].bad = 1'b1;
+          map_word[p].fused = 1'b1;
+        end else if (!rec[18] && int'(rec[28:21]) < NUM_DAT_ARRAYS &&
+                     int'(rec[28:21]) / (2 * NUM_WAYS) == p) begin
+          map_word[p] = '0;
+          map_word[p].map = map_of(int'(rec[28:21]) / NUM_WAYS, int'(rec[28:21]) % NUM_WAYS, 1'b1);
+          map_word[p].fused = 1'b1;
+        end
+        continue;
+      end
+      if (int'(rec[28:21]) < SPARE_ID_BASE || int'(rec[28:21]) >= NUM_ALL_ARRAYS) continue;
+      p = int'(rec[28:21]) - SPARE_ID_BASE;
+      case (rec[30:29])
+        FREC_ROW: begin
+          for (int k = 0; k < NUM_SPARE_ROWS; k++)
+            if (k != s && spare_img[p].spare[k].valid && spare_img[p].spare[k].row == rec[18:10])
+              spare_img[p].spare[k] = '0;
+          spare_img[p].spare[s] = '{valid: 1'b1, row: rec[18:10], fused: 1'b1, cand: 1'b0};
+        end
+        FREC_COL: spare_img[p].col = '{valid: 1'b1, idx: rec[16:10], fused: 1'b1, cand: 1'b0};
+        default: begin
+          if (rec[18]) begin
+            spare_img[p].spio_retired = 1'b1;
+            spare_img[p].col = '0;
+          end else begin
+            spare_img[p].retired[s] = 1'b1;
+            spare_img[p].spare[s] = '0;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // Why step 0 refuses a migration to spare p, 0 when it goes on
+  function automatic int refusal(input int pair);
+    if (map_word[pair].map.valid) return REFUSED_MAP_VALID;
+    if (map_word[pair].bad) return REFUSED_BAD;
+    if (!spare_tested[pair] || spare_unrep[pair]) return REFUSED_NOT_FREE;
+    return 0;
+  endfunction
+
+  // Logical word of a physical one and back, under the I/O shift of an entry
+  function automatic logic [DAT_BITS-1:0] from_phys(input img_entry_t entry,
+                                                    input cnm_fault_pkg::word_t word);
+    logic [DAT_BITS-1:0] data;
+    int k;
+    if (!entry.col.valid || entry.spio_retired) return word[DAT_BITS-1:0];
+    k = int'(entry.col.idx);
+    for (int j = 0; j < DAT_BITS; j++) data[j] = (j < k) ? word[j] : word[j+1];
+    return data;
+  endfunction
+
+  function automatic cnm_fault_pkg::word_t to_phys(input img_entry_t entry,
+                                                   input logic [DAT_BITS-1:0] data,
+                                                   output cnm_fault_pkg::word_t mask);
+    cnm_fault_pkg::word_t word;
+    int k;
+    word = '0;
+    mask = '1;
+    if (!entry.col.valid || entry.spio_retired) return {1'b0, data};
+    k = int'(entry.col.idx);
+    for (int j = 0; j < DAT_BITS; j++) word[(j < k) ? j : j + 1] = data[j];
+    mask[k] = 1'b0;
+    return word;
+  endfunction
+
+  // Logical access of an array through its repair. A fault-free array holds
+  // its functional content, kept in `plain`.
+  function automatic logic [DAT_BITS-1:0] logical_read(ref cnm_fault_pkg::word_t mem[],
+                                                       ref cnm_fault_pkg::fault_q_t faults,
+                                                       ref logic [DAT_BITS-1:0] plain[DAT_ROWS],
+                                                       input img_entry_t entry, input int row,
+                                                       input longint unsigned tick);
+    if (mem.size() == 0) return plain[row];
+    return from_phys(entry, cnm_fault_pkg::sem_read(mem, faults, phys_row(entry, row), tick));
+  endfunction
+
+  function automatic void logical_write(ref cnm_fault_pkg::word_t mem[],
+                                        ref cnm_fault_pkg::fault_q_t faults,
+                                        ref logic [DAT_BITS-1:0] plain[DAT_ROWS],
+                                        input img_entry_t entry, input int row,
+                                        input logic [DAT_BITS-1:0] data,
+                                        input longint unsigned tick);
+    cnm_fault_pkg::word_t mask;
+    cnm_fault_pkg::word_t word;
+    if (mem.size() == 0) begin
+      plain[row] = data;
+      return;
+    end
+    word = to_phys(entry, data, mask);
+    cnm_fault_pkg::sem_write(mem, faults, phys_row(entry, row), mask, word, tick);
+  endfunction
+
+  function automatic logic [31:0] online_misr(input logic [31:0] q, input logic [DAT_BITS-1:0] word);
+    return misr_step(32, cnm_online_pkg::ONL_MISR_POLY, q, cnm_online_pkg::misr_fold(word));
+  endfunction
+
+  // Outcome of the spare test and the copy
+  typedef struct {
+    int failed_step;  // 0 none, SPARE_BAD_TEST or SPARE_BAD_READBACK
+    logic [31:0] test_misr;  // spare test signature, 0 when it passes
+    logic [31:0] source_misr;  // copy: words read from the source or the pin
+    logic [31:0] spare_misr;  // copy: words read back from the spare
+    logic [DAT_BITS-1:0] copied[DAT_ROWS];  // what the switch leaves in the spare
+  } mig_outcome_t;
+
+  // The spare test is a destructive March C- in the logical domain with the
+  // solid background, each read XORed with its expected word and folded into
+  // one MISR. The copy reads the source in ascending order, writes each word
+  // to the spare (the pinned word in place of its read) and then reads the
+  // spare back in the same order. Words of a fault-free source come from the
+  // functional model.
+  function automatic mig_outcome_t predict_migration(input int source_id, input int pair,
+                                                     input bit pin_valid, input int pin_row,
+                                                     input logic [DAT_BITS-1:0] pin_data);
+    mig_outcome_t out;
+    cnm_fault_pkg::word_t src_mem[];
+    cnm_fault_pkg::word_t spare_mem[];
+    cnm_fault_pkg::fault_q_t src_faults;
+    cnm_fault_pkg::fault_q_t spare_faults;
+    logic [DAT_BITS-1:0] src_plain[DAT_ROWS];
+    logic [DAT_BITS-1:0] spare_plain[DAT_ROWS];
+    logic [DAT_BITS-1:0] expected;
+    logic [DAT_BITS-1:0] word;
+    img_entry_t spare_entry;
+    slice_elem_t elems[MAX_ELEMS];
+    int spare_id;
+    int count;
+    int row;
+    longint unsigned tick;
+
+    cnm_fault_pkg::commit();
+    spare_id = spare_array(pair);
+    spare_entry = spare_img[pair];
+    src_mem = cnm_fault_pkg::cells[source_id];
+    src_faults = cnm_fault_pkg::get_faults(source_id);
+    spare_mem = cnm_fault_pkg::cells[spare_id];
+    spare_faults = cnm_fault_pkg::get_faults(spare_id);
+    for (int r = 0; r < DAT_ROWS; r++) begin
+      if (!func_read(source_id, r, src_plain[r])) src_plain[r] = 'x;
+      spare_plain[r] = '0;
+    end
+    out.failed_step = 0;
+    out.test_misr = '0;
+    out.source_misr = '0;
+    out.spare_misr = '0;
+    tick = 0;
+
+    // Spare test: the initial w0, then the transparent elements of March C-,
+    // whose polarities are now the background's
+    for (int r = 0; r < DAT_ROWS; r++) begin
+      tick++;
+      logical_write(spare_mem, spare_faults, spare_plain, spare_entry, r, '0, tick);
+    end
+    count = slice_elements(ALG_MARCH_CM, elems);
+    for (int e = 0; e < count; e++) begin
+      for (int step = 0; step < DAT_ROWS; step++) begin
+        row = elems[e].down ? DAT_ROWS - 1 - step : step;
+        for (int o = 0; o < elems[e].num_ops; o++) begin
+          tick++;
+          expected = elems[e].invert[o] ? '1 : '0;
+          if (elems[e].write[o]) begin
+            logical_write(spare_mem, spare_faults, spare_plain, spare_entry, row, expected, tick);
+          end else begin
+            word = logical_read(spare_mem, spare_faults, spare_plain, spare_entry, row, tick);
+            out.test_misr = online_misr(out.test_misr, word ^ expected);
+          end
+        end
+      end
+    end
+    if (out.test_misr != '0) begin
+      out.failed_step = SPARE_BAD_TEST;
+      return out;
+    end
+
+    // Copy and read-back
+    for (int r = 0; r < DAT_ROWS; r++) begin
+      tick++;
+      word = logical_read(src_mem, src_faults, src_plain, img[source_id], r, tick);
+      if (pin_valid && r == pin_row) word = pin_data;
+      out.source_misr = online_misr(out.source_misr, word);
+      tick++;
+      logical_write(spare_mem, spare_faults, spare_plain, spare_entry, r, word, tick);
+    end
+    for (int r = 0; r < DAT_ROWS; r++) begin
+      tick++;
+      out.copied[r] = logical_read(spare_mem, spare_faults, spare_plain, spare_entry, r, tick);
+      out.spare_misr = online_misr(out.spare_misr, out.copied[r]);
+    end
+    if (out.spare_misr !== out.source_misr) out.failed_step = SPARE_BAD_READBACK;
+    return out;
+  endfunction
+
+  // Map word after a migration of (bank, way) to spare p that reached its
+  // end (failed_step 0) or marked the spare bad. The map field is written
+  // back unchanged when the spare is found bad.
+  function automatic void migration_done(input int bank, input int way, input int failed_step);
+    int p;
+    p = pair_of(bank);
+    if (failed_step == 0) begin
+      map_word[p].map = map_of(bank, way, 1'b1);
+      map_word[p].fused = 1'b0;
+      map_word[p].cand = 1'b1;
+    end else begin
+      map_word[p].bad = 1'b1;
+      map_word[p].cand = 1'b1;
+    end
+  endfunction
+
+  // After FUSE_PROG: the map records expected after the arrays' records, and
+  // the words marked fused
+  function automatic int map_records(output logic [31:0] recs[$]);
+    recs.delete();
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      if (!map_word[p].cand) continue;
+      recs.push_back(map_word[p].bad ? map_record(p, -1) :
+                     map_record(p, p * 2 * NUM_WAYS + int'(map_word[p].map.bank) * NUM_WAYS +
+                                int'(map_word[p].map.way)));
+    end
+    return recs.size();
+  endfunction
+
+  function automatic void maps_programmed();
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++)
+      if (map_word[p].cand) begin
+        map_word[p].cand = 1'b0;
+        map_word[p].fused = 1'b1;
+      end
   endfunction
 
 endpackage
