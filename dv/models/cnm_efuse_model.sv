@@ -18,6 +18,10 @@ module cnm_efuse_model
   // setting its bit, as if the reset also took away the programming pulse
   bit abort_on_reset;
 
+  // Cycles of a bit program, which a test may lengthen to keep programming
+  // busy across other work
+  int unsigned prog_cycles;
+
   int unsigned busy_left;
   logic op_prog;
   logic [FUSE_ADDR_W-1:0] op_addr;
@@ -31,6 +35,7 @@ module cnm_efuse_model
 
   initial begin
     abort_on_reset = 1'b0;
+    prog_cycles = PROG_CYCLES;
     busy_left = 0;
     op_prog = 1'b0;
     op_addr = '0;
@@ -75,7 +80,7 @@ module cnm_efuse_model
       op_prog <= i_req.prog;
       op_addr <= i_req.addr;
       op_bit <= i_req.bit_sel;
-      busy_left <= i_req.prog ? PROG_CYCLES : READ_CYCLES;
+      busy_left <= i_req.prog ? prog_cycles : READ_CYCLES;
       rdata <= 'x;
       if (i_req.prog) begin
         prog_count <= prog_count + 1;
