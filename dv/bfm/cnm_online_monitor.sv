@@ -50,6 +50,14 @@ module cnm_online_monitor
   int unsigned hits_exact = 0;
   int last_hit_inverted = -1;
 
+  // Macro operations of an array counted without the port view, for an
+  // array that must see no access (a replaced way) or whose first and last
+  // access time a step (a spare array under migration)
+  int count_id = -1;
+  longint unsigned counted_ops = 0;
+  realtime first_op_at = 0;
+  realtime last_op_at = 0;
+
   // Lock requests, and those that rose with a write to their way on the port
   int unsigned req_rises[NUM_BANKS];
   int unsigned inflight_at_req[NUM_BANKS];
@@ -93,6 +101,23 @@ module cnm_online_monitor
     cnm_fault_pkg::watch_ops.delete();
     snoop_on_read.delete();
     hit_at = -1;
+  endfunction
+
+  function automatic void count_start(input int id);
+    watch_bank = -1;
+    watch_way = -1;
+    count_id = id;
+    cnm_fault_pkg::watch_id = id;
+    cnm_fault_pkg::watch_ops.delete();
+    counted_ops = 0;
+    first_op_at = 0;
+    last_op_at = 0;
+  endfunction
+
+  function automatic void count_stop();
+    count_id = -1;
+    cnm_fault_pkg::watch_id = -1;
+    cnm_fault_pkg::watch_ops.delete();
   endfunction
 
   function automatic void snoop_rows(input int rows[$]);
@@ -160,6 +185,11 @@ module cnm_online_monitor
     while (cnm_fault_pkg::watch_ops.size() != 0) begin
       op = cnm_fault_pkg::watch_ops.pop_front();
       found = 1'b1;
+      if (count_id >= 0) begin
+        if (counted_ops == 0) first_op_at = op.at;
+        last_op_at = op.at;
+        counted_ops++;
+      end
     end
     b = watch_bank;
     if (b >= 0 && i_rst_n === 1'b1) begin

@@ -309,6 +309,7 @@ module tb_field;
   `include "repair_tests.svh"
   `include "release_tests.svh"
   `include "lbist_tests.svh"
+  `include "migrate_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -411,6 +412,17 @@ module tb_field;
       "field_lbist_quiet": lbist_tests::test_quiet();
       "field_lbist_refusals": lbist_tests::test_refusals();
       "field_lbist_poweron": lbist_tests::test_poweron();
+      "online_mig_slice": migrate_tests::test_slice();
+      "online_mig_command": migrate_tests::test_command();
+      "online_mig_refused": migrate_tests::test_refused();
+      "online_mig_pinned": migrate_tests::test_pinned();
+      "online_mig_lock_timeout": migrate_tests::test_lock_timeout();
+      "online_mig_spare_bad": migrate_tests::test_spare_bad();
+      "online_mig_readback": migrate_tests::test_readback();
+      "online_mig_stop": migrate_tests::test_stop();
+      "online_mig_reset": migrate_tests::test_reset();
+      "online_mig_fuse": migrate_tests::test_fuse();
+      "online_mig_after": migrate_tests::test_after();
       default: u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
