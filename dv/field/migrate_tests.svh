@@ -192,13 +192,13 @@ class migrate_tests;
     logic [31:0] reg_value;
     for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
       read_map_word(p, word);
-      if (word !== map_word[p])
+      if (word !== img_map[p])
         fail($sformatf("%s: map word of spare %0d is %016h, expected %016h", label, p, word,
-                       map_word[p]));
+                       img_map[p]));
     end
     u_h.reg_read(REG_SPARE_MAP, reg_value);
-    if (reg_value !== spare_map_reg())
-      fail($sformatf("%s: SPARE_MAP %08h, expected %08h", label, reg_value, spare_map_reg()));
+    if (reg_value !== spare_map_register())
+      fail($sformatf("%s: SPARE_MAP %08h, expected %08h", label, reg_value, spare_map_register()));
   endtask
 
   static task expect_entry(input int id, input img_entry_t want, input string label);
@@ -265,13 +265,13 @@ class migrate_tests;
   // tested since power-on. The RUN clears ONL_INIT, which is set again
   // because no data array was in its range.
   static task power_on(input string label, input bit test_spares = 1'b1);
-    logic [31:0] slots[NUM_FUSE_RECORDS];
-    for (int s = 0; s < NUM_FUSE_RECORDS; s++) slots[s] = u_h.u_efuse.peek(7'(s));
     u_h.power_on(1'b0, label);
-    spare_power_on(slots, 1'b0);
     u_h.reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_ONL_REPAIR | 32'(1) << IRQ_ONL_ERROR);
-    if (test_spares) run_range(RANGE_SPARES, {label, ": RUN of the spares"});
-    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) spare_tested[p] |= test_spares;
+    if (!test_spares) return;
+    run_range(RANGE_SPARES, {label, ": RUN of the spares"});
+    u_h.predict_run('{SPARE_ID_BASE, SPARE_ID_BASE + 1, SPARE_ID_BASE + 2, SPARE_ID_BASE + 3},
+                    ALG_MARCH_CM);
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) tested[spare_id(p)] = 1'b1;
   endtask
 
   static task run_range(input int range, input string label, input bit reload = 1'b0);
@@ -340,7 +340,7 @@ class migrate_tests;
     mig_outcome_t out;
     logic [DAT_BITS-1:0] data;
     if (pin_valid) void'(func_read(dat_id(bank, way), pin_row, data));
-    out = predict_migration(dat_id(bank, way), pair_of(bank), pin_valid, pin_row, data);
+    out = predict_migration(dat_id(bank, way), pair_of_bank(bank), pin_valid, pin_row, data);
     if (out.failed_step != 0)
       fail($sformatf("%s: the model expects the migration to fail at step %0d", label,
                      out.failed_step));
@@ -473,7 +473,7 @@ class migrate_tests;
   static task test_refused();
     u_h.u_efuse.erase_all();
     u_h.u_efuse.preset(0, map_record(1, dat_id(2, 4)));
-    u_h.u_efuse.preset(1, map_record(2, -1));
+    u_h.u_efuse.preset(1, bad_record(2));
     power_on("power-on", 1'b0);
     expect_maps("after power-on");
     onl_setup('{}, ALG_MARCH_CM);
@@ -624,12 +624,12 @@ class migrate_tests;
     string label;
     bank = 0;
     way = 13;
-    pair = pair_of(bank);
+    pair = pair_of_bank(bank);
     label = "faulty spare";
     u_h.u_efuse.erase_all();
     power_on("power-on");
     fill_way(bank, way);
-    void'(cnm_fault_pkg::add_stuck_at(spare_array(pair), 77, 5, 1'b1));
+    void'(cnm_fault_pkg::add_stuck_at(spare_id(pair), 77, 5, 1'b1));
     @(negedge u_h.clk);
     @(negedge u_h.clk);
     out = predict_migration(dat_id(bank, way), pair, 1'b0, 0, '0);
@@ -654,7 +654,7 @@ class migrate_tests;
 
     u_h.reg_write(REG_CTRL, 32'(1) << CTRL_FUSE_PROG);
     fuse_prog_wait(label, done);
-    void'(map_records(want));
+    void'(expected_map_records(want));
     expect_records(0, want, "bad mark");
     maps_programmed();
     expect_maps("after fuse programming");
@@ -675,7 +675,7 @@ class migrate_tests;
     string label;
     bank = 7;
     way = 0;
-    pair = pair_of(bank);
+    pair = pair_of_bank(bank);
     row = 333;
     label = "failing read-back";
     u_h.u_efuse.erase_all();
@@ -688,7 +688,7 @@ class migrate_tests;
     end while (data[40] != 1'b1 || data[41] != 1'b0);
     aggressor = 40;
     victim = 41;
-    void'(cnm_fault_pkg::add_cf_id(spare_array(pair), row, aggressor, 1'b1, row, victim, 1'b1));
+    void'(cnm_fault_pkg::add_cf_id(spare_id(pair), row, aggressor, 1'b1, row, victim, 1'b1));
     @(negedge u_h.clk);
     @(negedge u_h.clk);
     out = predict_migration(dat_id(bank, way), pair, 1'b0, 0, '0);
@@ -947,8 +947,8 @@ class migrate_tests;
     label = "FUSE_PROG before the migration";
     fill_way(banks[1], ways[1]);
     first = used_slots();
-    void'(map_records(want));
-    u_h.u_mon.count_start(spare_array(1));
+    void'(expected_map_records(want));
+    u_h.u_mon.count_start(spare_id(1));
     u_h.reg_write(REG_CTRL, 32'(1) << CTRL_FUSE_PROG);
     expect_clean_copy(banks[1], ways[1], 1'b0, 0, label);
     migrate(banks[1], ways[1]);
@@ -973,7 +973,7 @@ class migrate_tests;
     label = "FUSE_PROG in the copy";
     fill_way(banks[2], ways[2]);
     first = used_slots();
-    u_h.u_mon.count_start(spare_array(2));
+    u_h.u_mon.count_start(spare_id(2));
     migrate(banks[2], ways[2]);
     wait_state(STATE_COPY, 200_000, label);
     efuse_first_after = 0;
@@ -981,7 +981,7 @@ class migrate_tests;
     u_h.reg_write(REG_CTRL, 32'(1) << CTRL_FUSE_PROG);
     wait_migration_end(label);
     migration_done(banks[2], ways[2], 0);
-    void'(map_records(want));
+    void'(expected_map_records(want));
     fuse_prog_wait(label, done);
     u_h.reg_write(REG_CTRL, 32'(1) << CTRL_RELOAD);
     maps_programmed();
@@ -1005,7 +1005,7 @@ class migrate_tests;
     label = "FUSE_PROG in the switch";
     fill_way(banks[3], ways[3]);
     first = used_slots();
-    u_h.u_mon.count_start(spare_array(3));
+    u_h.u_mon.count_start(spare_id(3));
     migrate(banks[3], ways[3]);
     wait_grant(banks[3], label, grant);
     efuse_first_after = 0;
@@ -1013,7 +1013,7 @@ class migrate_tests;
     write_at(grant + hold, 1, REG_CTRL, 32'(1) << CTRL_FUSE_PROG, accept);
     wait_migration_end(label);
     migration_done(banks[3], ways[3], 0);
-    void'(map_records(want));
+    void'(expected_map_records(want));
     fuse_prog_wait(label, done);
     maps_programmed();
     expect_log(LOG_KIND_MIGRATED, dat_id(banks[3], ways[3]), 0, label);
@@ -1072,7 +1072,7 @@ class migrate_tests;
     bank = 6;
     way = 10;
     id = dat_id(bank, way);
-    pair = pair_of(bank);
+    pair = pair_of_bank(bank);
     row = 300;
     u_h.u_efuse.erase_all();
     power_on("power-on");
@@ -1092,22 +1092,22 @@ class migrate_tests;
 
     label = "soft repair on the spare's collar";
     void'(func_read(id, row, data));
-    void'(cnm_fault_pkg::add_stuck_at(spare_array(pair), phys_row(spare_img[pair], row), 90,
+    void'(cnm_fault_pkg::add_stuck_at(spare_id(pair), phys_row(img[spare_id(pair)], row), 90,
                                       data[90]));
     @(negedge u_h.clk);
     @(negedge u_h.clk);
-    want = predict_slice(spare_array(pair), spare_img[pair], ALG_MATS_PLUS);
+    want = predict_slice(spare_id(pair), img[spare_id(pair)], ALG_MATS_PLUS);
     if (!want.hard || want.located != row)
       fail($sformatf("%s: model locates %0d, hard %0b", label, want.located, want.hard));
-    if (!soft_repair(spare_array(pair), spare_img[pair], row, after))
+    if (!soft_repair(spare_id(pair), img[spare_id(pair)], row, after))
       fail($sformatf("%s: model finds no spare row", label));
     start_traffic(bank, '1, ~(NUM_WAYS'(1) << way), 30);
     one_slice(id, ALG_MATS_PLUS, label);
     stop_traffic();
     expect_log(LOG_KIND_REPAIRED, id, row, label);
     expect_irq(1'b1, 1'b0, label);
-    spare_img[pair] = after;
-    expect_entry(spare_array(pair), after, label);
+    img[spare_id(pair)] = after;
+    expect_entry(spare_id(pair), after, label);
     expect_entry(id, img[id], label);
     expect_maps(label);
     read_way(bank, way, label);

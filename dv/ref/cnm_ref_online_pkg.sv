@@ -276,9 +276,9 @@ package cnm_ref_online_pkg;
 
 
   // Migration to the shared spare arrays
-  // The model keeps what the registers show of each spare (its image map
-  // word and image entry) and what makes it free (tested since power-on, not
-  // unrepairable). The tests set these from the fuses and the runs they make.
+  // The map words, the spare arrays' image entries and their tested flags
+  // are those of the offline model (img_map, img, tested), which a migration
+  // changes as the registers then show them.
 
   localparam int MIG_STEP_IMAGE = 0;
   localparam int MIG_STEP_SPARE_TEST = 1;
@@ -297,103 +297,15 @@ package cnm_ref_online_pkg;
   localparam int SPARE_BAD_TEST = 1;
   localparam int SPARE_BAD_READBACK = 2;
 
-  img_map_t map_word[NUM_SPARE_ARRAYS];
-  img_entry_t spare_img[NUM_SPARE_ARRAYS];
-  bit spare_tested[NUM_SPARE_ARRAYS];
-  bit spare_unrep[NUM_SPARE_ARRAYS];
-
-  function automatic int pair_of(input int bank);
+  function automatic int pair_of_bank(input int bank);
     return bank / 2;
   endfunction
 
-  function automatic int spare_array(input int pair);
-    return SPARE_ID_BASE + pair;
-  endfunction
-
-  function automatic spare_map_t map_of(input int bank, input int way, input bit valid);
-    spare_map_t m;
-    m.valid = valid;
-    m.bank = bank[0];
-    m.way = WAY_W'(way);
-    return m;
-  endfunction
-
-  // Byte p of SPARE_MAP: way, bank, valid, fuse candidate, bad
-  function automatic logic [7:0] spare_map_byte(input img_map_t word);
-    return {word.bad, word.cand, word.map.valid, word.map.bank, word.map.way};
-  endfunction
-
-  function automatic logic [31:0] spare_map_reg();
-    logic [31:0] value;
-    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) value[8*p+:8] = spare_map_byte(map_word[p]);
-    return value;
-  endfunction
-
-  // Array-map record of spare p for data array id, or its bad mark (id < 0)
-  function automatic logic [31:0] map_record(input int pair, input int id);
-    if (id < 0) return fuse_record(FREC_MAP, 0, pair, 1 << 8);
-    return fuse_record(FREC_MAP, id, pair, 0);
-  endfunction
-
-  // Map words and spare image entries at power-on: the sealed records with a
-  // good check, in order, a later record for the same spare winning. A spare
-  // is tested at power-on only with BIST.
-  function automatic void spare_power_on(input logic [31:0] slots[NUM_FUSE_RECORDS], input bit bist);
-    int p;
-    int s;
-    logic [31:0] rec;
-    for (p = 0; p < NUM_SPARE_ARRAYS; p++) begin
-      map_word[p] = '0;
-      spare_img[p] = '0;
-      spare_tested[p] = bist;
-      spare_unrep[p] = 1'b0;
-    end
-    foreach (slots[i]) begin
-      rec = slots[i];
-      if (!rec[31] || fuse_crc(rec) != rec[7:0]) continue;
-      s = int'(rec[20:19]);
-      if (rec[30:29] == FREC_MAP) begin
-        p = s;
-        if (rec[18] && rec[28:21] == 0) begin
-          map_word[p] = '0;
-          map_word[p].bad = 1'b1;
-          map_word[p].fused = 1'b1;
-        end else if (!rec[18] && int'(rec[28:21]) < NUM_DAT_ARRAYS &&
-                     int'(rec[28:21]) / (2 * NUM_WAYS) == p) begin
-          map_word[p] = '0;
-          map_word[p].map = map_of(int'(rec[28:21]) / NUM_WAYS, int'(rec[28:21]) % NUM_WAYS, 1'b1);
-          map_word[p].fused = 1'b1;
-        end
-        continue;
-      end
-      if (int'(rec[28:21]) < SPARE_ID_BASE || int'(rec[28:21]) >= NUM_ALL_ARRAYS) continue;
-      p = int'(rec[28:21]) - SPARE_ID_BASE;
-      case (rec[30:29])
-        FREC_ROW: begin
-          for (int k = 0; k < NUM_SPARE_ROWS; k++)
-            if (k != s && spare_img[p].spare[k].valid && spare_img[p].spare[k].row == rec[18:10])
-              spare_img[p].spare[k] = '0;
-          spare_img[p].spare[s] = '{valid: 1'b1, row: rec[18:10], fused: 1'b1, cand: 1'b0};
-        end
-        FREC_COL: spare_img[p].col = '{valid: 1'b1, idx: rec[16:10], fused: 1'b1, cand: 1'b0};
-        default: begin
-          if (rec[18]) begin
-            spare_img[p].spio_retired = 1'b1;
-            spare_img[p].col = '0;
-          end else begin
-            spare_img[p].retired[s] = 1'b1;
-            spare_img[p].spare[s] = '0;
-          end
-        end
-      endcase
-    end
-  endfunction
-
   // Why step 0 refuses a migration to spare p, 0 when it goes on
-  function automatic int refusal(input int pair);
-    if (map_word[pair].map.valid) return REFUSED_MAP_VALID;
-    if (map_word[pair].bad) return REFUSED_BAD;
-    if (!spare_tested[pair] || spare_unrep[pair]) return REFUSED_NOT_FREE;
+  function automatic int migrate_refusal(input int pair);
+    if (img_map[pair].map.valid) return REFUSED_MAP_VALID;
+    if (img_map[pair].bad) return REFUSED_BAD;
+    if (!spare_free(pair)) return REFUSED_NOT_FREE;
     return 0;
   endfunction
 
@@ -482,18 +394,18 @@ package cnm_ref_online_pkg;
     logic [DAT_BITS-1:0] word;
     img_entry_t spare_entry;
     slice_elem_t elems[MAX_ELEMS];
-    int spare_id;
+    int spare;
     int count;
     int row;
     longint unsigned tick;
 
     cnm_fault_pkg::commit();
-    spare_id = spare_array(pair);
-    spare_entry = spare_img[pair];
+    spare = spare_id(pair);
+    spare_entry = img[spare];
     src_mem = cnm_fault_pkg::cells[source_id];
     src_faults = cnm_fault_pkg::get_faults(source_id);
-    spare_mem = cnm_fault_pkg::cells[spare_id];
-    spare_faults = cnm_fault_pkg::get_faults(spare_id);
+    spare_mem = cnm_fault_pkg::cells[spare];
+    spare_faults = cnm_fault_pkg::get_faults(spare);
     for (int r = 0; r < DAT_ROWS; r++) begin
       if (!func_read(source_id, r, src_plain[r])) src_plain[r] = 'x;
       spare_plain[r] = '0;
@@ -549,41 +461,36 @@ package cnm_ref_online_pkg;
     return out;
   endfunction
 
-  // Map word after a migration of (bank, way) to spare p that reached its
-  // end (failed_step 0) or marked the spare bad. The map field is written
-  // back unchanged when the spare is found bad.
+  // Map word after a migration of (bank, way) that reached its end
+  // (failed_step 0) or marked the spare bad. The map field is written back
+  // unchanged when the spare is found bad.
   function automatic void migration_done(input int bank, input int way, input int failed_step);
     int p;
-    p = pair_of(bank);
+    p = pair_of_bank(bank);
     if (failed_step == 0) begin
-      map_word[p].map = map_of(bank, way, 1'b1);
-      map_word[p].fused = 1'b0;
-      map_word[p].cand = 1'b1;
+      img_map[p].map.valid = 1'b1;
+      img_map[p].map.bank = bank[0];
+      img_map[p].map.way = WAY_W'(way);
+      img_map[p].fused = 1'b0;
+      img_map[p].cand = 1'b1;
     end else begin
-      map_word[p].bad = 1'b1;
-      map_word[p].cand = 1'b1;
+      img_map[p].bad = 1'b1;
+      img_map[p].cand = 1'b1;
     end
   endfunction
 
-  // After FUSE_PROG: the map records expected after the arrays' records, and
-  // the words marked fused
-  function automatic int map_records(output logic [31:0] recs[$]);
+  // Records FUSE_PROG appends for the candidate map words, after those of
+  // the arrays
+  function automatic int expected_map_records(output logic [31:0] recs[$]);
     recs.delete();
     for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
-      if (!map_word[p].cand) continue;
-      recs.push_back(map_word[p].bad ? map_record(p, -1) :
-                     map_record(p, p * 2 * NUM_WAYS + int'(map_word[p].map.bank) * NUM_WAYS +
-                                int'(map_word[p].map.way)));
+      if (!img_map[p].cand) continue;
+      if (img_map[p].bad) recs.push_back(bad_record(p));
+      else if (img_map[p].map.valid)
+        recs.push_back(map_record(p, (2 * p + int'(img_map[p].map.bank)) * NUM_WAYS +
+                                  int'(img_map[p].map.way)));
     end
     return recs.size();
-  endfunction
-
-  function automatic void maps_programmed();
-    for (int p = 0; p < NUM_SPARE_ARRAYS; p++)
-      if (map_word[p].cand) begin
-        map_word[p].cand = 1'b0;
-        map_word[p].fused = 1'b1;
-      end
   endfunction
 
 endpackage
