@@ -301,14 +301,14 @@ module cnm_field_harness
   // taken. Reads of an array whose faults the model cannot vouch for are
   // counted but not judged, and so are reads of a word that an injected
   // fault may have damaged (stale) until its next write.
-  bit judged[NUM_ARRAYS];
+  bit judged[NUM_ALL_ARRAYS];
   bit stale[int];
 
   function automatic void mark_stale(input int id, input int rows[$]);
     foreach (rows[i]) stale[func_key(id, rows[i])] = 1'b1;
   endfunction
 
-  initial for (int id = 0; id < NUM_ARRAYS; id++) judged[id] = 1'b1;
+  initial for (int id = 0; id < NUM_ALL_ARRAYS; id++) judged[id] = 1'b1;
 
   function automatic int unsigned array_of(input txn_t txn, input int unsigned index);
     case (txn.port)
@@ -327,7 +327,7 @@ module cnm_field_harness
 
   function automatic void judge_read(input int id, input int row, input logic [DAT_BITS-1:0] got);
     logic [DAT_BITS-1:0] want;
-    if (!func_read(id, row, want) || !judged[id] || escaped_row[id][row] ||
+    if (!func_read(id, row, want) || !judged[serving_id(id)] || escaped_row[serving_id(id)][row] ||
         stale.exists(func_key(id, row))) begin
       reads_unknown++;
       return;
@@ -409,8 +409,8 @@ module cnm_field_harness
   int srv_ids[$];
   int srv_alg;
   string srv_label;
-  result_t srv_results[NUM_ARRAYS];
-  img_entry_t srv_images[NUM_ARRAYS];
+  result_t srv_results[NUM_ALL_ARRAYS];
+  img_entry_t srv_images[NUM_ALL_ARRAYS];
 
   initial begin
     forever begin
@@ -575,7 +575,7 @@ module cnm_field_harness
     func_power_on();
     stale.delete();
     cnm_fault_pkg::commit();
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       judged[id] = 1'b1;
       for (int r = 0; r < DAT_ROWS; r++) escaped_row[id][r] = 1'b0;
       if (!bist) continue;
@@ -586,6 +586,7 @@ module cnm_field_harness
       void'(faults_detected(id));
       if (ra_min_cost(id, img_start[id]) < 0) judged[id] = 1'b0;
     end
+    if (bist) allocate_spares(0, NUM_ALL_ARRAYS - 1);
   endtask
 
   // An on-demand run of a ROM algorithm, solid background, over a list of
@@ -602,6 +603,7 @@ module cnm_field_harness
       if (ra_min_cost(ids[i], img_start[ids[i]]) < 0) judged[ids[i]] = 1'b0;
       func_forget(ids[i], ids[i]);
     end
+    if (ids.size() != 0) allocate_spares(ids[0], ids[ids.size()-1]);
   endtask
 
   task automatic predict_run(input int ids[$], input int alg);
@@ -686,8 +688,8 @@ module cnm_field_harness
 
   // Result and image entries of a list of arrays, read over the APB. The
   // other entries of the arrays are left as they were.
-  task automatic read_entries(input int ids[$], ref result_t results[NUM_ARRAYS],
-                              ref img_entry_t images[NUM_ARRAYS]);
+  task automatic read_entries(input int ids[$], ref result_t results[NUM_ALL_ARRAYS],
+                              ref img_entry_t images[NUM_ALL_ARRAYS]);
     logic [31:0] lo;
     logic [31:0] hi;
     logic [31:0] res;
@@ -702,8 +704,8 @@ module cnm_field_harness
   endtask
 
   function automatic void judge_list(input int ids[$], input string label,
-                                     input result_t results[NUM_ARRAYS],
-                                     input img_entry_t images[NUM_ARRAYS]);
+                                     input result_t results[NUM_ALL_ARRAYS],
+                                     input img_entry_t images[NUM_ALL_ARRAYS]);
     string msg;
     int bad;
     bad = 0;
@@ -735,7 +737,7 @@ module cnm_field_harness
 
   function automatic void faulty_ids(output int ids[$]);
     ids.delete();
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
     if (cnm_fault_pkg::faults[id].size() != 0) ids.push_back(id);
   endfunction
 

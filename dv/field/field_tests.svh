@@ -359,7 +359,7 @@ class field_tests;
 
     // a RELOAD ends with RUN_DONE too
     reg_write(1'b0, REG_CTRL, 32'h1 << CTRL_RELOAD);
-    func_forget(0, NUM_ARRAYS - 1);
+    func_forget(0, NUM_ALL_ARRAYS - 1);
     reg_read(1'b0, REG_STATUS, data);
     note($sformatf(
          "STATUS %08h right after RELOAD, bank 0 data ready %b", data, u_h.dat_ready[0]));
@@ -424,8 +424,8 @@ class field_tests;
     logic [31:0] data;
     logic [31:0] want;
     logic [31:0] expected[NUM_FUSE_RECORDS];
-    result_t results[NUM_ARRAYS];
-    img_entry_t images[NUM_ARRAYS];
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
 
     void'(cnm_fault_pkg::populate(seed, 4));
     u_h.faulty_ids(ids);
@@ -434,13 +434,13 @@ class field_tests;
     u_h.power_on(1'b1, "power-on with faults");
     reg_read(1'b0, REG_STATUS, data);
     want = 32'h1 << ST_FUNC_READY | 32'h1 << ST_POWERON_DONE;
-    for (int id = 0; id < NUM_ARRAYS; id++)
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++)
       if (ra_min_cost(id, img_start[id]) < 0) want[ST_UNREPAIRABLE] = 1'b1;
     data[ST_TRANSIENT] = 1'b0;
     if (data !== want) fail($sformatf("STATUS %08h after power-on, expected %08h", data, want));
     checked = ids;
     checked.push_back(0);
-    checked.push_back(NUM_ARRAYS - 1);
+    checked.push_back(NUM_ALL_ARRAYS - 1);
     u_h.check_arrays(checked, "power-on with faults");
 
     u_h.u_cache.random_traffic(seed, 3000, '1, 64);
@@ -455,7 +455,7 @@ class field_tests;
     u_h.u_cache.random_traffic(seed + 1, 1000, '1, 64);
 
     // programming: records from the image entries the model accepted
-    for (int id = 0; id < NUM_ARRAYS; id++) images[id] = img_start[id];
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) images[id] = img_start[id];
     u_h.read_entries(ids, results, images);
     count = program_records(images, expected);
     note($sformatf("expecting %0d fuse records", count));

@@ -264,7 +264,7 @@ class repair_tests;
   endfunction
 
   static function void mark_programmed();
-    for (int id = 0; id < NUM_ARRAYS; id++) begin
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
       for (int s = 0; s < NUM_SPARE_ROWS; s++)
         if (img[id].spare[s].cand) begin
           img[id].spare[s].cand = 1'b0;

@@ -310,6 +310,7 @@ module tb_field;
   `include "release_tests.svh"
   `include "lbist_tests.svh"
   `include "migrate_tests.svh"
+  `include "spare_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -346,9 +347,9 @@ module tb_field;
       u_h.u_evt.seed(seed);
       u_h.tap_reset();
       repeat (4) @(negedge u_h.clk);
-      if (cnm_fault_pkg::arrays_registered() != NUM_ARRAYS) begin
+      if (cnm_fault_pkg::arrays_registered() != NUM_ALL_ARRAYS) begin
         u_h.fail($sformatf("%0d of %0d arrays have fault-injecting macro models",
-                           cnm_fault_pkg::arrays_registered(), NUM_ARRAYS));
+                           cnm_fault_pkg::arrays_registered(), NUM_ALL_ARRAYS));
         u_h.finish_test();
       end
     end else begin
@@ -412,6 +413,8 @@ module tb_field;
       "field_lbist_quiet": lbist_tests::test_quiet();
       "field_lbist_refusals": lbist_tests::test_refusals();
       "field_lbist_poweron": lbist_tests::test_poweron();
+      "field_spare_r38": spare_field_tests::test_r38();
+      "field_spare_records": spare_field_tests::test_records();
       "online_mig_slice": migrate_tests::test_slice();
       "online_mig_command": migrate_tests::test_command();
       "online_mig_refused": migrate_tests::test_refused();
