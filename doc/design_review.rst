@@ -7,8 +7,9 @@ they could show. A second review of the plan added R12 to R17, and a review of
 the shared compare slots and gated repair registers added R18 to R20. A review
 of three later changes (failing cells in the repeat-run rule, offline commands
 during an online slice, and soft repair next to fuse programming) added R21 to
-R28. The proof of the online slice bound raised R29 and R30, and the review
-of the logic BIST plan added R31 to R35. Each row gives
+R28. The proof of the online slice bound raised R29 and R30, the review
+of the logic BIST plan added R31 to R35, and the review of the shared spare
+arrays added R36 to R40. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -454,3 +455,71 @@ Findings
        tag request.
      - ``make lbist-faults`` reports all three figures and the untestable
        faults by cause, with a proof for each.
+   * - R36
+     - The spares walked as data positions 128 to 131 land on lanes 0, 8, 16
+       and 24. A RUN at BUDGET 24 over ids 0 to 179 then forms the session of
+       positions 120 to 131, which holds id 108 (bank 6 way 12) and spare 179,
+       both on lane 24. Their words are ORed in one compare slot, so a
+       stuck-at-0 of id 108 passes under the spare's good 1. BUDGET 12, 20,
+       28 and 30, and 16 over ids 4 to 179, fail the same way.
+     - high
+     - The spares are a type of their own, walked between data and tag
+       arrays, so no session mixes them with data arrays. The scheduler
+       asserts that a session never holds two arrays of one lane.
+     - ``spare_r36_budgets`` (MATS+ RUNs at those budgets and ranges, each
+       finding the stuck-at-0 in id 108 and a stuck-at-1 in spare 179, the
+       sessions checked at the macros for shared lanes) and the plans of
+       ``ref_check`` at every budget.
+   * - R37
+     - A slice pins the true word 200 of id 54 after its read-back fails, the
+       retests call the fault hard and soft repair finds no spare row. The
+       migration then copies word 200 as it reads it, with the fault's bit,
+       and the switch makes the damage permanent.
+     - high
+     - A migration that follows a slice keeps the pin. Reads of the word are
+       served from it, the pinned value is written to the spare and folded
+       into the source signature in place of the read, and the pin is
+       released from the second cycle after the switch.
+     - ``online_mig_pinned`` (this case and a coupling fault whose aggressor
+       the slice writes, reads of the word checked in every step).
+   * - R38
+     - Id 33 is unrepairable in its retest only and id 57 of the same pair
+       has a dead macro. Taken by lower id, the spare goes to 33, 57 is
+       neither mapped nor a fuse candidate, and after FUSE_PROG a power-on
+       without BIST uses the dead way of 57 without a word.
+     - high
+     - A need seen in both runs wins over one seen in the kept run only, and
+       the lower id decides only between equal needs, from a best-candidate
+       register per pair. A replaced array's own allocations are never fuse
+       candidates.
+     - ``spare_r38`` and ``field_spare_r38`` (this case, FUSE_PROG, then a
+       power-on without BIST with the map naming 57 and its traffic reaching
+       spare 177 at the macro pins), ``spare_needs`` (equal needs) and the
+       allocation cases of ``ref_check``.
+   * - R39
+     - FUSE_PROG accepted during a migration's copy holds the image until it
+       ends, so a switch that needs the image keeps the way lock, and with
+       it the controller's writes, for as long as the eFuse takes. Releasing
+       the lock first lets a RELOAD after FUSE_DONE load an image without the
+       map and send the way back to its stale original.
+     - medium
+     - The engine takes the spare's image entry before its lock request and
+       holds it through the switch. FUSE_PROG and RELOAD wait for it as they
+       wait for soft repair, and a migration waits before its lock request
+       while programming owns the image.
+     - ``online_mig_fuse`` (FUSE_PROG before the lock request, in the copy
+       and in the switch cycle with a long eFuse busy, and a RELOAD right
+       after FUSE_DONE).
+   * - R40
+     - The field build measured 23,000 um2 in release 1.1. 600 um2 more is
+       5.09% of the 176 arrays' 464,347 um2, so the 5% target holds only if
+       the spare arrays' 12,756 um2 join the base.
+     - medium
+     - The base has always held every array's redundancy macros, and the
+       spare arrays are redundancy macros of the same kind. The README gives
+       the field figure against both bases (23,855 and 23,217 um2). The
+       feature keeps to 600 um2 by merging the spare's read select into the
+       bank's read gate, keeping the map in the spare collars and a spare
+       image word, and reusing the online engine's sequencer and MISRs.
+     - ``make synth BUILD=field`` with a shared-spare row in the area by
+       unit and both percentages. Not run on this branch.

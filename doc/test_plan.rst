@@ -264,6 +264,61 @@ field_lbist_poweron      Power-on with the strap in the field build, a passing
                          session and one with a stuck-at fault, and no strap
 ======================== ==============================================================
 
+Shared spare arrays
+~~~~~~~~~~~~~~~~~~~
+
+The reference model walks the spares as a type between data and tag arrays,
+analyses them as data arrays, and maps them at the end of each pass by the
+allocation rules of the specification: a hard need before a kept-only one,
+the lower id between equal needs, a spare free only when it is unmapped, not
+bad and repairable since power-on, and a map loaded from the fuses kept
+whatever its array does later. It predicts the map words, SPARE_MAP, the
+``replaced``, ``spare`` and ``in_use`` fields, the transient flag of a
+kept-only map, IN_USE_UNREP, the array-map records and which array serves each
+way. Every status check of the older top-level tests now reads the four map
+words and SPARE_MAP as well.
+
+The SRAM models add two fault classes beyond an array's spares: a dead macro,
+whose outputs hold a fixed pseudo-random or constant word whatever is
+written, and a block of rows and columns stuck at a value. Both are placed in
+any array, the spares included. The spare arrays' macros report their pins to
+the testbench through the fault package, which finds them by instance path,
+so the routing checks see the original's and the spare's macros side by side.
+
+========================= ============================================================
+Test                      What it shows
+========================= ============================================================
+spare_needs               Power-on with BIST: a dead macro mapped as a fuse candidate,
+                          a retest-only need mapped without one and transient, a
+                          first-run-only need left unmapped, and two hard needs of one
+                          pair (the lower id wins, the other stays unrepairable in
+                          use); routing at the macro pins
+spare_r38                 The case of R38, FUSE_PROG with the map record after the
+                          arrays' records, and a power-on without BIST that finds the
+                          map and routes bank 3 way 9 to spare 177 while bank 2 way 9
+                          stays on its own array
+spare_own_repair          A spare repaired by its own spare rows takes a dead way and
+                          serves a repaired row, an unrepairable spare maps nothing
+spare_fuse_records        Preset records: a later map wins, a bad mark clears a map, a
+                          map after a bad mark maps again, a kind-0 record naming
+                          another pair is bad; fused maps stay through a power-on with
+                          BIST
+spare_range_only          RUN over RANGE 176 to 179 with MATS+, a fused map that stays
+                          over its spare's unrepairable result, IN_USE_UNREP
+spare_r36_budgets         MATS+ RUNs at budgets 12, 20, 24, 28 and 30 over ids 0 to
+                          179 and 16 over 4 to 179, each finding the stuck-at-0 of id
+                          108 and the stuck-at-1 of spare 179 on lane 24, with no
+                          session seen at the macros holding two arrays of one lane
+                          (R36). The longest test of the feature.
+field_spare_r38           R38 in the field build, programming over the APB
+field_spare_records       Preset records in the field build, SPARE_MAP over both ports,
+                          routing, and the fused maps through a power-on with BIST
+========================= ============================================================
+
+``ref_check`` also checks the plans at every budget over ids 3 to 179, the R36
+budgets, the spares split below a budget of 4, the load of array-map records
+and the allocation cases of R38 on the model alone.
+
 Online test
 ~~~~~~~~~~~
 
@@ -616,4 +671,7 @@ Cover point               Event
 ``lbist_command``,        A session accepted by command, at power-on and
 ``lbist_poweron``,        after an online slice ended for it
 ``lbist_after_slice``
+``map_record_read``       A sealed array-map record read from the eFuse
+``bad_mark_read``         A sealed bad-marking record read from the eFuse
+``map_record_sealed``     The seal bit of an array-map record programmed
 ========================= ==================================================
