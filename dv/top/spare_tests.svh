@@ -398,6 +398,8 @@ class spare_tests;
     if (cnm_fault_pkg::arrays_registered() != NUM_ALL_ARRAYS) begin
       fail($sformatf("only %0d of %0d arrays have fault-injecting macro models",
                      cnm_fault_pkg::arrays_registered(), NUM_ALL_ARRAYS));
+      foreach (cnm_fault_pkg::places[path])
+        if (!cnm_fault_pkg::places[path].mapped) $display("  macro outside every array: %s", path);
       u_h.finish_test();
     end
     case (name)
