@@ -82,6 +82,20 @@ package cnm_ref_pkg;
     endcase
   endfunction
 
+  // Bits of the serial repair chain: a 52-bit register per data collar, 44
+  // per tag or snoop-filter collar and 58 per spare collar (the map above a
+  // data register), one segment per bank and type and one per spare, with a
+  // pipeline flop between segments
+  function automatic int chain_length();
+    int bits;
+    int segments;
+    bits = NUM_DAT_ARRAYS * (NUM_SPARE_ROWS * (2 + 9) + 1 + 7) +
+        (NUM_TAG_ARRAYS + NUM_SF_ARRAYS) * (NUM_SPARE_ROWS * (2 + 7) + 1 + 7) +
+        NUM_SPARE_ARRAYS * (NUM_SPARE_ROWS * (2 + 9) + 1 + 7 + 6);
+    segments = 3 * NUM_BANKS + NUM_SPARE_ARRAYS;
+    return bits + segments - 1;
+  endfunction
+
   // Types in the order a run walks them
   localparam int KIND_ORDER[4] = '{ARR_DAT, ARR_SPARE, ARR_TAG, ARR_SF};
 

@@ -127,7 +127,7 @@ class march_tests;
                        cnm_march_gen_pkg::depth(kind)));
       end
     end
-    if (rise_cycle < last_op_cycle + CHAIN_LEN) begin
+    if (rise_cycle < last_op_cycle + cnm_ref_pkg::chain_length()) begin
       fail($sformatf("func_ready %0d cycles after the last sweep write, faster than a chain load",
                      rise_cycle - last_op_cycle));
     end
@@ -286,7 +286,7 @@ class march_tests;
     // Ready and status
     if (!ready_seen_low) fail($sformatf("%s: ready never went low", label));
     if (!ready_seen_rise) fail($sformatf("%s: ready did not return", label));
-    if (ready_seen_rise && ready_rise_cycle <= last_op_cycle + CHAIN_LEN) begin
+    if (ready_seen_rise && ready_rise_cycle <= last_op_cycle + cnm_ref_pkg::chain_length()) begin
       fail($sformatf("%s: ready back %0d cycles after the last test operation, before a chain load could end",
                      label, ready_rise_cycle - last_op_cycle));
     end

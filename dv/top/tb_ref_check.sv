@@ -80,6 +80,10 @@ module tb_ref_check;
         fail("row-fast order is not 0, 4, 8, ..., 1, 5, ...");
     end
 
+    // Chain of 128 data, 48 tag and snoop-filter and 4 spare collars
+    if (chain_length() != 9027 || chain_length() != int'(CHAIN_LEN))
+      fail($sformatf("chain of %0d bits, package says %0d", chain_length(), CHAIN_LEN));
+
     // Fuse records: every single-bit change of a good record is caught
     for (int kind = 1; kind <= 3; kind++) begin
       rec = fuse_record(kind, 171, 2, 300);
