@@ -618,9 +618,14 @@ package cnm_fault_pkg;
     return digits.atoi();
   endfunction
 
+  function automatic bit has_spare(input string part);
+    for (int i = 0; i + 5 <= part.len(); i++) if (part.substr(i, i + 4) == "spare") return 1;
+    return 0;
+  endfunction
+
   // Index of a spare array's collar level, "<name with spare>[p]", or -1.
   // The data arrays' spare-row macros (g_spare[k] inside u_ram) never reach
-  // this, because it is asked only for the level above u_collar.
+  // this, because it is asked only for the levels above u_collar.
   function automatic int spare_array_index(input string part);
     int bracket;
     string name;
@@ -631,13 +636,13 @@ package cnm_fault_pkg;
     end
     if (bracket <= 0) return -1;
     name = part.substr(0, bracket - 1);
-    for (int i = 0; i + 5 <= name.len(); i++)
-      if (name.substr(i, i + 4) == "spare") return index_of(part, name);
+    if (has_spare(name)) return index_of(part, name);
     return -1;
   endfunction
 
   // Finds the place of a macro from its hierarchical name. Anything outside
-  // <..>.g_{dat,tag,sf}[s].u_collar.u_ram.<..> is a plain RAM.
+  // <..>.g_{dat,tag,sf}[s].u_collar.u_ram.<..> or a spare array's collar
+  // (g_spare[p].u_spare.u_collar.u_ram.<..>) is a plain RAM.
   function automatic macro_map_t find_place(input string path, input string macro);
     macro_map_t map;
     string parts[$];
@@ -691,6 +696,10 @@ package cnm_fault_pkg;
           end else if (spare_array_index(parts[i]) >= 0) begin
             kind = ARR_SPARE;
             slot = spare_array_index(parts[i]);
+          end else if (i > 0 && has_spare(parts[i]) && spare_array_index(parts[i-1]) >= 0) begin
+            // g_spare[p].u_spare.u_collar: the index sits one level up
+            kind = ARR_SPARE;
+            slot = spare_array_index(parts[i-1]);
           end else begin
             level = 0;
           end
