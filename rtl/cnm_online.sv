@@ -768,7 +768,7 @@ module cnm_online
   a_image_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
     state_r inside {ONL_SPARE, ONL_COPY, ONL_SWITCH} ||
-        (state_r == ONL_LOCK && lock_return_r == ONL_COPY) |-> mig_holds)
+        (state_r == ONL_LOCK && lock_return_r == ONL_COPY) |-> mig_holds || mig_done)
   else $error("online: migration step without the map word held");
 
   a_no_lock_in_spare_test :

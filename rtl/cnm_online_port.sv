@@ -281,6 +281,10 @@ module cnm_online_port
   ))
   else $error("online port %0d: engine operation starved past the interval", BANK);
 
+  a_spare_only_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_spare |-> eng_sel && active_r)
+  else $error("online port %0d: spare request outside an engine operation", BANK);
+
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(func_go && eng_go))
   else $error("online port %0d: functional and engine request in one cycle", BANK);
@@ -297,7 +301,7 @@ module cnm_online_port
   a_no_engine_write_after_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hit && !restoring_r && !(for_us && i_cmd.cmd == PCMD_BEGIN) |=>
-        !(o_bp_req.valid && o_bp_req.write && eng_go))
+        !(o_bp_req.valid && o_bp_req.write && eng_go && !o_bp_spare))
   else $error("online port %0d: engine write landed after a write hit", BANK);
 
   // Functional reads return the last functional write, whatever the online

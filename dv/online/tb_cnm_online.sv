@@ -72,7 +72,15 @@ module tb_cnm_online
   logic [NUM_BANKS-1:0] dat_ready;
   dat_rdata_t [NUM_BANKS-1:0] dat_rdata;
   dat_req_t [NUM_BANKS-1:0] bp_req;
+  logic [NUM_BANKS-1:0] bp_spare;
   logic [NUM_BANKS-1:0] bp_ready;
+  spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
+
+  // The engine sees the maps the spare collars hold
+  always_comb begin
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) spare_map[p] = tb_online_pkg::spare_map[p];
+  end
   dat_rdata_t [NUM_BANKS-1:0] bp_rdata;
 
   cnm_online #(
@@ -93,6 +101,8 @@ module tb_cnm_online
       .i_rsp         (port_rsp),
       .o_lock_req    (lock_req),
       .i_lock_gnt    (lock_gnt),
+      .i_spare_map   (spare_map),
+      .i_spare_usable(spare_usable),
       .o_entry_load  (entry_load),
       .o_img_req     (img_req),
       .i_img_rsp     (img_rsp),
@@ -111,6 +121,7 @@ module tb_cnm_online
         .o_dat_ready(dat_ready[b]),
         .o_dat_rdata(dat_rdata[b]),
         .o_bp_req   (bp_req[b]),
+        .o_bp_spare (bp_spare[b]),
         .i_bp_ready (bp_ready[b]),
         .i_bp_rdata (bp_rdata[b]),
         .i_cmd      (cmd),
@@ -127,6 +138,7 @@ module tb_cnm_online
         .i_rst_n     (rst_n),
         .i_func_en   (func_en),
         .i_req       (REAL_BANK && b == 0 ? '0 : bp_req[b]),
+        .i_spare     (bp_spare[b]),
         .o_ready     (model_ready),
         .o_rdata     (model_rdata),
         .i_entry_load(entry_load)
@@ -241,11 +253,32 @@ module tb_cnm_online
         end
       end
     end
+    // Spare arrays: unmapped, no spare row in use, old contents
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      tb_online_pkg::spare_map[p] = '0;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) tb_online_pkg::spare_row_valid[p][i] = 1'b0;
+      for (int r = 0; r < DAT_ROWS + NUM_SPARE_ROWS; r++) begin
+        tb_online_pkg::spare_mem[p][r] = {$urandom, $urandom, $urandom, $urandom};
+      end
+    end
   endtask
+
+  // Physical row of a logical row of spare array p
+  function automatic int spare_phys(int p, int row);
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      if (tb_online_pkg::spare_row_valid[p][i] && int'(tb_online_pkg::spare_row_of[p][i]) == row) begin
+        return DAT_ROWS + i;
+      end
+    end
+    return row;
+  endfunction
 
   // Traffic: per bank, a held request stays until taken. Writes to the way
   // under test happen only when asked for, and never to a way the
   // controller has seen a lock request for.
+  // The engine walks DEPTH words, and traffic also reaches the two above
+  // them, except in the migration cases, which copy the walked words only
+  int unsigned last_row = DEPTH + 1;
   int unsigned pct_read = 35;
   int unsigned pct_write = 20;
   bit traffic_on[NUM_BANKS];
@@ -265,7 +298,7 @@ module tb_cnm_online
     req = '0;
     pick = $urandom_range(99);
     req.way = WAY_W'($urandom_range(NUM_WAYS - 1));
-    req.addr = ROW_W'($urandom_range(DEPTH + 1));
+    req.addr = ROW_W'($urandom_range(last_row));
     req.wdata = {$urandom, $urandom, $urandom, $urandom};
     if (pick < pct_read) begin
       req.valid = 1'b1;
@@ -361,7 +394,8 @@ module tb_cnm_online
   end
 
   // Repair image, with a random grant delay and the two-cycle read latency
-  img_entry_t image[NUM_ARRAYS];
+  img_entry_t image[NUM_IMG_WORDS];
+  longint unsigned map_write_cycle;
   int unsigned img_writes;
   logic [IMG_RD_LATENCY-1:0] img_rd_pipe;
   logic [IMG_W-1:0] img_rd_data[IMG_RD_LATENCY];
@@ -383,6 +417,7 @@ module tb_cnm_online
         if (img_req.write) begin
           image[img_req.id] = img_entry_t'(img_req.wdata);
           img_writes++;
+          if (int'(img_req.id) >= IMG_MAP_BASE) map_write_cycle = cyc;
         end else begin
           img_rd_pipe[0] <= 1'b1;
           img_rd_data[0] <= image[img_req.id];
@@ -405,12 +440,16 @@ module tb_cnm_online
   logic [NUM_BANKS-1:0] lock_prev;
   longint unsigned last_load_cycle;
   longint unsigned error_irq_cycle;
+  longint unsigned repair_irq_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
       foreach (port_rsp[b]) if (port_rsp[b].done) engine_ops++;
       foreach (lock_req[b]) if (lock_req[b].req && !lock_prev[b]) lock_requests++;
-      if (irq_repair) repair_irqs++;
+      if (irq_repair) begin
+        repair_irqs++;
+        repair_irq_cycle = cyc;
+      end
       if (irq_error) begin
         error_irqs++;
         error_irq_cycle = cyc;
@@ -842,14 +881,15 @@ module tb_cnm_online
         if (!word[31]) break;
         if (index >= expected_log.size()) begin
           fail($sformatf(
-               "unexpected log entry kind %0d id %0d addr %0d", word[26:24], word[22:16], word[8:0]));
-        end else if (word[26:24] != 3'(expected_log[index].kind) ||
+               "unexpected log entry kind %0d id %0d addr %0d", word[27:24], word[22:16], word[8:0]));
+        end else if (word[31] != 1'b1 ||
+                     word[27:24] != 4'(expected_log[index].kind) ||
                      int'(word[22:16]) != expected_log[index].id ||
                      int'(word[8:0]) != expected_log[index].addr) begin
           fail($sformatf(
                "log entry %0d: kind %0d id %0d addr %0d, expected %0d %0d %0d",
                index,
-               word[26:24],
+               word[27:24],
                word[22:16],
                word[8:0],
                expected_log[index].kind,
@@ -1422,11 +1462,13 @@ module tb_cnm_online
       end else begin
         foreach (tried[k]) begin
           want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: 2'(tried[k]), row: 9'(row),
-                   clear: (k > 0) || on_spare, clear_spare: (k > 0) ? 2'(tried[k-1]) : 2'd0};
+                   clear: (k > 0) || on_spare, clear_spare: (k > 0) ? 2'(tried[k-1]) : 2'd0,
+                   to_spare: 1'b0, map_load: 1'b0, map: '0};
           if (loads[k] != want) fail($sformatf("load %0d is %p, expected %p", k, loads[k], want));
         end
         want = '{valid: 1'b1, bank: 3'(bank), way: 4'(way), spare: on_spare ? 2'd0 : 2'(last),
-                 row: 9'(row), clear: 1'b1, clear_spare: 2'(last)};
+                 row: 9'(row), clear: 1'b1, clear_spare: 2'(last), to_spare: 1'b0, map_load: 1'b0,
+                 map: '0};
         if (!on_spare) want.row = loads[tried.size()].row;
         if (loads[tried.size()] != want) begin
           fail($sformatf("closing load is %p, expected %p", loads[tried.size()], want));
@@ -1802,8 +1844,8 @@ module tb_cnm_online
       if (word != 32'h10_0000) fail($sformatf("TIMEOUT reset %h", word));
       reg_read(ONL_INIT0 + 5'd3, word);
       if (word != '1) fail($sformatf("INIT3 after the power-on flow %h", word));
-      reg_access(1'b0, 5'h0E, '0, word, err);
-      if (!err) fail("offset 0x0E answered");
+      reg_access(1'b0, 5'h0F, '0, word, err);
+      if (!err) fail("offset 0x0F answered");
       reg_access(1'b1, 5'h1F, 32'h1, word, err);
       if (!err) fail("write of offset 0x1F answered");
       reg_write(ONL_STARVE, 0);
@@ -2069,6 +2111,483 @@ module tb_cnm_online
       stop_engine();
       check_memory(ids);
     endtask
+
+    // Migration. The cases use pair 1 (banks 2 and 3) and its spare array 1.
+    static task migrate_command(int bank, int way);
+      last_row = DEPTH - 1;
+      reg_write(ONL_MIGRATE, 32'((bank << 4) | way));
+    endtask
+
+    static task wait_migration(int limit = 400_000);
+      logic [31:0] word;
+      longint unsigned start;
+      start = cyc;
+      do begin
+        repeat (20) @(posedge clk);
+        reg_read(ONL_MIGRATE, word);
+      end while (word[0] && cyc - start < limit);
+      if (word[0]) fail("migration did not end");
+    endtask
+
+    static function img_map_t map_word(int p);
+      return img_map_t'(image[IMG_MAP_BASE+p]);
+    endfunction
+
+    static function void set_map_word(int p, img_map_t word);
+      image[IMG_MAP_BASE+p] = img_entry_t'(IMG_W'(word));
+    endfunction
+
+    // Map loads of a migration as the specification gives them
+    static function entry_load_t map_load(int bank, int way, bit valid);
+      entry_load_t load;
+      load = '0;
+      load.valid = 1'b1;
+      load.bank = 3'(bank);
+      load.way = 4'(way);
+      load.to_spare = 1'b1;
+      load.map_load = 1'b1;
+      load.map = '{valid: valid, bank: 1'(bank % 2), way: 4'(way)};
+      return load;
+    endfunction
+
+    static task check_loads(entry_load_t want[$]);
+      if (loads.size() != want.size()) begin
+        fail($sformatf("%0d entry loads, expected %0d: %p", loads.size(), want.size(), loads));
+      end else begin
+        foreach (want[i]) begin
+          if (loads[i] != want[i]) fail($sformatf("load %0d is %p, expected %p", i, loads[i], want[i]));
+        end
+      end
+    endtask
+
+    // Every word of the way reads its last functional write from the spare
+    static task check_spare(int bank, int way);
+      int p = bank / 2;
+      int key;
+      logic [DAT_BITS-1:0] word;
+      for (int r = 0; r < DEPTH; r++) begin
+        key = key_of(bank, way, r);
+        if (!shadow.exists(key)) continue;
+        word = tb_online_pkg::spare_mem[p][spare_phys(p, r)];
+        if (word !== shadow[key]) begin
+          fail($sformatf("spare %0d row %0d holds %h, last write %h", p, r, word, shadow[key]));
+        end
+      end
+    endtask
+
+    static task check_map(int p, img_map_t want, string what);
+      if (map_word(p) != want) begin
+        fail($sformatf("%s: map word %p, expected %p", what, map_word(p), want));
+      end
+    endtask
+
+    // A migration by command under traffic, with writes to the way until
+    // the lock and after the switch
+    static task migrate_case();
+      int bank = 3;
+      int way = 5;
+      int id = bank * NUM_WAYS + way;
+      img_map_t want;
+      logic [31:0] word;
+      entry_load_t want_loads[$];
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      target_writes = 1'b1;
+      pct_write = 10;
+      reg_write(ONL_STARVE, 3);
+      reg_write(ONL_TIMEOUT, 10000);
+      migrate_command(bank, way);
+
+      // Steps as ONL_MIGRATE and ONL_STATUS show them
+      wait (u_dut.state_r == ONL_SPARE);
+      reg_read(ONL_MIGRATE, word);
+      if (word[10:0] != {3'(bank), 4'(way), 1'b0, 2'd1, 1'b1}) fail($sformatf("MIGRATE in step 1 %h", word));
+      reg_read(ONL_STATUS, word);
+      if (word[3:0] != 4'd12 || !word[11] || word[10:4] != 7'(id)) fail($sformatf("STATUS in step 1 %h", word));
+      if (lock_req[bank].req) fail("lock requested in the spare test");
+      wait (u_dut.state_r == ONL_COPY);
+      reg_read(ONL_MIGRATE, word);
+      if (word[2:0] != 3'b101) fail($sformatf("MIGRATE in step 2 %h", word));
+      wait_migration();
+      reg_read(ONL_MIGRATE, word);
+      if (word[10:0] != {3'(bank), 4'(way), 1'b0, 2'd3, 1'b0}) fail($sformatf("MIGRATE after the switch %h", word));
+
+      // Traffic goes on to the spare
+      repeat (300) @(posedge clk);
+      traffic_on[bank] = 1'b0;
+      repeat (10) @(posedge clk);
+      expect_log(LOG_MIGRATED, id, 0);
+      check_log();
+      want = '0;
+      want.map = '{valid: 1'b1, bank: 1'b1, way: 4'(way)};
+      want.cand = 1'b1;
+      check_map(1, want, "after the switch");
+      if (tb_online_pkg::spare_map[1] != want.map) fail("collar map not switched");
+      want_loads.push_back(map_load(bank, way, 1'b0));
+      want_loads.push_back(map_load(bank, way, 1'b1));
+      check_loads(want_loads);
+      if (repair_irqs != 1 || error_irqs != 0) begin
+        fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
+      end
+      if (repair_irq_cycle != map_write_cycle + 1) begin
+        fail($sformatf("repair event in cycle %0d, map word written in %0d", repair_irq_cycle,
+                       map_write_cycle));
+      end
+      if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+      if (writes_taken[bank] == 0) fail("no functional write taken");
+      reg_read(ONL_COUNTS, word);
+      if (word[7:0] != 1) fail($sformatf("COUNTS %h", word));
+      reg_read(ONL_SLICES, word);
+      if (word[15:0] != 1) fail($sformatf("%0d slices ended", word[15:0]));
+      check_spare(bank, way);
+    endtask
+
+    // A soft repair with no spare row left gives up, and the way migrates
+    // with the pinned word (R37). The pinned word takes a write in the spare
+    // test, and its cell's stuck bit must not reach the spare.
+    static task migrate_pin_case(bit fuse_wait);
+      int bank = 2;
+      int way = 9;
+      int id = bank * NUM_WAYS + way;
+      int row = 7;
+      img_entry_t original;
+      img_map_t want;
+      entry_load_t want_loads[$];
+      logic [DAT_BITS-1:0] word;
+      dat_req_t req;
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+        mem_spare(bank, way, i, 1'b1, 100 + i);
+      end
+      original = image[id];
+      word = shadow[key_of(bank, way, row)];
+      add_fault(F_STUCK, bank, way, row, 17, word[17]);
+      spare_usable = 4'b0010;
+      last_row = DEPTH - 1;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      start_engine('{id}, 2, 3, 2, 100000, 10000);
+
+      // Fuse programming takes the image after the repair has given up: the
+      // migration waits in step 0 without the lock (R39)
+      if (fuse_wait) begin
+        wait (u_dut.state_r == ONL_REPAIR && u_dut.u_repair.state_r == 4'd10);
+        @(negedge clk);
+        fuse_busy = 1'b1;
+        wait (u_dut.state_r == ONL_MAP);
+        repeat (400) @(posedge clk);
+        if (u_dut.state_r != ONL_MAP) fail("migration went on while fuse programming was busy");
+        if (lock_req[bank].req || lock_gnt[bank]) fail("way lock held in step 0");
+        @(negedge clk);
+        fuse_busy = 1'b0;
+      end
+
+      // Reads of the pinned word in steps 1 and 2, and a write in step 1
+      wait (u_dut.state_r == ONL_SPARE);
+      if (!u_dut.pin_valid_r) fail("no pinned word in the spare test");
+      req = '{valid: 1'b1, write: 1'b0, way: 4'(way), addr: 9'(row), wdata: '0};
+      push_request(bank, req);
+      repeat (40) @(posedge clk);
+      word = {$urandom, $urandom, $urandom, $urandom};
+      word[17] = !shadow[key_of(bank, way, row)][17];
+      req = '{valid: 1'b1, write: 1'b1, way: 4'(way), addr: 9'(row), wdata: word};
+      push_request(bank, req);
+      repeat (40) @(posedge clk);
+      req.write = 1'b0;
+      push_request(bank, req);
+      wait (u_dut.state_r == ONL_COPY);
+      repeat (20) @(posedge clk);
+      push_request(bank, req);
+      push_request(bank, req);
+      wait_slices(1);
+      stop_engine();
+      traffic_on[bank] = 1'b0;
+      repeat (10) @(posedge clk);
+
+      expect_log(LOG_MIGRATED, id, 0);
+      check_log();
+      if (image[id] != original) fail($sformatf("image entry %p, expected %p", image[id], original));
+      want = '0;
+      want.map = '{valid: 1'b1, bank: 1'b0, way: 4'(way)};
+      want.cand = 1'b1;
+      check_map(1, want, "after the switch");
+      want_loads.push_back(map_load(bank, way, 1'b0));
+      want_loads.push_back(map_load(bank, way, 1'b1));
+      check_loads(want_loads);
+      if (repair_irqs != 1 || error_irqs != 0) begin
+        fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
+      end
+      if (u_dut.pin_valid_r) fail("word still pinned after the switch");
+      check_spare(bank, way);
+    endtask
+
+    // Refusals at step 0 and a second command while one is pending
+    static task migrate_refused_case();
+      int bank = 3;
+      int way = 2;
+      int id = bank * NUM_WAYS + way;
+      img_map_t word0;
+      logic [31:0] word;
+      logic err;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      // Command held while the ports are taken: pending, a second refused
+      func_en <= 1'b0;
+      repeat (3) @(posedge clk);
+      migrate_command(bank, way);
+      reg_access(1'b1, ONL_MIGRATE, 32'h31, word, err);
+      if (!err) fail("second migration command accepted while one is pending");
+      reg_read(ONL_MIGRATE, word);
+      if (word[10:0] != {3'(bank), 4'(way), 1'b0, 2'd0, 1'b1}) fail($sformatf("MIGRATE pending %h", word));
+      repeat (3) @(posedge clk);
+      func_en <= 1'b1;
+
+      // Not usable
+      wait_migration();
+      expect_log(LOG_MIGRATE_REFUSED, id, 3);
+      // Bad
+      word0 = '0;
+      word0.bad = 1'b1;
+      word0.fused = 1'b1;
+      set_map_word(1, word0);
+      spare_usable = 4'b0010;
+      migrate_command(bank, way);
+      wait_migration();
+      expect_log(LOG_MIGRATE_REFUSED, id, 2);
+      check_map(1, word0, "bad spare");
+      // Mapped to another way, and bad too
+      word0.map = '{valid: 1'b1, bank: 1'b0, way: 4'd9};
+      set_map_word(1, word0);
+      migrate_command(bank, way);
+      wait_migration();
+      expect_log(LOG_MIGRATE_REFUSED, id, 1);
+      check_map(1, word0, "mapped spare");
+      check_log();
+      if (loads.size() != 0 || lock_requests != 0 || repair_irqs != 0 || error_irqs != 3) begin
+        fail($sformatf("%0d loads, %0d lock requests, %0d repair and %0d error interrupts",
+                       loads.size(), lock_requests, repair_irqs, error_irqs));
+      end
+      if (img_writes != 3) fail($sformatf("%0d image writes, expected 3", img_writes));
+      reg_read(ONL_COUNTS, word);
+      if (word[23:16] != 3) fail($sformatf("COUNTS %h", word));
+      // Registers are untouched by a refused command
+      reg_access(1'b0, ONL_MIGRATE, '0, word, err);
+      if (err || word[0]) fail($sformatf("MIGRATE %h after the refusals", word));
+    endtask
+
+    // A faulty spare: found by the spare test (step 1), or only by the
+    // read-back of the copy (step 2), whose data the solid March misses
+    static task migrate_spare_bad_case(int step);
+      int bank = 3;
+      int way = 11;
+      int id = bank * NUM_WAYS + way;
+      int p = 1;
+      img_map_t want;
+      logic [DAT_BITS-1:0] word;
+      entry_load_t want_loads[$];
+      if (step == 1) begin
+        add_fault(F_STUCK, SPARE_BANK + p, 0, 3, 40, 1);
+      end else begin
+        // Bit 10 of row 4 stores bit 11 of the data
+        word = shadow[key_of(bank, way, 4)];
+        word[10] = !word[11];
+        mem_set(bank, way, mem_phys(bank, way, 4), word);
+        shadow_write(bank, way, 4, word);
+        add_fault(F_BRIDGE, SPARE_BANK + p, 0, 4, 10, 11);
+      end
+      want = '0;
+      want.fused = 1'b1;
+      want.map = '{valid: 1'b0, bank: 1'b0, way: 4'd3};
+      set_map_word(p, want);
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      migrate_command(bank, way);
+      wait_migration();
+      traffic_on[bank] = 1'b0;
+      repeat (10) @(posedge clk);
+      expect_log(LOG_SPARE_BAD, id, step);
+      check_log();
+      want.bad = 1'b1;
+      want.cand = 1'b1;
+      check_map(p, want, "failed spare");
+      want_loads.push_back(map_load(bank, way, 1'b0));
+      check_loads(want_loads);
+      if (tb_online_pkg::spare_map[p].valid) fail("map valid after a failed spare");
+      if (lock_requests != step - 1) fail($sformatf("%0d lock requests", lock_requests));
+      if (lock_req[bank].req) fail("lock held after the migration");
+      if (repair_irqs != 0 || error_irqs != 1) begin
+        fail($sformatf("%0d repair and %0d error interrupts", repair_irqs, error_irqs));
+      end
+      check_memory('{id});
+    endtask
+
+    // No grant for the copy: LOCK_TIMEOUT and the map word as it was
+    static task migrate_lock_timeout_case();
+      int bank = 2;
+      int way = 1;
+      int id = bank * NUM_WAYS + way;
+      img_map_t want;
+      entry_load_t want_loads[$];
+      want = '0;
+      want.map = '{valid: 1'b0, bank: 1'b1, way: 4'd7};
+      set_map_word(1, want);
+      spare_usable = 4'b0010;
+      grant_on[bank] = 1'b0;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      reg_write(ONL_TIMEOUT, 60);
+      migrate_command(bank, way);
+      wait_migration();
+      expect_log(LOG_LOCK_TIMEOUT, id, 0);
+      check_log();
+      check_map(1, want, "after the timeout");
+      want_loads.push_back(map_load(bank, way, 1'b0));
+      check_loads(want_loads);
+      if (req_len != 0 || lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+      if (lock_req[bank].req) fail("lock request held after the timeout");
+      check_memory('{id});
+    endtask
+
+    // An offline command in each step. Steps 0 to 2 stop the migration with
+    // the map word as it was, the switch runs to its end.
+    static task migrate_stop_case(int step, bit pinned);
+      int bank = 2;
+      int way = 9;
+      int id = bank * NUM_WAYS + way;
+      int unsigned stop_cycles;
+      img_map_t want;
+      entry_load_t want_loads[$];
+      logic [31:0] word;
+      logic [DAT_BITS-1:0] data;
+      want = '0;
+      want.map = '{valid: 1'b0, bank: 1'b1, way: 4'd7};
+      set_map_word(1, want);
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      last_row = DEPTH - 1;
+      if (pinned) begin
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          image[id].spare[i] = '{valid: 1'b1, row: 9'(100 + i), fused: 1'b1, cand: 1'b0};
+          mem_spare(bank, way, i, 1'b1, 100 + i);
+        end
+        data = shadow[key_of(bank, way, 7)];
+        add_fault(F_STUCK, bank, way, 7, 17, data[17]);
+        start_engine('{id}, 2, 3, 2, 100000, 10000);
+      end else begin
+        reg_write(ONL_TIMEOUT, 10000);
+        if (step == 0) fuse_busy = 1'b1;
+        migrate_command(bank, way);
+      end
+      case (step)
+        0: begin
+          wait (u_dut.state_r == ONL_MAP);
+          repeat (50) @(posedge clk);
+        end
+        1: begin
+          wait (u_dut.state_r == ONL_SPARE);
+          repeat (100) @(posedge clk);
+        end
+        2: begin
+          wait (u_dut.state_r == ONL_COPY);
+          repeat (10) @(posedge clk);
+        end
+        default: wait (u_dut.state_r == ONL_SWITCH);
+      endcase
+      offline_command(1'b1, bank, stop_cycles);
+      fuse_busy = 1'b0;
+      if (pinned) reg_write(ONL_CTRL, 32'd0);
+      reg_read(ONL_MIGRATE, word);
+      if (word[0]) fail($sformatf("MIGRATE %h after the command", word));
+      if (u_dut.pin_valid_r) fail("word still pinned");
+      if (step == 3) begin
+        expect_log(LOG_MIGRATED, id, 0);
+        want.map = '{valid: 1'b1, bank: 1'b0, way: 4'(way)};
+        want.cand = 1'b1;
+        want_loads.push_back(map_load(bank, way, 1'b0));
+        want_loads.push_back(map_load(bank, way, 1'b1));
+      end else begin
+        expect_log(LOG_MIGRATE_STOPPED, id, step);
+        if (step != 0) want_loads.push_back(map_load(bank, way, 1'b0));
+      end
+      check_log();
+      check_map(1, want, "after the command");
+      check_loads(want_loads);
+      if (step == 0 && img_writes != 0) fail($sformatf("%0d image writes", img_writes));
+      if (step == 3) check_spare(bank, way);
+      else check_memory('{id});
+    endtask
+
+    // Reset in the copy: the migration ends at once
+    static task migrate_reset_case();
+      int bank = 3;
+      int way = 8;
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      reg_write(ONL_TIMEOUT, 10000);
+      migrate_command(bank, way);
+      wait (u_dut.state_r == ONL_COPY);
+      repeat (30) @(posedge clk);
+      rst_n <= 1'b0;
+      func_en <= 1'b0;
+      @(posedge clk);
+      loads.delete();
+      repeat (5) begin
+        @(posedge clk);
+        if (lock_req[bank].req || entry_load.valid || img_req.valid) fail("engine active in reset");
+      end
+      rst_n <= 1'b1;
+      repeat (5) @(posedge clk);
+      func_en <= 1'b1;
+      repeat (200) @(posedge clk);
+      traffic_on[bank] = 1'b0;
+      if (u_dut.state_r != ONL_IDLE || loads.size() != 0) fail("engine busy after the reset");
+      online_steps::check_log();
+      if (tb_online_pkg::spare_map[1].valid) fail("map valid after a reset in the copy");
+    endtask
+
+    // A slice of a replaced way tests the spare, and its soft repair
+    // works on the spare's image entry and collar (to_spare)
+    static task replaced_slice_case();
+      int bank = 3;
+      int way = 4;
+      int id = bank * NUM_WAYS + way;
+      int p = 1;
+      logic [DAT_BITS-1:0] word;
+      img_map_t map;
+      map = '0;
+      map.map = '{valid: 1'b1, bank: 1'b1, way: 4'(way)};
+      map.fused = 1'b1;
+      set_map_word(p, map);
+      tb_online_pkg::spare_map[p] = map.map;
+      for (int r = 0; r < DEPTH + 2; r++) begin
+        tb_online_pkg::spare_mem[p][r] = shadow[key_of(bank, way, r)];
+      end
+      word = shadow[key_of(bank, way, 7)];
+      add_fault(F_STUCK, SPARE_BANK + p, 0, 7, 17, word[17]);
+      last_row = DEPTH - 1;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      start_engine('{id}, 2, 3, 2, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      traffic_on[bank] = 1'b0;
+      expect_log(LOG_REPAIRED, id, 7);
+      check_log();
+      if (image[SPARE_ID_BASE+p].spare[0] != '{valid: 1'b1, row: 9'd7, fused: 1'b0, cand: 1'b1}) begin
+        fail($sformatf("spare array image entry %p", image[SPARE_ID_BASE+p]));
+      end
+      if (image[id] != '0) fail($sformatf("replaced way's image entry %p", image[id]));
+      if (loads.size() != 1 || !loads[0].to_spare || loads[0].map_load || loads[0].spare != 0 ||
+          int'(loads[0].row) != 7) begin
+        fail($sformatf("entry loads %p", loads));
+      end
+      if (spare_phys(p, 7) != DAT_ROWS) fail("spare array row 7 not on its spare row 0");
+      check_spare(bank, way);
+    endtask
   endclass
 
   initial begin
@@ -2081,6 +2600,7 @@ module tb_cnm_online
     reg_req = '0;
     fuse_busy = 1'b0;
     onl_stop = 1'b0;
+    spare_usable = '0;
     onl_hold = 1'b0;
     onl_reload = 1'b0;
     grant_on = '1;
@@ -2138,6 +2658,20 @@ module tb_cnm_online
       "mid_timeout": online_steps::mid_timeout_case();
       "mid_starve": online_steps::mid_starve_case();
       "offline_lock_pin": online_steps::offline_lock_pin_case();
+      "migrate": online_steps::migrate_case();
+      "migrate_pin": online_steps::migrate_pin_case(1'b0);
+      "migrate_fuse_wait": online_steps::migrate_pin_case(1'b1);
+      "migrate_refused": online_steps::migrate_refused_case();
+      "migrate_spare_bad": online_steps::migrate_spare_bad_case(1);
+      "migrate_copy_bad": online_steps::migrate_spare_bad_case(2);
+      "migrate_lock_timeout": online_steps::migrate_lock_timeout_case();
+      "migrate_stop_map": online_steps::migrate_stop_case(0, 1'b0);
+      "migrate_stop_test": online_steps::migrate_stop_case(1, 1'b0);
+      "migrate_stop_copy": online_steps::migrate_stop_case(2, 1'b0);
+      "migrate_stop_switch": online_steps::migrate_stop_case(3, 1'b0);
+      "migrate_stop_pinned": online_steps::migrate_stop_case(1, 1'b1);
+      "migrate_reset": online_steps::migrate_reset_case();
+      "replaced_slice": online_steps::replaced_slice_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
         $finish;
