@@ -746,16 +746,28 @@ Migration (field build)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The online engine moves a live way onto its pair's spare in two cases: a
-slice finds a hard fault whose soft repair has no usable spare row left, and
-software writes ONL_MIGRATE naming a bank and way. The migration runs in the
-engine's stolen cycles like a slice and counts as a slice for
-``ONL_STATUS`` bit 11, the offline commands and the interval. Its steps:
+slice finds a hard fault whose soft repair gives up for lack of a usable spare
+row, and software writes ONL_MIGRATE naming a bank and way. The migration runs
+in the engine's stolen cycles like a slice and counts as a slice for
+``ONL_STATUS`` bit 11, the offline commands and the interval. The engine knows
+which way each spare replaces from the maps the spare collars hold, so a slice
+never needs the image for that.
+
+A soft repair that gives up migrates when the map of the pair's spare is not
+valid, the spare is usable (tested since power-on with a kept result that is
+not unrepairable) and no offline command waits for the slice to end.
+Otherwise it logs ``UNREPAIRABLE`` as before. A command stays pending until
+the engine is between slices (``ONL_STATUS`` state 0 or 1) with the ports
+functional and no offline command accepted or waiting, and it is then taken
+before any slice that would start in the same cycle. It needs neither
+``ONL_CTRL.EN`` nor an initialized way. Its steps:
 
 0. The engine reads the spare's map word from the image, which takes the image
-   as soft repair does (it waits while fuse programming is busy), and holds it
-   to the end. A valid or bad map, or a spare that is not free (see
-   `Allocation`_), stops the migration here with ``MIGRATE_REFUSED``.
-1. Spare test. One entry load sets the map to {valid 0, ``bank``, ``way``},
+   as soft repair does (the read waits while fuse programming is busy), and
+   holds it to the end. A valid or bad map, or a spare that is not free (see
+   `Allocation`_), stops the migration here with ``MIGRATE_REFUSED``, after
+   the word is written back as read.
+1. Spare test. One map load sets the map to {valid 0, ``bank``, ``way``},
    which steers the spare's requests to bank *b*. The engine runs a
    destructive March C- on the spare through bank *b*'s data port in the
    logical domain, with the spare's repair, with the solid background. Each
@@ -768,18 +780,45 @@ engine's stolen cycles like a slice and counts as a slice for
    the test MISR. Reads and snoops go on meanwhile and are served by the
    original way. A signature mismatch marks the spare bad, logs ``SPARE_BAD``
    with address 2 and releases the lock. The lock timeout counts from the
-   request as in a slice and logs ``LOCK_TIMEOUT``.
-3. Switch. One entry load sets the map valid. The image map word is written
-   valid and a fuse candidate, the repair event pulses, ``MIGRATED`` is logged
-   and the lock is released.
+   request as in a slice and logs ``LOCK_TIMEOUT`` with address 0, and the
+   map word is then written back as read.
+3. Switch. One map load sets the map valid. The image map word is written
+   with the map valid, ``cand`` set and ``fused`` clear, the repair event
+   pulses, ``MIGRATED`` is logged with address 0 and the lock is released.
 
-After a soft repair that gave up, the engine releases the way lock before
-step 1, as its slice would, and keeps any pinned word: reads of that word are
-served from the pin and writes update it through steps 1 and 2, and the pinned
-value is written to the spare and folded into the prediction MISR in place of
-the word read. The pin is released from the second cycle after the switch, or
-written back as at a slice end if the migration stops early. No
-``UNREPAIRABLE`` entry is written when the migration follows.
+The spare's operations carry the ``spare`` flag of the data port request, so
+the bank port sends them to the spare with its remap and I/O shift, and they
+leave the port's polarity tables of the way alone. The spare test takes
+exactly 10 x 512 operations (the initial ``w0`` element and the four March
+elements, then the final read), and the copy 3 x 512: a read of the way and a
+write of the spare for each word in ascending order, then a read of each
+spare word in ascending order. Neither reads back its writes. A functional
+write to the way in step 1 is no write hit: it goes to the original way and
+aborts nothing.
+
+A map load is an entry load with ``map_load`` set. It writes the map of the
+pair of ``bank`` and nothing else, so the bank ports ignore its ``spare``,
+``row``, ``clear`` and ``clear_spare`` fields (the engine sends them as 0,
+with ``to_spare`` set). The engine sends map loads only in steps 1 and 3. The
+first spare operation of step 1 is taken two cycles after the load at the
+earliest, so it already reaches the spare. In step 3, with the load in cycle
+*L* and the map word's write granted in cycle *w* (*w* >= *L*), the repair
+event pulses in *w* + 1 and the ``MIGRATED`` entry appears in *w* + 2, the
+timing of ``REPAIRED``. ``req`` falls no earlier than *w* + 4, so every write
+to the way reaches the spare.
+
+After a soft repair that gave up, the engine releases the way lock at step 0,
+as its slice would, and keeps any pinned word: reads of that word are served
+from the pin and writes update it through steps 1 and 2, and the pinned value
+is written to the spare and folded into the prediction MISR in place of the
+word read. The pin is released with the ``MIGRATED`` entry, in *w* + 2, while
+the lock still keeps writes away, or written back as at a slice end if the
+migration stops early. No ``UNREPAIRABLE`` entry is written when the migration
+follows. A migration by command has no pin.
+
+A migration ends with exactly one log entry, and the map word is written
+before it in every case but a stop in step 0 that came before the read was
+granted, when there is nothing to write back:
 
 ================================ =============================================
 Meets                            Outcome
@@ -789,25 +828,30 @@ reads the image                  step 0 and requests no lock meanwhile
 FUSE_PROG accepted from step 0   accepted, programming starts after the
 to the switch                    migration has written the map word, so its
                                  records include a new map
-RUN, RELOAD or LBIST accepted in the migration stops at once, the lock is
-step 0, 1 or 2                   released, the pin is written back, the map
-                                 word is written back unchanged and
-                                 ``MIGRATE_STOPPED`` is logged with the step;
-                                 the command then runs
-RUN, RELOAD or LBIST accepted    the switch completes, then the command runs
-after the switch entry load
+RUN, RELOAD or LBIST whose stop  the migration stops at once, the lock is
+reaches the engine in step 0, 1  released, the pin is written back, the map
+or 2 (the step in the cycle BUSY word is written back unchanged and
+rises)                           ``MIGRATE_STOPPED`` is logged with the step
+                                 as its address; the command then runs
+RUN, RELOAD or LBIST whose stop  the switch completes, then the command runs
+reaches the engine in the cycle
+of the switch load or later
+RUN, RELOAD or LBIST waiting     no migration, ``UNREPAIRABLE`` as before
+when a soft repair gives up
 ``i_rst_n`` in any step          the migration ends at once, the map comes
                                  back from the image at the chain load
 write hit in step 1              no abort, the spare holds no live data
 write to the way in step 2       held by the controller under the lock
-second ONL_MIGRATE while one is  refused with ``err``
-pending or running
+ONL_MIGRATE write while a        refused with ``err`` and not stored; nothing
+command is pending or a          else is checked at the write, the refusals
+migration runs                   of step 0 cover the rest
 ================================ =============================================
 
 A slice of a replaced way tests the spare, because the bank sends the way's
 requests there. Its soft repair reads and writes the spare's image entry
 (id ``176 + p``), and its entry loads set ``to_spare``, so they change the
-spare collar's entries.
+spare collar's entries. When such a repair gives up, the map is valid and the
+way is logged ``UNREPAIRABLE``.
 
 Registers
 ~~~~~~~~~
@@ -817,17 +861,13 @@ Address Name           Reset Fields
 ======= ============== ===== ======================================================
 0x00D   SPARE_MAP      0     read-only, both builds. Byte *p* for spare *p*: [3:0]
                              way, [4] bank, [5] valid, [6] fuse candidate, [7] bad
-0x04E   ONL_MIGRATE    0     field build. Write: [3:0] way, [6:4] bank starts a
-                             migration. Read: [0] pending or running, [2:1] step
-                             (0 to 3), [7:4] way, [10:8] bank of the last command
+0x04E   ONL_MIGRATE    0     field build, the migration command (see the online
+                             engine's registers)
 ======= ============== ===== ======================================================
 
 SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI. The online
-log kind field widens to [27:24], and the new kinds are ``MIGRATED`` (7),
-``SPARE_BAD`` (8, address 1 spare test, 2 read-back), ``MIGRATE_REFUSED`` (9,
-address 1 map valid, 2 spare bad, 3 spare not free) and ``MIGRATE_STOPPED``
-(10, address the step). The array field holds the replaced way's id. ONL_STATUS
-state codes 12, 13 and 14 are the spare test, the copy and the switch.
+engine's log kinds, ``ONL_STATUS`` states and counters for the migration are
+given with its registers.
 
 Signature unit
 --------------
@@ -2000,7 +2040,13 @@ Waiting for the lock before an attempt (3)      It withdraws the request at once
                                                 end. Nothing is inverted in this state.
 Soft repair (9), or waiting for the lock for a  The repair runs to its end and logs
 repair (3)                                      ``REPAIRED``, ``UNREPAIRABLE`` or
-                                                ``LOCK_TIMEOUT`` as usual, then the slice ends
+                                                ``LOCK_TIMEOUT`` as usual, then the slice ends.
+                                                A repair that gives up does not migrate.
+Migration step 0 (15), spare test (12), waiting The migration stops with ``MIGRATE_STOPPED``
+for the lock for the copy (3), copy (13)        (see `Migration (field build)`_), then the
+                                                slice end
+Migration switch (14)                           The switch completes and logs ``MIGRATED``,
+                                                then the slice end
 =============================================== ===============================================
 
 The slice end writes back a pinned word and releases the lock with the usual
@@ -2033,20 +2079,30 @@ Each slice writes at most one log entry, except skipped arrays, which write
 one each. The log is an 8-entry FIFO, read through ``ONL_LOG``. An entry that
 finds it full is counted in ``ONL_LOG_STATUS`` and dropped.
 
-============== ==== ===================================== =====================
-Kind           Code Written when                          Address
-============== ==== ===================================== =====================
-NOT_INIT       1    an enabled array is not initialized   0
-TRANSIENT      2    the retests differ                    located address
-UNLOCATED      3    the locating rerun located nothing    0
-LOCK_TIMEOUT   4    the way lock was not granted in time  0, or the address
-                                                          under repair
-UNREPAIRABLE   5    no usable spare was left              located address
-REPAIRED       6    a soft repair was loaded              located address
-============== ==== ===================================== =====================
+=============== ==== ===================================== =====================
+Kind            Code Written when                          Address
+=============== ==== ===================================== =====================
+NOT_INIT        1    an enabled array is not initialized   0
+TRANSIENT       2    the retests differ                    located address
+UNLOCATED       3    the locating rerun located nothing    0
+LOCK_TIMEOUT    4    the way lock was not granted in time  0, or the address
+                                                           under repair
+UNREPAIRABLE    5    no usable spare was left              located address
+REPAIRED        6    a soft repair was loaded              located address
+MIGRATED        7    a migration switched the map          0
+SPARE_BAD       8    the spare failed a migration          1 spare test, 2 copy
+MIGRATE_REFUSED 9    step 0 refused the migration          1 map valid, 2 spare
+                                                           bad, 3 spare not free
+MIGRATE_STOPPED 10   an offline command stopped it         the step, 0 to 2
+=============== ==== ===================================== =====================
 
-Every entry other than ``REPAIRED`` pulses the error event (IRQ_STATUS bit 9,
-ONL_ERROR) in the cycle it is written, so the bit is set in the next cycle. A
+The array of a migration's entries is the replaced way (``bank*16 + way``),
+and so is the array of a slice of a replaced way, whose cells are the spare's.
+A migration that follows a slice's soft repair writes its entry in place of
+the slice's, so the slice still has one.
+
+Every entry other than ``REPAIRED`` and ``MIGRATED`` pulses the error event
+(IRQ_STATUS bit 9, ONL_ERROR) in the cycle it is written, so the bit is set in the next cycle. A
 repair pulses the repair event (bit 8, ONL_REPAIR) one cycle earlier than its
 entry. If its image write is granted in cycle *w*, the event pulses in *w* + 1,
 and both the ``REPAIRED`` entry and bit 8 appear in *w* + 2. A repair that
@@ -2072,16 +2128,27 @@ Address Name            Reset      Fields
                                    slice, [11] in a slice, [12] way locked,
                                    [13] a word is pinned
 0x04A   ONL_SLICES      0          [15:0] slices ended, [31:16] aborts. Both
-                                   saturate, a write clears both.
+                                   saturate, a write clears both. A migration
+                                   by command counts as a slice.
 0x04B   ONL_COUNTS      0          log entries by kind, saturating at 255:
-                                   [7:0] REPAIRED, [15:8] TRANSIENT, [23:16]
-                                   UNLOCATED, LOCK_TIMEOUT and UNREPAIRABLE,
-                                   [31:24] NOT_INIT. A write clears all four.
+                                   [7:0] REPAIRED and MIGRATED, [15:8]
+                                   TRANSIENT, [23:16] UNLOCATED, LOCK_TIMEOUT,
+                                   UNREPAIRABLE, SPARE_BAD, MIGRATE_REFUSED and
+                                   MIGRATE_STOPPED, [31:24] NOT_INIT. A write
+                                   clears all four.
 0x04C   ONL_LOG_STATUS  0          [3:0] entries held, [15:8] entries lost
                                    (saturating). A write clears the lost count.
 0x04D   ONL_LOG         0          read pops the oldest entry: [31] valid,
-                                   [26:24] kind, [22:16] array, [8:0] address.
+                                   [27:24] kind, [22:16] array, [8:0] address.
                                    Reads 0 when empty.
+0x04E   ONL_MIGRATE     0          write: [3:0] way, [6:4] bank starts a
+                                   migration (see `Migration (field build)`_),
+                                   refused with ``err`` while [0] reads 1.
+                                   Read: [0] a command is pending or a
+                                   migration runs, [2:1] its step (0 while
+                                   pending, the last step reached once it has
+                                   ended), [7:4] way and [10:8] bank of the
+                                   last command
 0x050+i ONL_INITi       0          initialized bit of array 32\ *i* + *j*, *i* = 0
                                    to 3 (see `Slice selection`_)
 ======= =============== ========== ================================================
@@ -2090,7 +2157,9 @@ ALG is taken when a slice starts, and every other setting acts at once. The
 STATUS state codes are 0 idle, 1 waiting for the
 interval, 2 run start, 3 waiting for the lock, 4 prediction pass, 5 test pass,
 6 restore, 7 signature check, 8 pinned word write-back, 9 soft repair, 10 slice
-end and 11 lock release.
+end and 11 lock release. A migration shows 15 in step 0 (the map word), 12 in
+the spare test, 3 while it waits for the lock, 13 in the copy and 14 in the
+switch, and then 10, 8 and 11 as a slice does.
 
 The three limits are not sampled at the start of a slice. A new value is in
 force from the cycle in which its write is acknowledged, also in the middle
