@@ -382,6 +382,77 @@ rises, stops its writes once it sees the request, and expects one abort. The
 sweep of ``online_march_b`` still places its hits by time, and no test proves
 that it lands between every pair of operations on the first words.
 
+Migration
+~~~~~~~~~
+
+The migration tests (``dv/field/migrate_tests.svh``) run in ``tb_field``
+like the online tests. Most of them start with a power-on without BIST and a
+RUN of the four spare arrays alone, so that every spare is tested since
+power-on and free. The migration part of ``dv/ref/cnm_ref_online_pkg.sv``
+says whether step 0 refuses a spare, and runs the spare test (a destructive
+March C- with the solid background in the logical domain) and the copy on
+copies of the spare's and the source's cells with the SRAM models' fault
+semantics, the pinned word taking the place of its read. From that the tests
+expect the log entry with its address, the interrupt bits, the map word
+through SEL 180 to 183, SPARE_MAP and the fuse records. Every functional
+read is judged by the harness scoreboard in every step, and after a switch
+the monitor counts the accesses at the replaced array's macros, which must
+be none.
+
+======================== ==============================================================
+Test                     What it shows
+======================== ==============================================================
+online_mig_slice         A hard stuck-at in a way whose four spare rows are fused in
+                         use: the slice gives up and the way moves to its spare under
+                         traffic, with snoops of the way completing in the copy and
+                         writes in the spare test. ``MIGRATED`` only, no
+                         ``UNREPAIRABLE``
+online_mig_command       ONL_MIGRATE under reads, writes and snoops: the readback
+                         while running and after, a second command refused with
+                         PSLVERR, writes held through the copy, the other bank of the
+                         pair unchanged
+online_mig_refused       ``MIGRATE_REFUSED`` with address 1 (a map fused valid), 2 (a
+                         spare fused bad) and 3 (a spare not tested since power-on),
+                         and the fused map serving its way from the spare
+online_mig_pinned        R37: a word pinned by a failed read-back, once from a cell
+                         that cannot rise and once from a coupling fault inside the
+                         word whose aggressor the slice writes, read and written in
+                         every step and reaching the spare with its last write
+online_mig_lock_timeout  No grant in the copy: ``LOCK_TIMEOUT`` after exactly
+                         ONL_TIMEOUT cycles, the map word unchanged, the way still on
+                         its array, then a migration that completes
+online_mig_spare_bad     A stuck-at in the spare: ``SPARE_BAD`` 1 without a lock
+                         request, the next command refused with address 2, and the
+                         bad-mark record from FUSE_PROG
+online_mig_readback      An idempotent coupling inside a spare word, which the solid
+                         spare test cannot see and the copied word triggers:
+                         ``SPARE_BAD`` 2, the lock released, the way on its array
+online_mig_stop          A RUN in the spare test and in the copy and a RELOAD in the
+                         copy: ``MIGRATE_STOPPED`` with the step, the map unchanged,
+                         every word kept. A RUN taken one cycle before the lock
+                         release, aimed from a reference migration, lets the switch
+                         complete before the RUN runs
+online_mig_reset         ``i_rst_n`` in the spare test, the copy and one cycle before
+                         the release: no map after the power-on flow, no log entry,
+                         the way reads 0
+online_mig_fuse          R39 with a bit program time of 300 cycles: FUSE_PROG before
+                         the command (programming first, no spare test and no lock
+                         request until the eFuse is idle), in the copy and one cycle
+                         before the release (the map in the records, programming
+                         only after the release, the lock no longer than without
+                         programming), a RELOAD right after FUSE_DONE, and a power-on
+                         from the records finding the four maps
+online_mig_after         A slice of a replaced way reaches only the spare, and a hard
+                         stuck-at in the spare is soft-repaired on the spare's collar
+                         (image entry 176 + *p*, ``REPAIRED`` for the way)
+======================== ==============================================================
+
+The switch itself is not visible at the ports, so ``online_mig_stop``,
+``online_mig_reset`` and ``online_mig_fuse`` take the time from the lock grant to
+the lock release of a reference migration with no traffic and aim at one cycle
+before the release of a later one under the same conditions. The aim is
+checked against the release seen in that migration.
+
 Cases of the design review
 --------------------------
 
@@ -613,6 +684,18 @@ Cover point               Event
 ``lbist_fail``,           run, HARD and UNSTABLE
 ``lbist_hard``,
 ``lbist_unstable``
+``mig_step_<n>``          A migration in step 0 (map word read), 1 (spare
+                          test), 2 (copy) and 3 (switch)
+``mig_refused_<a>``       A migration refused with address 1, 2 and 3
+``mig_spare_bad_<a>``     A spare found bad in the spare test (1) and on the
+                          read-back (2)
+``mig_stopped_<n>``       A migration stopped in steps 0, 1 and 2 by a RUN,
+                          RELOAD or logic BIST command
+``mig_lock_timeout``      A migration's lock request ending by its timeout
+``mig_reset_<n>``         ``i_rst_n`` asserted in each migration step
+``mig_wait_fuse``         A migration waiting in step 0 while fuse
+                          programming holds the image
+``mig_pin``               A switch with a pinned word
 ``lbist_command``,        A session accepted by command, at power-on and
 ``lbist_poweron``,        after an online slice ended for it
 ``lbist_after_slice``
