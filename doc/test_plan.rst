@@ -684,18 +684,13 @@ Cover point               Event
 ``lbist_fail``,           run, HARD and UNSTABLE
 ``lbist_hard``,
 ``lbist_unstable``
-``mig_step_<n>``          A migration in step 0 (map word read), 1 (spare
-                          test), 2 (copy) and 3 (switch)
+``mig_migrated``          A migration's switch, seen as its ``MIGRATED``
+                          entry
 ``mig_refused_<a>``       A migration refused with address 1, 2 and 3
 ``mig_spare_bad_<a>``     A spare found bad in the spare test (1) and on the
                           read-back (2)
-``mig_stopped_<n>``       A migration stopped in steps 0, 1 and 2 by a RUN,
-                          RELOAD or logic BIST command
-``mig_lock_timeout``      A migration's lock request ending by its timeout
-``mig_reset_<n>``         ``i_rst_n`` asserted in each migration step
-``mig_wait_fuse``         A migration waiting in step 0 while fuse
-                          programming holds the image
-``mig_pin``               A switch with a pinned word
+``mig_stopped_<n>``       A migration stopped by an offline command in step
+                          0, 1 and 2
 ``lbist_command``,        A session accepted by command, at power-on and
 ``lbist_poweron``,        after an online slice ended for it
 ``lbist_after_slice``
