@@ -546,7 +546,7 @@ class migrate_tests;
       end
       @(negedge u_h.clk);
       @(negedge u_h.clk);
-      want = predict_slice(id, img[id], ALG_MARCH_CM);
+      want = predict_pinned_slice(id, img[id], ALG_MARCH_CM, data);
       if (!want.hard || want.located != row)
         fail($sformatf("%s: model locates %0d, hard %0b", label, want.located, want.hard));
       if (soft_repair(id, img[id], row, after)) fail($sformatf("%s: model finds a spare row", label));

@@ -100,7 +100,8 @@ package cnm_ref_online_pkg;
   function automatic void simulate_run(ref cnm_fault_pkg::word_t mem[],
                                        ref cnm_fault_pkg::fault_q_t faults,
                                        input img_entry_t entry, input int alg, input int only,
-                                       output read_err_t errors[$]);
+                                       output read_err_t errors[$], input bit pin_valid = 1'b0,
+                                       input logic [DAT_BITS-1:0] pin_data = '0);
     slice_elem_t elems[MAX_ELEMS];
     int count;
     int row;
@@ -117,10 +118,17 @@ package cnm_ref_online_pkg;
     ones = '1;
     tick = 0;
     count = slice_elements(alg, elems);
+    // a retest starts by writing the pinned word back, and predicts it
+    if (only >= 0 && pin_valid) begin
+      tick++;
+      cnm_fault_pkg::sem_write(mem, faults, phys_row(entry, only), MAIN_MASK,
+                               cnm_fault_pkg::word_t'(pin_data), tick);
+    end
     for (int r = 0; r < DAT_ROWS; r++) begin
       predicted[r] = DAT_BITS'(cnm_fault_pkg::sem_read(mem, faults, phys_row(entry, r), tick));
       inverted[r] = 1'b0;
     end
+    if (only >= 0 && pin_valid) predicted[only] = pin_data;
 
     for (int e = 0; e < count; e++) begin
       for (int step = 0; step < DAT_ROWS; step++) begin
@@ -199,6 +207,37 @@ package cnm_ref_online_pkg;
 
     simulate_run(mem, faults, entry, alg, out.located, retest1);
     simulate_run(mem, faults, entry, alg, out.located, retest2);
+    out.hard = retest1.size() != 0 && same_errors(retest1, retest2);
+    return out;
+  endfunction
+
+  // The same for a slice whose main run pins the located word after a failed
+  // read-back, with its true value pin_data, which each retest writes back
+  // first and predicts
+  function automatic slice_outcome_t predict_pinned_slice(input int id, input img_entry_t entry,
+                                                          input int alg,
+                                                          input logic [DAT_BITS-1:0] pin_data);
+    slice_outcome_t out;
+    cnm_fault_pkg::word_t mem[];
+    cnm_fault_pkg::fault_q_t faults;
+    read_err_t first[$];
+    read_err_t retest1[$];
+    read_err_t retest2[$];
+
+    cnm_fault_pkg::commit();
+    mem = cnm_fault_pkg::cells[id];
+    faults = cnm_fault_pkg::get_faults(id);
+    out.failed = 1'b0;
+    out.located = -1;
+    out.hard = 1'b0;
+    if (mem.size() == 0) return out;
+
+    simulate_run(mem, faults, entry, alg, -1, first);
+    if (first.size() == 0) return out;
+    out.failed = 1'b1;
+    out.located = first[0].addr;
+    simulate_run(mem, faults, entry, alg, out.located, retest1, 1'b1, pin_data);
+    simulate_run(mem, faults, entry, alg, out.located, retest2, 1'b1, pin_data);
     out.hard = retest1.size() != 0 && same_errors(retest1, retest2);
     return out;
   endfunction
