@@ -406,6 +406,14 @@ package cnm_ref_pkg;
   // Data arrays mapped on a need of their kept run only
   bit kept_only_map[NUM_ALL_ARRAYS];
 
+  // Maps as the last pass with the analysis left them, which the result
+  // entries show, and that pass's range. All clear after a power-on until
+  // such a pass.
+  img_map_t img_map_pass[NUM_SPARE_ARRAYS];
+  bit pass_done;
+  int pass_first;
+  int pass_last;
+
   // Failing cells of the kept run and of both runs, one mask per physical row
   bit [MAX_PHYS_BITS-1:0] fail_map[NUM_ALL_ARRAYS][DAT_PHYS_ROWS];
   bit [MAX_PHYS_BITS-1:0] hard_map[NUM_ALL_ARRAYS][DAT_PHYS_ROWS];
@@ -430,7 +438,11 @@ package cnm_ref_pkg;
     for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
       img_map[p] = '0;
       img_map_start[p] = '0;
+      img_map_pass[p] = '0;
     end
+    pass_done = 0;
+    pass_first = 0;
+    pass_last = -1;
   endfunction
 
   function automatic void clear_results();
@@ -972,7 +984,7 @@ package cnm_ref_pkg;
     string msg;
     int r;
     start = img_start[id];
-    mapped_out = is_replaced(id);
+    mapped_out = pass_replaced(id);
     rows = logical_rows(id);
     width = main_bits(id);
 
@@ -1036,8 +1048,7 @@ package cnm_ref_pkg;
     // candidate. One that fails in the kept run only is retired as a transient.
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
       retire_hard[s] = (fail_map[id][rows+s] & included) != '0 &&
-          (first_unrepairable || (retested[id] && (first_map[id][rows+s] & included) != '0)) &&
-          !mapped_out;
+          (first_unrepairable || (retested[id] && (first_map[id][rows+s] & included) != '0));
 
     // spare rows in use
     for (int r = 0; r < DAT_ROWS; r++) held[r] = 0;
@@ -1052,9 +1063,9 @@ package cnm_ref_pkg;
       if (!start.retired[s] && start.spare[s].valid && start.spare[s].fused) begin
         if (bad) begin
           if (!dut.retired[s]) return $sformatf("failing fused spare %0d not retired", s);
-          if (dut.spare[s].cand != retire_hard[s])
+          if (dut.spare[s].cand != (retire_hard[s] && !mapped_out))
             return $sformatf("retired fused spare %0d cand=%0d expected %0d", s, dut.spare[s].cand,
-                             retire_hard[s]);
+                             retire_hard[s] && !mapped_out);
           if (retire_hard[s]) any_cand = 1;
           else any_transient = 1;
         end else if (dut.retired[s] || !dut.spare[s].valid || !dut.spare[s].fused ||
@@ -1088,9 +1099,9 @@ package cnm_ref_pkg;
           expect_cand = first_unrepairable || replaced || hard_either[0];
           if (!first_unrepairable && !replaced && hard_either[0] != hard_either[1])
             expect_cand = dut.spare[s].cand;
-          if (mapped_out) expect_cand = 0;
-          if (dut.spare[s].cand != expect_cand)
-            return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand, expect_cand);
+          if (dut.spare[s].cand != (expect_cand && !mapped_out))
+            return $sformatf("spare %0d cand=%0d expected %0d", s, dut.spare[s].cand,
+                             expect_cand && !mapped_out);
           if (expect_cand) any_cand = 1;
           else any_transient = 1;
         end
@@ -1117,10 +1128,9 @@ package cnm_ref_pkg;
       end
       expect_cand = first_unrepairable || hard_either[0];
       if (!first_unrepairable && hard_either[0] != hard_either[1]) expect_cand = dut.col.cand;
-      if (mapped_out) expect_cand = 0;
       if (dut.col.fused) return "new column marked fused";
-      if (dut.col.cand != expect_cand)
-        return $sformatf("column cand=%0d expected %0d", dut.col.cand, expect_cand);
+      if (dut.col.cand != (expect_cand && !mapped_out))
+        return $sformatf("column cand=%0d expected %0d", dut.col.cand, expect_cand && !mapped_out);
       if (expect_cand) any_cand = 1;
       else any_transient = 1;
     end
@@ -1152,8 +1162,7 @@ package cnm_ref_pkg;
       if (retested[id] && start.spare[s].valid && start.spare[s].fused && !start.retired[s] &&
           !dut.retired[s] && (first_map[id][rows+s] & included) != '0)
         dropped = 1;
-    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient) &&
-        !mapped_out)
+    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
       return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
                        any_transient || dropped, dropped);
     return "";
@@ -1220,12 +1229,28 @@ package cnm_ref_pkg;
       img_map[p].cand = best_hard;
       kept_only_map[best] = !best_hard;
     end
+    img_map_pass = img_map;
+    pass_done = 1;
+    pass_first = first;
+    pass_last = last;
   endfunction
 
-  // STATUS.IN_USE_UNREP: an array in use (a data array not replaced, a
-  // mapped spare, any tag or snoop-filter array) is unrepairable
+  // Whether the result entries of the last pass show data array id replaced.
+  // At the end of that pass its image entry also lost every candidate.
+  function automatic bit pass_replaced(input int id);
+    img_map_t word;
+    if (kind_of(id) != ARR_DAT || !pass_done) return 0;
+    word = img_map_pass[pair_of(id)];
+    return word.map.valid && int'(word.map.bank) == (id / NUM_WAYS) % 2 &&
+        int'(word.map.way) == id % NUM_WAYS;
+  endfunction
+
+  // STATUS.IN_USE_UNREP: an array of the last pass's range in use (a data
+  // array not replaced, a mapped spare, any tag or snoop-filter array) is
+  // unrepairable
   function automatic bit in_use_unrepairable();
-    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+    if (!pass_done) return 0;
+    for (int id = pass_first; id <= pass_last; id++) begin
       if (!kept_unrepairable(id)) continue;
       case (kind_of(id))
         ARR_DAT: if (!is_replaced(id)) return 1;
@@ -1241,16 +1266,16 @@ package cnm_ref_pkg;
     return 0;
   endfunction
 
-  // Result fields of the spare arrays' maps. An array that was not tested
-  // may show them or not.
+  // Result fields of the spare arrays' maps, written for every valid map at
+  // the end of each pass with the analysis
   function automatic string check_map_fields(input int id, input result_t res);
     result_t want;
     want = '0;
-    if (kind_of(id) == ARR_DAT && is_replaced(id)) begin
+    if (pass_replaced(id)) begin
       want.replaced = 1'b1;
       want.spare = PAIR_W'(pair_of(id));
     end
-    if (kind_of(id) == ARR_SPARE) want.in_use = img_map[pair_of(id)].map.valid;
+    if (kind_of(id) == ARR_SPARE && pass_done) want.in_use = img_map_pass[pair_of(id)].map.valid;
     if (res.replaced != want.replaced || res.spare != want.spare || res.in_use != want.in_use)
       return $sformatf("replaced=%0d spare=%0d in_use=%0d, expected %0d %0d %0d", res.replaced,
                        res.spare, res.in_use, want.replaced, want.spare, want.in_use);
@@ -1259,13 +1284,12 @@ package cnm_ref_pkg;
 
   function automatic string check_untested_result(input int id, input result_t res);
     result_t map_only;
-    if (res == '0) return "";
     map_only = res;
     map_only.replaced = 1'b0;
     map_only.spare = '0;
     map_only.in_use = 1'b0;
-    if (map_only == '0 && check_map_fields(id, res) == "") return "";
-    return $sformatf("untested array has result %08h", res);
+    if (map_only != '0) return $sformatf("untested array has result %08h", res);
+    return check_map_fields(id, res);
   endfunction
 
   // Map word check against the model
@@ -1279,7 +1303,7 @@ package cnm_ref_pkg;
   // Map words after FUSE_PROG: every candidate fused
   function automatic void maps_programmed();
     for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
-      if (!img_map[p].cand) continue;
+      if (!img_map[p].cand || !(img_map[p].bad || img_map[p].map.valid)) continue;
       img_map[p].cand = 1'b0;
       img_map[p].fused = 1'b1;
     end
@@ -1371,7 +1395,7 @@ package cnm_ref_pkg;
                                               ref logic [31:0] recs[NUM_FUSE_RECORDS],
                                               inout int n);
     for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
-      if (!maps[p].cand) continue;
+      if (!maps[p].cand || !(maps[p].bad || maps[p].map.valid)) continue;
       if (maps[p].bad) recs[n] = bad_record(p);
       else recs[n] = map_record(p, dat_id(2 * p + int'(maps[p].map.bank), int'(maps[p].map.way)));
       n++;
