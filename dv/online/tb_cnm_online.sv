@@ -462,6 +462,29 @@ module tb_cnm_online
     foreach (lock_req[b]) lock_prev[b] <= rst_n && lock_req[b].req;
   end
 
+  // Migration timing: the lock's fall, and the first spare operation after
+  // each map load
+  longint unsigned lock_fall_cycle;
+  longint unsigned map_load_cycle;
+  longint unsigned spare_op_gaps[$];
+  bit spare_op_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (lock_req[b]) if (lock_prev[b] && !lock_req[b].req) lock_fall_cycle = cyc;
+      if (entry_load.valid && entry_load.map_load) begin
+        map_load_cycle = cyc;
+        spare_op_seen  = 1'b0;
+      end
+      foreach (port_rsp[b]) begin
+        if (port_rsp[b].done && cmd.op_spare && !spare_op_seen) begin
+          spare_op_gaps.push_back(cyc - map_load_cycle);
+          spare_op_seen = 1'b1;
+        end
+      end
+    end
+  end
+
   // Expected log, filled by each scenario from the specification
   typedef struct {
     log_kind_e kind;
@@ -2235,6 +2258,13 @@ module tb_cnm_online
                        map_write_cycle));
       end
       if (lock_requests != 1) fail($sformatf("%0d lock requests", lock_requests));
+      if (lock_fall_cycle < map_write_cycle + 4) begin
+        fail($sformatf("lock request fell in cycle %0d, map word written in %0d", lock_fall_cycle,
+                       map_write_cycle));
+      end
+      if (spare_op_gaps.size() != 1 || spare_op_gaps[0] < 2) begin
+        fail($sformatf("first spare operations %p cycles after the map loads", spare_op_gaps));
+      end
       if (writes_taken[bank] == 0) fail("no functional write taken");
       reg_read(ONL_COUNTS, word);
       if (word[7:0] != 1) fail($sformatf("COUNTS %h", word));
