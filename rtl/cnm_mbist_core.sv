@@ -491,11 +491,6 @@ module cnm_mbist_core
   dat_rdata_t [NUM_BANKS-1:0] bp_dat_rdata;
   entry_load_t entry_load;
 
-  // Usable spares, until the flow unit drives them
-  logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
-
-  assign spare_usable = '0;
-
   // Shared spare arrays, one per bank pair, and their links to the two banks
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
   logic [NUM_BANKS-1:0] bp_dat_spare;
@@ -821,7 +816,7 @@ module cnm_mbist_core
     logic unused_field_in;
 
     assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp,
-                               onl_stop, onl_hold, sched_reload, spare_usable};
+                               onl_stop, onl_hold, sched_reload};
     assign bp_dat_req      = i_dat_req;
     assign bp_dat_spare    = '0;
     assign o_dat_ready     = bp_dat_ready;
