@@ -578,11 +578,12 @@ Bits      Field     Meaning
 ========= ========= =============================================================
 31        seal      programmed last, 1 marks a complete record
 30:29     kind      1 row map, 2 column map, 3 retire, 0 array map
-28:21     id        array id
-20:19     spare     spare row index
+28:21     id        array id (array map: the replaced data array, or 0)
+20:19     spare     spare row index (array map: the spare array)
 18:10     addr      logical row (row map), failing I/O (column map). For a
                     retire record, addr[8] = 1 retires the spare I/O and 0 the
-                    spare row ``spare``.
+                    spare row ``spare``. For an array map, 0 maps and 256
+                    marks the spare array bad.
 9:8       reserved  0
 7:0       crc       check over bits 30 down to 8
 ========= ========= =============================================================
@@ -611,7 +612,8 @@ slots are counted (FUSE register), skipped and never reused. New records are
 appended after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
-array id order. A spare row that is retired gets a retire record and any
+array id order, and then one for each candidate map word (see `Shared spare
+arrays`_). A spare row that is retired gets a retire record and any
 other candidate spare a row map. Within an array the row maps of spare rows 0
 to 3 come first, then the column map, then the retire records of spare rows 0
 to 3 and of the spare I/O. The maps go first because a row map alone moves
@@ -793,13 +795,35 @@ Bits      Field   Meaning
 
 An array-map record has kind 0 and the seal set, so an all-zero slot is still
 blank. ``spare`` is *p*, ``id`` is the replaced data array, which must lie in
-banks 2\ *p* and 2\ *p* + 1, and ``addr`` is 0. A map record with ``addr[8]``
-= 1 and ``id`` 0 marks spare *p* bad and clears its map. Any other kind-0
-record is bad. At power-on the records are applied in order and a later
-record for the same spare wins, so a map after a bad-marking record maps the
-spare again. A loaded map or bad mark is fused and not a candidate. FUSE_PROG
-appends a record for each candidate map word after the records of the 180
-arrays, spare 0 first, and then marks the word fused and not a candidate.
+banks 2\ *p* and 2\ *p* + 1, and ``addr`` is 0. A map record with ``addr``
+256 (bit 8 alone) and ``id`` 0 marks spare *p* bad and clears its map. Any
+other kind-0 record is bad: it is counted in FUSE and skipped. Row map,
+column map and retire records of the spare arrays (ids 176 to 179) follow the
+rules of the data arrays, with nine-bit rows.
+
+At power-on the records are applied in order. A map record writes the whole
+map word, so a later record for the same spare wins whatever came before:
+
+============== ===========================================================
+Record         Map word after it
+============== ===========================================================
+map            valid 1, ``bank`` = bit 4 of ``id``, ``way`` = bits 3:0 of
+               ``id``, fused 1, cand 0, bad 0
+bad mark       valid, ``bank`` and ``way`` 0, fused 1, cand 0, bad 1
+============== ===========================================================
+
+For example, a bad mark for spare 2 followed by a map of array 70 leaves
+spare 2 mapped to bank 4, way 6.
+
+A map word is a fuse candidate when ``cand`` is set together with ``bad`` or
+``valid``. FUSE_PROG appends one record for each candidate map word after the
+records of the 180 arrays, spare 0 first: a bad mark when ``bad`` is set,
+and otherwise a map record naming array (2\ *p* + ``bank``) * 16 + ``way``.
+After the seal the word is marked fused and not a candidate, and nothing
+else in it changes. A word with ``cand`` set and neither ``bad`` nor
+``valid`` gets no record and keeps its ``cand`` flag. Read-back failures, a
+full eFuse and a reset during programming are handled as for the other
+records, so a map record that fails in both slots stays a candidate.
 
 Migration (field build)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -924,9 +948,18 @@ Address Name           Reset Fields
                              engine's registers)
 ======= ============== ===== ======================================================
 
-SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI. The online
-engine's log kinds, ``ONL_STATUS`` states and counters for the migration are
-given with its registers.
+SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI.
+
+SPARE_MAP holds no state of its own. A read of it makes the register file
+read image words 180 to 183 one after the other, spare 0 first, so it
+answers later than a direct register, as IMAGE_LO does, and leaves SEL
+unchanged. Byte *p* is map word 180 + *p* as the image returned it for that
+read. A map word written while the access is in progress therefore shows
+its old or its new value, and the four bytes need not come from one cycle.
+The ``fused`` flag is not shown. A write to SPARE_MAP is ignored.
+
+The online engine's log kinds, ``ONL_STATUS`` states and counters for the
+migration are given with its registers.
 
 Signature unit
 --------------
@@ -1082,8 +1115,9 @@ Address Name        Reset  Fields
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
 0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
 0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
-                           183 for a map word (above 183 they read
-                           undefined values)
+                           183 for a map word. RESULT reads 0 when SEL
+                           is above 179, and IMAGE_LO and IMAGE_HI read
+                           0 when it is above 183.
 0x00A   RESULT      -      result entry of SEL (read-only)
 0x00B   IMAGE_LO    -      image entry of SEL, bits 31:0 (read-only)
 0x00C   IMAGE_HI    -      image entry of SEL, bits 63:32 (read-only)
@@ -1126,6 +1160,8 @@ Bit  Name             Set when
 12   CMD_ERR          a command was refused
 13   IN_USE_UNREP     a pass ended with an array in use unrepairable
 ==== ================ =========================================================
+
+IN_USE_UNREP has no interrupt bit of its own.
 
 Element layout (``march_elem_t``): [2:0] number of operations (1 to 6), [4:3]
 direction (0 up, 1 down, 2 either), [5] pause, [17:6] operations, two bits

@@ -168,6 +168,7 @@ module cnm_mbist_core
   logic fuse_load;
   logic fuse_load_done;
   logic chain_load;
+  logic sched_in_use_unrep;
   logic chain_done;
   logic chain_err;
   logic img_clear;
@@ -316,6 +317,8 @@ module cnm_mbist_core
     assign tap_reg_rsp = reg_rsp;
   end
 
+  assign sched_in_use_unrep = 1'b0;
+
   cnm_regs #(
     .BUILD (BUILD)
   ) u_regs (
@@ -351,6 +354,7 @@ module cnm_mbist_core
     .i_fuse_bad       (fuse_bad),
     .i_port_err       (|port_err),
     .i_cmd_err        (cmd_err),
+    .i_in_use_unrep   (sched_in_use_unrep),
     .o_res_rd         (res_rd),
     .i_res_rdata      (res_rdata),
     .i_res_rvalid     (res_rvalid),
@@ -493,7 +497,6 @@ module cnm_mbist_core
 
   // Shared spare arrays, one per bank pair, and their links to the two banks
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
-  logic [NUM_BANKS-1:0] bp_dat_spare;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
   col_entry_t [NUM_SPARE_ARRAYS-1:0] spare_col;
   logic [NUM_SPARE_ARRAYS-1:0] spare_active;
