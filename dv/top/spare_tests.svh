@@ -225,7 +225,9 @@ class spare_tests;
     top_tests::read_array_list(ids, results, images);
     if (!results[40].transient || !results[40].replaced || results[40].spare != 2'd1)
       fail($sformatf("kept-only need: result %08h", results[40]));
-    if (results[70].unrepairable || !results[70].transient || results[70].replaced)
+    // an unrepairable first run is compared with nothing, and the clean
+    // retest keeps no allocation
+    if (results[70].unrepairable || results[70].replaced || results[70].repaired)
       fail($sformatf("first-run-only need: result %08h", results[70]));
     top_tests::reg_read(REG_STATUS, data);
     if (!data[ST_IN_USE_UNREP]) fail($sformatf("STATUS %08h without IN_USE_UNREP", data));
