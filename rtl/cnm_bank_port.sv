@@ -60,7 +60,7 @@ module cnm_bank_port
     input  logic         [ DAT_PHYS_BITS-1:0] i_spare_rdata,
     output logic                              o_spare_func_ce,
     output logic                              o_spare_func_we,
-    output logic         [DAT_PROW_W-1:0]     o_spare_row,
+    output logic         [    DAT_PROW_W-1:0] o_spare_row,
     output logic         [ DAT_PHYS_BITS-1:0] o_spare_wdata,
     output logic                              o_test_mode,
     output logic                              o_spare_test_ce,
@@ -325,10 +325,10 @@ module cnm_bank_port
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         spare_load_q <= 1'b0;
-        load_sel_q <= '0;
-        load_hit_q <= '0;
-        load_set_q <= '0;
-        load_row_q <= '0;
+        load_sel_q   <= '0;
+        load_hit_q   <= '0;
+        load_set_q   <= '0;
+        load_row_q   <= '0;
       end else begin
         spare_load_q <= load_here && i_entry_load.to_spare;
         for (int w = 0; w < DAT_WAYS; w++) begin
@@ -429,7 +429,7 @@ module cnm_bank_port
     req_col   = i_spare_col & {$bits(req_col) {spare_sel}};
     for (int w = 0; w < DAT_WAYS; w++) begin
       req_spare |= dat_spare[w] & {$bits(req_spare) {dat_sel[w]}};
-      req_col   |= dat_col[w] & {$bits(req_col) {dat_sel[w]}};
+      req_col |= dat_col[w] & {$bits(req_col) {dat_sel[w]}};
     end
   end
 
@@ -473,7 +473,7 @@ module cnm_bank_port
   logic [DAT_PHYS_BITS-1:0] dat_rd_phys;
 
   always_ff @(posedge i_clk) begin
-    dat_rd_way_q <= i_dat_req.way;
+    dat_rd_way_q   <= i_dat_req.way;
     dat_rd_spare_q <= spare_sel;
   end
 
@@ -972,8 +972,7 @@ module cnm_bank_port
   else $error("bank %0d: spare request while the map selects the other bank", BANK);
 
   a_spare_one_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_spare_func_ce, dat_func_ce}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_spare_func_ce, dat_func_ce}))
   else $error("bank %0d: data request enabled more than one array", BANK);
 
   a_spare_flag_with_req :
@@ -981,9 +980,11 @@ module cnm_bank_port
   else $error("bank %0d: spare flag without a data request", BANK);
 
   a_spare_rdata_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$past(o_spare_func_ce && !i_dat_req.write) && !(HOME && $past(test_dat_ce))
-    |-> i_spare_rdata == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_spare_func_ce && !i_dat_req.write
+  ) && !(HOME && $past(
+      test_dat_ce
+  )) |-> i_spare_rdata == '0)
   else $error("bank %0d: spare read word without a read of the spare by this bank", BANK);
 
   if (ENTRY_LOAD) begin : g_spare_load_checks

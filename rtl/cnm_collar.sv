@@ -357,8 +357,11 @@ module cnm_collar
     else $error("collar %0d: map load did not set the map", ID);
 
     a_map_load_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_map_load |=> $stable(repair[CHAIN_W-1:COL_W]) || $past(i_load))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_load |=> $stable(
+        repair[CHAIN_W-1:COL_W]
+    ) || $past(
+        i_load
+    ))
     else $error("collar %0d: map load changed a spare entry", ID);
 
     a_load_rows_unique :

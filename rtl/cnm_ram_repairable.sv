@@ -10,12 +10,12 @@
 module cnm_ram_repairable
   import cnm_pkg::*;
 #(
-    parameter  arr_type_e   TYPE   = ARR_DAT,
-    parameter  int unsigned DEPTH  = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
+    parameter  arr_type_e   TYPE      = ARR_DAT,
+    parameter  int unsigned DEPTH     = (TYPE == ARR_DAT) ? DAT_ROWS : TAG_ROWS,
     parameter  bit          PAIR_READ = 1'b0,
-    localparam int unsigned ROWS   = DEPTH + NUM_SPARE_ROWS,
-    localparam int unsigned BITS   = phys_bits(TYPE),
-    localparam int unsigned ROW_AW = $clog2(ROWS)
+    localparam int unsigned ROWS      = DEPTH + NUM_SPARE_ROWS,
+    localparam int unsigned BITS      = phys_bits(TYPE),
+    localparam int unsigned ROW_AW    = $clog2(ROWS)
 ) (
     input  logic              i_clk,
     input  logic              i_ce,

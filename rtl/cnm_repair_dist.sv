@@ -277,9 +277,8 @@ module cnm_repair_dist
   // Chain segments from image entries. The fused and candidate bits stay in
   // the image and never reach a collar.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SEG_W-1:0] segment_bits(input img_entry_t entry,
-                                                    input logic [ADDR_W-1:0] id,
-                                                    input spare_map_t map);
+  function automatic logic [SEG_W-1:0] segment_bits(
+      input img_entry_t entry, input logic [ADDR_W-1:0] id, input spare_map_t map);
     repair_reg_t register;
     logic [SEG_W-1:0] bits;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
@@ -395,8 +394,11 @@ module cnm_repair_dist
 
   always_ff @(posedge i_clk) begin
     if (s2_chain_r && s2_fetch_map_r) begin
-      chain_map_r <= '{valid: map_word.map.valid && !map_word.bad, bank: map_word.map.bank,
-                       way: map_word.map.way};
+      chain_map_r <= '{
+          valid: map_word.map.valid && !map_word.bad,
+          bank: map_word.map.bank,
+          way: map_word.map.way
+      };
     end
   end
 
@@ -563,10 +565,13 @@ module cnm_repair_dist
     s2_chain_r && !s2_fetch_map_r |-> !nxt_valid_r || (streaming_r && cur_final_bit));
 
   // A spare segment always carries the map word read just before its entry
+  logic s2_spare;
+
+  assign s2_spare = array_type(ARRAY_ID_W'(s2_id_r)) == ARR_SPARE;
+
   a_map_before_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_chain_r && s2_fetch_map_r |-> ##[1:8] s2_chain_r && !s2_fetch_map_r &&
-        array_type(ARRAY_ID_W'(s2_id_r)) == ARR_SPARE);
+    s2_chain_r && s2_fetch_map_r |-> ##[1:8] s2_chain_r && !s2_fetch_map_r && s2_spare);
 
   // Exactly two chain lengths of shifts per load
   int unsigned shift_count;

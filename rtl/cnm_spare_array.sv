@@ -24,11 +24,11 @@ module cnm_spare_array
     input logic [1:0][DAT_PHYS_BITS-1:0] i_wdata,
 
     // Test path of the home bank
-    input logic i_test_mode,
-    input logic i_test_ce,
-    input logic i_test_we,
-    input logic i_act_clear,
-    input logic i_act_set,
+    input  logic i_test_mode,
+    input  logic i_test_ce,
+    input  logic i_test_we,
+    input  logic i_act_clear,
+    input  logic i_act_set,
     output logic o_act,
 
     // Read word of each bank, zero unless that bank read the spare
@@ -46,11 +46,11 @@ module cnm_spare_array
 
     // Entry loads decoded by the two bank ports, and the broadcast load
     // for the map (field build)
-    input logic [1:0]                                i_load,
-    input logic [1:0][NUM_SPARE_ROWS-1:0]            i_load_hit,
-    input logic [1:0][NUM_SPARE_ROWS-1:0]            i_load_set,
-    input logic [1:0][                  ROW_W-1:0]   i_load_row,
-    input entry_load_t                               i_entry_load
+    input logic        [1:0]                     i_load,
+    input logic        [1:0][NUM_SPARE_ROWS-1:0] i_load_hit,
+    input logic        [1:0][NUM_SPARE_ROWS-1:0] i_load_set,
+    input logic        [1:0][         ROW_W-1:0] i_load_row,
+    input entry_load_t                           i_entry_load
 );
 
   localparam int unsigned ID = SPARE_ID_BASE + PAIR;
@@ -87,6 +87,7 @@ module cnm_spare_array
   spare_map_t map_bus;
 
   if (ENTRY_LOAD) begin : g_entry_load
+    logic [PAIR_W-1:0] map_pair;
     logic map_here;
     logic map_load_q;
     spare_map_t map_q;
@@ -96,8 +97,8 @@ module cnm_spare_array
     assign load_set = i_load_set[0] | i_load_set[1];
     assign load_row = i_load_row[0] | i_load_row[1];
 
-    assign map_here = i_entry_load.valid && i_entry_load.map_load &&
-        (i_entry_load.bank[$bits(i_entry_load.bank)-1:1] == PAIR_W'(PAIR));
+    assign map_pair = i_entry_load.bank[$bits(i_entry_load.bank)-1:1];
+    assign map_here = i_entry_load.valid && i_entry_load.map_load && (map_pair == PAIR_W'(PAIR));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -118,7 +119,7 @@ module cnm_spare_array
     // verilator lint_on UNUSEDSIGNAL
 
     assign map_load = map_load_q;
-    assign map_bus  = map_q & {SPARE_MAP_W{collar_rst_n}};
+    assign map_bus = map_q & {SPARE_MAP_W{collar_rst_n}};
 
   end else begin : g_no_entry_load
     assign load = 1'b0;
@@ -228,7 +229,13 @@ module cnm_spare_array
   // An entry load or map load that names another collar leaves this one
   a_load_elsewhere :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !load && !map_load && !repair_en |=> $stable(o_spare) && $stable(o_col) && $stable(o_map))
+    !load && !map_load && !repair_en |=> $stable(
+      o_spare
+  ) && $stable(
+      o_col
+  ) && $stable(
+      o_map
+  ))
   else $error("spare %0d: repair register or map changed without its own load", PAIR);
 
   a_read_words_apart :
