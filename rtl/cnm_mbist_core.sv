@@ -494,6 +494,7 @@ module cnm_mbist_core
 
   // Shared spare arrays, one per bank pair, and their links to the two banks
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  logic [NUM_BANKS-1:0] bp_dat_spare;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
   col_entry_t [NUM_SPARE_ARRAYS-1:0] spare_col;
   logic [NUM_SPARE_ARRAYS-1:0] spare_active;
