@@ -206,6 +206,7 @@
 #define CNM_ONL_STATE_SPARE_TEST  12u
 #define CNM_ONL_STATE_COPY        13u
 #define CNM_ONL_STATE_SWITCH      14u
+#define CNM_ONL_STATE_MAP_READ    15u
 
 /* ONL_LOG entry */
 #define CNM_ONL_LOG_VALID         (1u << 31)

@@ -451,6 +451,7 @@ module tb_regs_header;
       "CNM_ONL_STATE_SPARE_TEST":          return ONL_SPARE;
       "CNM_ONL_STATE_COPY":                return ONL_COPY;
       "CNM_ONL_STATE_SWITCH":              return ONL_SWITCH;
+      "CNM_ONL_STATE_MAP_READ":            return ONL_MAP;
       // ONL_LOG positions as the online registers give them, widths from the package
       "CNM_ONL_LOG_VALID":                 return bit_of(31);
       "CNM_ONL_LOG_KIND_LSB":              return 24;
