@@ -233,7 +233,7 @@ module cnm_fuse_ctrl
     spare  = elem[SPARE_W-1:0];
     if (map) begin
       word.fused = 1'b1;
-      word.cand  = 1'b0;
+      word.cand = 1'b0;
       result = img_entry_t'(word);
     end else if (int'(elem) >= ELEM_SPIO) begin
       result.col.fused = 1'b1;
@@ -337,7 +337,7 @@ module cnm_fuse_ctrl
       .o_state(crc_state)
   );
 
-  assign crc_run = (state_r == ST_LOAD_CRC) || (state_r == ST_PROG_CRC);
+  assign crc_run  = (state_r == ST_LOAD_CRC) || (state_r == ST_PROG_CRC);
   assign crc_good = (crc_state == rec_r.crc);
   assign rec_good = rec_r.seal && crc_good && record_fits(rec_r);
 
@@ -736,8 +736,9 @@ module cnm_fuse_ctrl
   // Every record written is one that a load applies, and map records come
   // from map words only
   a_prog_record_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_PROG_SLOT |-> record_fits(rec_r) && ((rec_r.kind == FREC_MAP) == scan_map));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_PROG_SLOT |-> record_fits(
+      rec_r
+  ) && ((rec_r.kind == FREC_MAP) == scan_map));
 
   a_seal_after_verify :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
