@@ -168,7 +168,6 @@ module cnm_mbist_core
   logic fuse_load;
   logic fuse_load_done;
   logic chain_load;
-  logic sched_in_use_unrep;
   logic chain_done;
   logic chain_err;
   logic img_clear;
@@ -316,8 +315,6 @@ module cnm_mbist_core
     assign reg_req     = tap_reg_req;
     assign tap_reg_rsp = reg_rsp;
   end
-
-  assign sched_in_use_unrep = 1'b0;
 
   cnm_regs #(
     .BUILD (BUILD)
@@ -497,6 +494,7 @@ module cnm_mbist_core
 
   // Shared spare arrays, one per bank pair, and their links to the two banks
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  logic [NUM_BANKS-1:0] bp_dat_spare;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
   col_entry_t [NUM_SPARE_ARRAYS-1:0] spare_col;
   logic [NUM_SPARE_ARRAYS-1:0] spare_active;
