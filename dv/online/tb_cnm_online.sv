@@ -154,6 +154,19 @@ module tb_cnm_online
       logic chain_dat;
       logic chain_tag;
       logic chain_sf;
+      // The real bank's spare array is not modelled: no migration runs on bank 0
+      logic spare_func_ce;
+      logic spare_func_we;
+      logic [$clog2(DAT_PHYS_ROWS)-1:0] spare_row;
+      logic [DAT_PHYS_BITS-1:0] spare_wdata;
+      logic test_mode;
+      logic spare_test_ce;
+      logic spare_test_we;
+      logic spare_act_set;
+      logic spare_load;
+      logic [NUM_SPARE_ROWS-1:0] load_hit;
+      logic [NUM_SPARE_ROWS-1:0] load_set;
+      logic [ROW_W-1:0] load_row;
 
       cnm_bank_port #(
           .BANK      (0),
@@ -183,7 +196,25 @@ module tb_cnm_online
           .o_chain_tag  (chain_tag),
           .i_chain_sf   (1'b0),
           .o_chain_sf   (chain_sf),
-          .i_entry_load (entry_load)
+          .i_entry_load (entry_load),
+          .i_dat_spare  (bp_spare[b]),
+          .i_spare_map  ('0),
+          .i_spare_spare('0),
+          .i_spare_col  ('0),
+          .i_spare_rdata('0),
+          .o_spare_func_ce(spare_func_ce),
+          .o_spare_func_we(spare_func_we),
+          .o_spare_row  (spare_row),
+          .o_spare_wdata(spare_wdata),
+          .o_test_mode  (test_mode),
+          .o_spare_test_ce(spare_test_ce),
+          .o_spare_test_we(spare_test_we),
+          .o_spare_act_set(spare_act_set),
+          .i_spare_active(1'b0),
+          .o_spare_load (spare_load),
+          .o_load_hit   (load_hit),
+          .o_load_set   (load_set),
+          .o_load_row   (load_row)
       );
     end else begin : g_model
       assign bp_ready[b] = model_ready;
