@@ -147,8 +147,31 @@ class migrate_tests;
     end
   endtask
 
+  // Entries by ONL_COUNTS field: REPAIRED and MIGRATED, TRANSIENT, the
+  // errors, NOT_INIT
+  static int tally[4] = '{default: 0};
+
+  static function void count_entry(input int kind);
+    case (kind)
+      LOG_KIND_REPAIRED, LOG_KIND_MIGRATED: tally[0]++;
+      LOG_KIND_TRANSIENT: tally[1]++;
+      LOG_KIND_NOT_INIT: tally[3]++;
+      default: tally[2]++;
+    endcase
+  endfunction
+
+  static task expect_counts(input string label);
+    logic [31:0] data;
+    onl_read(ONL_COUNTS, data);
+    for (int k = 0; k < 4; k++)
+      if (int'(data[8*k+:8]) != tally[k])
+        fail($sformatf("%s: ONL_COUNTS %08h, expected %02h%02h%02h%02h", label, data, tally[3],
+                       tally[2], tally[1], tally[0]));
+  endtask
+
   static task expect_logs(input onl_log_t want[$], input string label);
     onl_log_t got[$];
+    foreach (want[i]) count_entry(want[i].kind);
     read_logs(got);
     if (got.size() != want.size()) begin
       fail($sformatf("%s: %0d log entries, expected %0d", label, got.size(), want.size()));
@@ -266,6 +289,7 @@ class migrate_tests;
   // because no data array was in its range.
   static task power_on(input string label, input bit test_spares = 1'b1);
     u_h.power_on(1'b0, label);
+    tally = '{default: 0};
     u_h.reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_ONL_REPAIR | 32'(1) << IRQ_ONL_ERROR);
     if (!test_spares) return;
     run_range(RANGE_SPARES, {label, ": RUN of the spares"});
@@ -420,12 +444,13 @@ class migrate_tests;
     stop_traffic();
 
     migration_done(bank, way, 0);
-    expect_log(LOG_KIND_MIGRATED, id, row, label);
+    expect_log(LOG_KIND_MIGRATED, id, 0, label);
     expect_irq(1'b1, 1'b0, label);
     expect_maps(label);
     expect_entry(id, img[id], label);
     read_way(bank, way, label);
     replaced_traffic(bank, way, label);
+    expect_counts("slice: end");
   endtask
 
   // ONL_MIGRATE under traffic: readback, a second command refused while the
@@ -466,6 +491,7 @@ class migrate_tests;
     // the other bank of the pair keeps its own arrays
     fill_way(bank ^ 1, way);
     read_way(bank ^ 1, way, "other bank of the pair");
+    expect_counts("command: end");
   endtask
 
   // Refusals at step 0: a spare not tested since power-on, a spare already
@@ -494,6 +520,7 @@ class migrate_tests;
 
     // the fused map serves way 4 of bank 2 from spare 1
     replaced_traffic(2, 4, "fused map");
+    expect_counts("refused: end");
   endtask
 
   // A word pinned by a failed read-back rides through the migration. Bank 1
@@ -566,12 +593,13 @@ class migrate_tests;
       wait_migration_end(label);
       stop_traffic();
       migration_done(bank, way, 0);
-      expect_log(LOG_KIND_MIGRATED, id, row, label);
+      expect_log(LOG_KIND_MIGRATED, id, 0, label);
       expect_irq(1'b1, 1'b0, label);
       expect_maps(label);
       read_way(bank, way, label);
       replaced_traffic(bank, way, label);
     end
+    expect_counts("pinned: end");
   endtask
 
   // The lock is never granted in the copy: LOCK_TIMEOUT, the map word
@@ -610,6 +638,7 @@ class migrate_tests;
     migrate_clean(bank, way, "migration after the timeout");
     read_way(bank, way, "after the migration");
     replaced_traffic(bank, way, "after the migration");
+    expect_counts("lock_timeout: end");
   endtask
 
   // A stuck-at in the spare fails the spare test: SPARE_BAD 1, the spare
@@ -658,6 +687,7 @@ class migrate_tests;
     expect_records(0, want, "bad mark");
     maps_programmed();
     expect_maps("after fuse programming");
+    expect_counts("spare_bad: end");
   endtask
 
   // A coupling fault inside a spare word that the solid spare test cannot
@@ -707,6 +737,7 @@ class migrate_tests;
       fail($sformatf("%s: %0d lock handshakes, %0d open", label, u_h.u_lock.history.size(),
                      u_h.u_lock.open_locks()));
     read_way(bank, way, label);
+    expect_counts("readback: end");
   endtask
 
   // Timed register writes
@@ -846,6 +877,7 @@ class migrate_tests;
     expect_maps(label);
     read_way(bank, way, label);
     replaced_traffic(bank, way, label);
+    expect_counts("stop: end");
   endtask
 
   // i_rst_n in the spare test, the copy and the switch. The migration ends,
@@ -885,6 +917,7 @@ class migrate_tests;
       expect_status(1'b0, 0, 0, label);
       read_way(bank, way, label);
     end
+    expect_counts("reset: end");
   endtask
 
   // FUSE_PROG against migrations, with a long eFuse busy (R39). Pair 0 gives
@@ -1035,6 +1068,7 @@ class migrate_tests;
     power_on("power-on from the records", 1'b0);
     expect_maps("power-on from the records");
     for (int k = 0; k < 4; k++) replaced_traffic(banks[k], ways[k], "power-on from the records");
+    expect_counts("fuse: end");
   endtask
 
   // A slice of a replaced way tests the spare: clean first, then a hard
@@ -1119,6 +1153,7 @@ class migrate_tests;
     one_slice(id, ALG_MATS_PLUS, label);
     expect_logs(none, label);
     read_way(bank, way, label);
+    expect_counts("after: end");
   endtask
 
 endclass
