@@ -169,6 +169,17 @@ one segment of the serial repair chain. Bit 0, the low bit of the column
 index, leaves the collar first, and the chain input enters at the valid bit of
 spare entry 3. The remap and the I/O shift read the register directly.
 
+The chain enters at the data collar of bank 0, way 0, and runs through the data
+collars of each bank in way order, banks 0 to 7, then through the tag collars
+of banks 0 to 7, the snoop-filter collars of banks 0 to 7 and last the four
+spare-array collars, spare 0 first. One pipeline flop sits between consecutive
+segments (the 16 data collars of a bank, its four tag collars, its two
+snoop-filter collars, and each spare collar on its own), so the chain is
+``CHAIN_LEN`` = 9,027 bits long: 8,768 bits of the cache arrays' registers, 232
+of the spare collars and 27 flops. The repair distribution loads it by shifting
+the image in, highest id first, and checks it by shifting the same stream
+through once more.
+
 The register flops have no hold multiplexer. Every repair register of a bank
 runs on one repair clock, made in the bank port by the clock-gate wrapper,
 whose enable is latched while the clock is low. The gate is open only in a
@@ -176,6 +187,9 @@ chain shift cycle (the repair distribution's shift, common to all collars) and
 in a reset cycle of the collars. In the field build the four spare entries of
 a data collar each have a gate of their own, which opens in the same cycles
 and also in a cycle in which an entry load names that entry of that collar.
+A spare array belongs to no bank, so its collar has its own repair clock and
+collar reset, which follow the same rules. In the field build its map also
+has a gate of its own, which opens for a map load as well.
 
 Reset reaches the gated flops because reset opens the gates. The collars take
 their reset from a flop in the bank port, so they see ``i_rst_n`` one cycle
@@ -187,7 +201,9 @@ I/O) keep shifting along the chain during reset, so they hold undefined values
 until the next chain load, which is harmless while the valid bits are clear.
 We leave them unreset because an AND gate on each of about 7,900 flops would
 cost more than 10% of the collars' area. The field build's data entries get
-their reset for free from the AND-OR that the entry load needs anyway.
+their reset for free from the AND-OR that the entry load needs anyway. A spare
+collar's map follows the same rule: its ``valid`` bit is cleared at every edge
+of the collars' reset, and in the field build the whole map is cleared.
 
 Entry load (field build)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -254,20 +270,22 @@ A session never holds two arrays on the same lane, and it holds arrays of one
 type only. We walk each type in its session order. Data position *p* is bank
 ``(p mod 32)/4`` and way ``4*(p/32) + (p mod 4)``, with integer division, so
 positions 0 to 3 are ways 0 to 3 of bank 0, positions 4 to 7 are ways 0 to 3
-of bank 1, and position 32 is way 4 of bank 0. Tag and snoop-filter positions
-follow the id. Any 32 consecutive positions of a type are on different lanes.
+of bank 1, and position 32 is way 4 of bank 0. Spare, tag and snoop-filter
+positions follow the id. Any 32 consecutive positions of a type are on
+different lanes.
 
-A run tests the arrays whose ids lie in RANGE (0 to 175 at power-on). The
-types are taken in the order data, tag, snoop filter. A first-run session
+A run tests the arrays whose ids lie in RANGE (0 to 179 at power-on). The
+types are taken in the order data, spare, tag, snoop filter. A first-run session
 starts at the first position not yet walked whose array is in the range. It
 then takes the arrays of the range at the following positions, in order, until
 it holds ``BUDGET`` arrays, the type ends or the next position is 32 past its
 first array. The next session starts after the last position walked. With the
 full range and a budget of 16, the first data session holds ways 0 to 3 of
-banks 0 to 3 and the eleventh session holds all 16 snoop-filter arrays. With
-RANGE 0 to 19 and a budget of 16, four sessions are needed, because ids 0, 4,
-8 and 12 are all on lane 0: ids 0 to 3 and 16 to 19, then 4 to 7, 8 to 11 and
-12 to 15.
+banks 0 to 3, the ninth holds the four spare arrays and the twelfth all 16
+snoop-filter arrays. At a budget of 3 the spares take two sessions (ids 176
+to 178, then 179), and at a budget of 1 four. With RANGE 0 to 19 and a budget
+of 16, four sessions are needed, because ids 0, 4, 8 and 12 are all on lane 0:
+ids 0 to 3 and 16 to 19, then 4 to 7, 8 to 11 and 12 to 15.
 
 When the analysis runs, every session is followed at once by its retest if
 any of its arrays needs one. The retest holds exactly the arrays of the
@@ -461,13 +479,14 @@ After ``i_rst_n`` rises the subsystem, with every port not ready:
    180 arrays in the sessions of the Offline test section, with the analysis,
    the retest sessions and the overflow reruns; if it is 0, writes 0 to every
    word of every array in the same first-run sessions, without analysis,
-5. loads the repair image into the collars through the serial chain and reads it
+5. with BIST, allocates the spare arrays (see `Allocation`_),
+6. loads the repair image into the collars through the serial chain and reads it
    back to check it,
-6. raises ``o_func_ready`` and every port's ``ready``.
+7. raises ``o_func_ready`` and every port's ``ready``.
 
 Without BIST and without the logic BIST session the write sweep does not wait
 for the fuse load, because it touches no repair. It runs beside steps 1 and 2,
-and the chain load of step 5 starts when both have ended. With
+and the chain load of step 6 starts when both have ended. With
 ``i_lbist_on_reset`` set, step 4 starts in the cycle after the session's
 results are set, whichever of March C- and the sweep it is. The 150,000-cycle
 target is for the flow without the session.
@@ -476,29 +495,30 @@ If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
 CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
 from the first cycle after ``i_rst_n`` rises until the flow ends, which is
 one cycle before ``o_func_ready`` rises. ``o_func_ready`` and the ports'
-``ready`` rise in the same cycle and fall in the same cycle. With a budget of 16 this is at most 150,000 cycles for
-the fault populations of the power-on test.
+``ready`` rise in the same cycle and fall in the same cycle. With a budget of
+16 this is at most 150,000 cycles for the fault populations of the power-on
+test.
 
-At a budget of 16 the first runs take 11 sessions: 8 data sessions of 5,160
-cycles (March C- is 10n with n = 516) and 3 tag and snoop-filter sessions of
-1,320 cycles, 45,240 cycles of March operations in all. A retest costs one more
-session of the same length for each first-run session that has a failing
-array. The worst case without overflow, with every first-run session followed
-by its retest, is therefore 22 sessions and 90,480 cycles of March operations.
-The chain load and check add about 17,600 cycles, the fuse load about 700, and
-the analysis about 35 cycles per array at the end of each run, which gives
-about 122,000 cycles in all. The spare arrays add one session of 5,160
-cycles and its retest, and their chain segments about 500 cycles of load and
-check, so the worst case without overflow is about 133,000 cycles. An
-overflow rerun of data arrays adds a session of 5,160 cycles and, if it needs
-one, a retest of the same length, so in that worst case the limit leaves room
-for one such rerun.
+At a budget of 16 the first runs take 12 sessions: 8 data sessions and the
+spare session of 5,160 cycles each (March C- is 10n with n = 516) and 3 tag
+and snoop-filter sessions of 1,320 cycles, 50,400 cycles of March operations
+in all. A retest costs one more session of the same length for each first-run
+session that has a failing array. The worst case without overflow, with every
+first-run session followed by its retest, is therefore 24 sessions and 100,800
+cycles of March operations. The chain load and check add about 18,100 cycles,
+the fuse load about 700, the analysis about 35 cycles per array at the end of
+each run and the spare allocation about 100, which gives about 132,000 cycles
+in all. An overflow rerun of data arrays adds a session of 5,160 cycles and,
+if it needs one, a retest of the same length, so in that worst case the limit
+leaves room for one such rerun.
 
 Result file
 -----------
 
-One 32-bit entry per array, read through SEL and RESULT. Entries are cleared at
-power-on and written when an array's test ends.
+One 32-bit entry per array, ids 0 to 179, read through SEL and RESULT. Entries
+are cleared at power-on and written when an array's test ends. The
+``replaced``, ``spare`` and ``in_use`` fields are written by the spare
+allocation at the end of a pass with the analysis (see `Allocation`_).
 
 ========= ================ ======================================================
 Bits      Field            Meaning
@@ -558,11 +578,12 @@ Bits      Field     Meaning
 ========= ========= =============================================================
 31        seal      programmed last, 1 marks a complete record
 30:29     kind      1 row map, 2 column map, 3 retire, 0 array map
-28:21     id        array id
-20:19     spare     spare row index
+28:21     id        array id (array map: the replaced data array, or 0)
+20:19     spare     spare row index (array map: the spare array)
 18:10     addr      logical row (row map), failing I/O (column map). For a
                     retire record, addr[8] = 1 retires the spare I/O and 0 the
-                    spare row ``spare``.
+                    spare row ``spare``. For an array map, 0 maps and 256
+                    marks the spare array bad.
 9:8       reserved  0
 7:0       crc       check over bits 30 down to 8
 ========= ========= =============================================================
@@ -644,10 +665,13 @@ Bits      Field   Meaning
 ========= ======= ===========================================================
 
 The spare collar's chain segment has 58 bits: the 52 bits of a data repair
-register and the map above them, so the map's ``valid`` bit is the first to
-enter and the last to leave. The four spare segments follow the snoop-filter
-segments in the chain, spare 0 first, each behind one pipeline flop like the
-other segments. The chain loads a map with ``valid & ~bad`` of its image word.
+register and the map above them. The chain input enters at the map's ``valid``
+bit, and bit 0 of the repair register still leaves first, so the map is the
+last part of the segment to leave. The four spare segments follow the
+snoop-filter segments in the chain, spare 0 first, each behind one pipeline
+flop like the other segments (see `Repair registers`_). The chain loads a map
+with ``valid & ~bad`` of its image word, and the chain check reads the map
+back with the rest of the segment.
 
 With a valid map, bank *b* = 2\ *p* + ``bank`` sends every data request for
 ``way`` to the spare array, with the spare's row remap and I/O shift, and
@@ -660,7 +684,19 @@ new map from the second cycle after an entry load, as for spare rows.
 In functional mode the spare array takes its requests from bank
 2\ *p* + ``bank`` whether or not ``valid`` is set, so the online engine can
 reach the spare through that bank before the map is valid (see `Migration
-(field build)`_). In offline test it takes them from bank 2\ *p*.
+(field build)`_). The engine marks such a request for the spare, and it then
+goes to the spare with the spare's row remap and I/O shift whatever its way.
+It must come from the bank that ``bank`` names. The request from the other
+bank of the pair never reaches the spare, and a request for the replaced way
+from that bank goes to its own array as usual. In offline test the spare takes
+its requests from bank 2\ *p*, whatever the map holds.
+
+The spare drives one read word for each bank of its pair. A word is zero
+unless the spare took a read for that bank in the previous cycle, so a bank
+ORs only its own reads of the spare into its way selection and the other bank
+never sees them. In offline test every read of the spare is for bank 2\ *p*,
+so a test read of the spare returns nothing at bank 2\ *p* + 1, and its slot
+0 compares only its own arrays.
 
 Offline test
 ~~~~~~~~~~~~
@@ -682,9 +718,12 @@ a RUN) and before the chain load, each pair's spare is given to at most one
 data array. A data array of the pair needs the spare when its kept result is
 unrepairable, its range covered it in this pass and it is not already
 replaced. Its need is *hard* when the first run was unrepairable too, and
-*kept only* otherwise. The spare is free when its map is not valid, it is not
-bad, and its own kept result since the last power-on is tested and not
-unrepairable.
+*kept only* otherwise. An array that overflows when run alone has no retest,
+and its need is hard, because its first run overflowed as well. The spare is
+free when its map is not valid, it is not bad, and its own kept result since
+the last power-on is tested and not unrepairable. A result from a first run
+that a retest or rerun replaces is not a kept result, so an array that is
+unrepairable in its first run and repairable in its retest needs nothing.
 
 =============================================== ==============================
 Case                                            Outcome
@@ -707,15 +746,36 @@ unrepairable                                    unrepairable (STATUS.IN_USE_UNRE
 =============================================== ==============================
 
 A replaced array's own new allocations, in the pass that maps it and in every
-later one, are never fuse candidates, so they spend no fuse slots. Its result
-entry still shows what its run found.
+later one, are never fuse candidates, so they spend no fuse slots. At the end
+of every pass with the analysis, the replaced array of each valid map has
+every ``cand`` bit of its image entry cleared, so candidates of its own
+from an earlier pass are dropped as well. Its result entry still shows what
+its run found, ``hard`` included.
 
 The result entry of a replaced data array has ``replaced`` set and ``spare`` =
-*p*, and the spare's entry has ``in_use`` set. STATUS.IN_USE_UNREP (bit 13,
-sticky) is set at the end of a pass when an array in use is unrepairable: a
-data array that is not replaced, a spare with a valid map, or any tag or
-snoop-filter array. STATUS.UNREPAIRABLE keeps its meaning and is set by any
-unrepairable result.
+*p*, and the spare's entry has ``in_use`` set. Both are written at the end of
+every pass with the analysis for every valid map, a map from the fuses
+included, after the analysis has written the pass's results, so a later RUN
+that tests either array keeps them. A power-on without BIST writes no result
+entries, so there they stay 0 and SPARE_MAP shows the maps. A map given to a
+kept-only need also sets STATUS.TRANSIENT.
+
+STATUS.IN_USE_UNREP (bit 13, sticky) is set at the end of a pass when an
+array in use is unrepairable: a data array that is not replaced, a spare with
+a valid map, or any tag or snoop-filter array. Only the kept results of the
+pass count, so an array outside the pass's RANGE never sets it. The bit is set
+after the last pair is allocated and before the chain load starts.
+STATUS.UNREPAIRABLE keeps its meaning and is set by any unrepairable result.
+
+For example, in a power-on flow with BIST id 33 is unrepairable in its retest
+only and id 57 is unrepairable in both runs, both in pair 1. Id 57 has the
+hard need and gets spare 1 (map word 181 = valid, bank 1, way 9, ``cand``),
+id 33 stays unrepairable and STATUS.IN_USE_UNREP is set. Id 57's image entry
+loses its candidates, and its result entry reads ``replaced`` with ``spare``
+= 1.
+
+The pairs are allocated in order, 0 to 3, and the allocation adds at most
+about 100 cycles to a pass.
 
 Image and fuses
 ~~~~~~~~~~~~~~~
@@ -769,16 +829,28 @@ Migration (field build)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The online engine moves a live way onto its pair's spare in two cases: a
-slice finds a hard fault whose soft repair has no usable spare row left, and
-software writes ONL_MIGRATE naming a bank and way. The migration runs in the
-engine's stolen cycles like a slice and counts as a slice for
-``ONL_STATUS`` bit 11, the offline commands and the interval. Its steps:
+slice finds a hard fault whose soft repair gives up for lack of a usable spare
+row, and software writes ONL_MIGRATE naming a bank and way. The migration runs
+in the engine's stolen cycles like a slice and counts as a slice for
+``ONL_STATUS`` bit 11, the offline commands and the interval. The engine knows
+which way each spare replaces from the maps the spare collars hold, so a slice
+never needs the image for that.
+
+A soft repair that gives up migrates when the map of the pair's spare is not
+valid, the spare is usable (tested since power-on with a kept result that is
+not unrepairable) and no offline command waits for the slice to end.
+Otherwise it logs ``UNREPAIRABLE`` as before. A command stays pending until
+the engine is between slices (``ONL_STATUS`` state 0 or 1) with the ports
+functional and no offline command accepted or waiting, and it is then taken
+before any slice that would start in the same cycle. It needs neither
+``ONL_CTRL.EN`` nor an initialized way. Its steps:
 
 0. The engine reads the spare's map word from the image, which takes the image
-   as soft repair does (it waits while fuse programming is busy), and holds it
-   to the end. A valid or bad map, or a spare that is not free (see
-   `Allocation`_), stops the migration here with ``MIGRATE_REFUSED``.
-1. Spare test. One entry load sets the map to {valid 0, ``bank``, ``way``},
+   as soft repair does (the read waits while fuse programming is busy), and
+   holds it to the end. A valid or bad map, or a spare that is not free (see
+   `Allocation`_), stops the migration here with ``MIGRATE_REFUSED``, after
+   the word is written back as read.
+1. Spare test. One map load sets the map to {valid 0, ``bank``, ``way``},
    which steers the spare's requests to bank *b*. The engine runs a
    destructive March C- on the spare through bank *b*'s data port in the
    logical domain, with the spare's repair, with the solid background. Each
@@ -791,18 +863,45 @@ engine's stolen cycles like a slice and counts as a slice for
    the test MISR. Reads and snoops go on meanwhile and are served by the
    original way. A signature mismatch marks the spare bad, logs ``SPARE_BAD``
    with address 2 and releases the lock. The lock timeout counts from the
-   request as in a slice and logs ``LOCK_TIMEOUT``.
-3. Switch. One entry load sets the map valid. The image map word is written
-   valid and a fuse candidate, the repair event pulses, ``MIGRATED`` is logged
-   and the lock is released.
+   request as in a slice and logs ``LOCK_TIMEOUT`` with address 0, and the
+   map word is then written back as read.
+3. Switch. One map load sets the map valid. The image map word is written
+   with the map valid, ``cand`` set and ``fused`` clear, the repair event
+   pulses, ``MIGRATED`` is logged with address 0 and the lock is released.
 
-After a soft repair that gave up, the engine releases the way lock before
-step 1, as its slice would, and keeps any pinned word: reads of that word are
-served from the pin and writes update it through steps 1 and 2, and the pinned
-value is written to the spare and folded into the prediction MISR in place of
-the word read. The pin is released from the second cycle after the switch, or
-written back as at a slice end if the migration stops early. No
-``UNREPAIRABLE`` entry is written when the migration follows.
+The spare's operations carry the ``spare`` flag of the data port request, so
+the bank port sends them to the spare with its remap and I/O shift, and they
+leave the port's polarity tables of the way alone. The spare test takes
+exactly 10 x 512 operations (the initial ``w0`` element and the four March
+elements, then the final read), and the copy 3 x 512: a read of the way and a
+write of the spare for each word in ascending order, then a read of each
+spare word in ascending order. Neither reads back its writes. A functional
+write to the way in step 1 is no write hit: it goes to the original way and
+aborts nothing.
+
+A map load is an entry load with ``map_load`` set. It writes the map of the
+pair of ``bank`` and nothing else, so the bank ports ignore its ``spare``,
+``row``, ``clear`` and ``clear_spare`` fields (the engine sends them as 0,
+with ``to_spare`` set). The engine sends map loads only in steps 1 and 3. The
+first spare operation of step 1 is taken two cycles after the load at the
+earliest, so it already reaches the spare. In step 3, with the load in cycle
+*L* and the map word's write granted in cycle *w* (*w* >= *L*), the repair
+event pulses in *w* + 1 and the ``MIGRATED`` entry appears in *w* + 2, the
+timing of ``REPAIRED``. ``req`` falls no earlier than *w* + 4, so every write
+to the way reaches the spare.
+
+After a soft repair that gave up, the engine releases the way lock at step 0,
+as its slice would, and keeps any pinned word: reads of that word are served
+from the pin and writes update it through steps 1 and 2, and the pinned value
+is written to the spare and folded into the prediction MISR in place of the
+word read. The pin is released with the ``MIGRATED`` entry, in *w* + 2, while
+the lock still keeps writes away, or written back as at a slice end if the
+migration stops early. No ``UNREPAIRABLE`` entry is written when the migration
+follows. A migration by command has no pin.
+
+A migration ends with exactly one log entry, and the map word is written
+before it in every case but a stop in step 0 that came before the read was
+granted, when there is nothing to write back:
 
 ================================ =============================================
 Meets                            Outcome
@@ -812,25 +911,30 @@ reads the image                  step 0 and requests no lock meanwhile
 FUSE_PROG accepted from step 0   accepted, programming starts after the
 to the switch                    migration has written the map word, so its
                                  records include a new map
-RUN, RELOAD or LBIST accepted in the migration stops at once, the lock is
-step 0, 1 or 2                   released, the pin is written back, the map
-                                 word is written back unchanged and
-                                 ``MIGRATE_STOPPED`` is logged with the step;
-                                 the command then runs
-RUN, RELOAD or LBIST accepted    the switch completes, then the command runs
-after the switch entry load
+RUN, RELOAD or LBIST whose stop  the migration stops at once, the lock is
+reaches the engine in step 0, 1  released, the pin is written back, the map
+or 2 (the step in the cycle BUSY word is written back unchanged and
+rises)                           ``MIGRATE_STOPPED`` is logged with the step
+                                 as its address; the command then runs
+RUN, RELOAD or LBIST whose stop  the switch completes, then the command runs
+reaches the engine in the cycle
+of the switch load or later
+RUN, RELOAD or LBIST waiting     no migration, ``UNREPAIRABLE`` as before
+when a soft repair gives up
 ``i_rst_n`` in any step          the migration ends at once, the map comes
                                  back from the image at the chain load
 write hit in step 1              no abort, the spare holds no live data
 write to the way in step 2       held by the controller under the lock
-second ONL_MIGRATE while one is  refused with ``err``
-pending or running
+ONL_MIGRATE write while a        refused with ``err`` and not stored; nothing
+command is pending or a          else is checked at the write, the refusals
+migration runs                   of step 0 cover the rest
 ================================ =============================================
 
 A slice of a replaced way tests the spare, because the bank sends the way's
 requests there. Its soft repair reads and writes the spare's image entry
 (id ``176 + p``), and its entry loads set ``to_spare``, so they change the
-spare collar's entries.
+spare collar's entries. When such a repair gives up, the map is valid and the
+way is logged ``UNREPAIRABLE``.
 
 Registers
 ~~~~~~~~~
@@ -840,9 +944,8 @@ Address Name           Reset Fields
 ======= ============== ===== ======================================================
 0x00D   SPARE_MAP      0     read-only, both builds. Byte *p* for spare *p*: [3:0]
                              way, [4] bank, [5] valid, [6] fuse candidate, [7] bad
-0x04E   ONL_MIGRATE    0     field build. Write: [3:0] way, [6:4] bank starts a
-                             migration. Read: [0] pending or running, [2:1] step
-                             (0 to 3), [7:4] way, [10:8] bank of the last command
+0x04E   ONL_MIGRATE    0     field build, the migration command (see the online
+                             engine's registers)
 ======= ============== ===== ======================================================
 
 SEL 180 to 183 reads the map words through IMAGE_LO and IMAGE_HI.
@@ -855,12 +958,8 @@ read. A map word written while the access is in progress therefore shows
 its old or its new value, and the four bytes need not come from one cycle.
 The ``fused`` flag is not shown. A write to SPARE_MAP is ignored.
 
-The online
-log kind field widens to [27:24], and the new kinds are ``MIGRATED`` (7),
-``SPARE_BAD`` (8, address 1 spare test, 2 read-back), ``MIGRATE_REFUSED`` (9,
-address 1 map valid, 2 spare bad, 3 spare not free) and ``MIGRATE_STOPPED``
-(10, address the step). The array field holds the replaced way's id. ONL_STATUS
-state codes 12, 13 and 14 are the spare test, the copy and the switch.
+The online engine's log kinds, ``ONL_STATUS`` states and counters for the
+migration are given with its registers.
 
 Signature unit
 --------------
@@ -1016,8 +1115,9 @@ Address Name        Reset  Fields
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
 0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
 0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
-                           183 for a map word (above 183 they read
-                           undefined values)
+                           183 for a map word. RESULT reads 0 when SEL
+                           is above 179, and IMAGE_LO and IMAGE_HI read
+                           0 when it is above 183.
 0x00A   RESULT      -      result entry of SEL (read-only)
 0x00B   IMAGE_LO    -      image entry of SEL, bits 31:0 (read-only)
 0x00C   IMAGE_HI    -      image entry of SEL, bits 63:32 (read-only)
@@ -2035,7 +2135,13 @@ Waiting for the lock before an attempt (3)      It withdraws the request at once
                                                 end. Nothing is inverted in this state.
 Soft repair (9), or waiting for the lock for a  The repair runs to its end and logs
 repair (3)                                      ``REPAIRED``, ``UNREPAIRABLE`` or
-                                                ``LOCK_TIMEOUT`` as usual, then the slice ends
+                                                ``LOCK_TIMEOUT`` as usual, then the slice ends.
+                                                A repair that gives up does not migrate.
+Migration step 0 (15), spare test (12), waiting The migration stops with ``MIGRATE_STOPPED``
+for the lock for the copy (3), copy (13)        (see `Migration (field build)`_), then the
+                                                slice end
+Migration switch (14)                           The switch completes and logs ``MIGRATED``,
+                                                then the slice end
 =============================================== ===============================================
 
 The slice end writes back a pinned word and releases the lock with the usual
@@ -2068,20 +2174,30 @@ Each slice writes at most one log entry, except skipped arrays, which write
 one each. The log is an 8-entry FIFO, read through ``ONL_LOG``. An entry that
 finds it full is counted in ``ONL_LOG_STATUS`` and dropped.
 
-============== ==== ===================================== =====================
-Kind           Code Written when                          Address
-============== ==== ===================================== =====================
-NOT_INIT       1    an enabled array is not initialized   0
-TRANSIENT      2    the retests differ                    located address
-UNLOCATED      3    the locating rerun located nothing    0
-LOCK_TIMEOUT   4    the way lock was not granted in time  0, or the address
-                                                          under repair
-UNREPAIRABLE   5    no usable spare was left              located address
-REPAIRED       6    a soft repair was loaded              located address
-============== ==== ===================================== =====================
+=============== ==== ===================================== =====================
+Kind            Code Written when                          Address
+=============== ==== ===================================== =====================
+NOT_INIT        1    an enabled array is not initialized   0
+TRANSIENT       2    the retests differ                    located address
+UNLOCATED       3    the locating rerun located nothing    0
+LOCK_TIMEOUT    4    the way lock was not granted in time  0, or the address
+                                                           under repair
+UNREPAIRABLE    5    no usable spare was left              located address
+REPAIRED        6    a soft repair was loaded              located address
+MIGRATED        7    a migration switched the map          0
+SPARE_BAD       8    the spare failed a migration          1 spare test, 2 copy
+MIGRATE_REFUSED 9    step 0 refused the migration          1 map valid, 2 spare
+                                                           bad, 3 spare not free
+MIGRATE_STOPPED 10   an offline command stopped it         the step, 0 to 2
+=============== ==== ===================================== =====================
 
-Every entry other than ``REPAIRED`` pulses the error event (IRQ_STATUS bit 9,
-ONL_ERROR) in the cycle it is written, so the bit is set in the next cycle. A
+The array of a migration's entries is the replaced way (``bank*16 + way``),
+and so is the array of a slice of a replaced way, whose cells are the spare's.
+A migration that follows a slice's soft repair writes its entry in place of
+the slice's, so the slice still has one.
+
+Every entry other than ``REPAIRED`` and ``MIGRATED`` pulses the error event
+(IRQ_STATUS bit 9, ONL_ERROR) in the cycle it is written, so the bit is set in the next cycle. A
 repair pulses the repair event (bit 8, ONL_REPAIR) one cycle earlier than its
 entry. If its image write is granted in cycle *w*, the event pulses in *w* + 1,
 and both the ``REPAIRED`` entry and bit 8 appear in *w* + 2. A repair that
@@ -2107,16 +2223,27 @@ Address Name            Reset      Fields
                                    slice, [11] in a slice, [12] way locked,
                                    [13] a word is pinned
 0x04A   ONL_SLICES      0          [15:0] slices ended, [31:16] aborts. Both
-                                   saturate, a write clears both.
+                                   saturate, a write clears both. A migration
+                                   by command counts as a slice.
 0x04B   ONL_COUNTS      0          log entries by kind, saturating at 255:
-                                   [7:0] REPAIRED, [15:8] TRANSIENT, [23:16]
-                                   UNLOCATED, LOCK_TIMEOUT and UNREPAIRABLE,
-                                   [31:24] NOT_INIT. A write clears all four.
+                                   [7:0] REPAIRED and MIGRATED, [15:8]
+                                   TRANSIENT, [23:16] UNLOCATED, LOCK_TIMEOUT,
+                                   UNREPAIRABLE, SPARE_BAD, MIGRATE_REFUSED and
+                                   MIGRATE_STOPPED, [31:24] NOT_INIT. A write
+                                   clears all four.
 0x04C   ONL_LOG_STATUS  0          [3:0] entries held, [15:8] entries lost
                                    (saturating). A write clears the lost count.
 0x04D   ONL_LOG         0          read pops the oldest entry: [31] valid,
-                                   [26:24] kind, [22:16] array, [8:0] address.
+                                   [27:24] kind, [22:16] array, [8:0] address.
                                    Reads 0 when empty.
+0x04E   ONL_MIGRATE     0          write: [3:0] way, [6:4] bank starts a
+                                   migration (see `Migration (field build)`_),
+                                   refused with ``err`` while [0] reads 1.
+                                   Read: [0] a command is pending or a
+                                   migration runs, [2:1] its step (0 while
+                                   pending, the last step reached once it has
+                                   ended), [7:4] way and [10:8] bank of the
+                                   last command
 0x050+i ONL_INITi       0          initialized bit of array 32\ *i* + *j*, *i* = 0
                                    to 3 (see `Slice selection`_)
 ======= =============== ========== ================================================
@@ -2125,7 +2252,9 @@ ALG is taken when a slice starts, and every other setting acts at once. The
 STATUS state codes are 0 idle, 1 waiting for the
 interval, 2 run start, 3 waiting for the lock, 4 prediction pass, 5 test pass,
 6 restore, 7 signature check, 8 pinned word write-back, 9 soft repair, 10 slice
-end and 11 lock release.
+end and 11 lock release. A migration shows 15 in step 0 (the map word), 12 in
+the spare test, 3 while it waits for the lock, 13 in the copy and 14 in the
+switch, and then 10, 8 and 11 as a slice does.
 
 The three limits are not sampled at the start of a slice. A new value is in
 force from the cycle in which its write is acknowledged, also in the middle
