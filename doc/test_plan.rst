@@ -264,6 +264,61 @@ field_lbist_poweron      Power-on with the strap in the field build, a passing
                          session and one with a stuck-at fault, and no strap
 ======================== ==============================================================
 
+Shared spare arrays
+~~~~~~~~~~~~~~~~~~~
+
+The reference model walks the spares as a type between data and tag arrays,
+analyses them as data arrays, and maps them at the end of each pass by the
+allocation rules of the specification: a hard need before a kept-only one,
+the lower id between equal needs, a spare free only when it is unmapped, not
+bad and repairable since power-on, and a map loaded from the fuses kept
+whatever its array does later. It predicts the map words, SPARE_MAP, the
+``replaced``, ``spare`` and ``in_use`` fields, the transient flag of a
+kept-only map, IN_USE_UNREP, the array-map records and which array serves each
+way. Every status check of the older top-level tests now reads the four map
+words and SPARE_MAP as well.
+
+The SRAM models add two fault classes beyond an array's spares: a dead macro,
+whose outputs hold a fixed pseudo-random or constant word whatever is
+written, and a block of rows and columns stuck at a value. Both are placed in
+any array, the spares included. The spare arrays' macros report their pins to
+the testbench through the fault package, which finds them by instance path,
+so the routing checks see the original's and the spare's macros side by side.
+
+========================= ============================================================
+Test                      What it shows
+========================= ============================================================
+spare_needs               Power-on with BIST: a dead macro mapped as a fuse candidate,
+                          a retest-only need mapped without one and transient, a
+                          first-run-only need left unmapped, and two hard needs of one
+                          pair (the lower id wins, the other stays unrepairable in
+                          use); routing at the macro pins
+spare_r38                 The case of R38, FUSE_PROG with the map record after the
+                          arrays' records, and a power-on without BIST that finds the
+                          map and routes bank 3 way 9 to spare 177 while bank 2 way 9
+                          stays on its own array
+spare_own_repair          A spare repaired by its own spare rows takes a dead way and
+                          serves a repaired row, an unrepairable spare maps nothing
+spare_fuse_records        Preset records: a later map wins, a bad mark clears a map, a
+                          map after a bad mark maps again, a kind-0 record naming
+                          another pair is bad; fused maps stay through a power-on with
+                          BIST
+spare_range_only          RUN over RANGE 176 to 179 with MATS+, a fused map that stays
+                          over its spare's unrepairable result, IN_USE_UNREP
+spare_r36_budgets         MATS+ RUNs at budgets 12, 20, 24, 28 and 30 over ids 0 to
+                          179 and 16 over 4 to 179, each finding the stuck-at-0 of id
+                          108 and the stuck-at-1 of spare 179 on lane 24, with no
+                          session seen at the macros holding two arrays of one lane
+                          (R36). The longest test of the feature.
+field_spare_r38           R38 in the field build, programming over the APB
+field_spare_records       Preset records in the field build, SPARE_MAP over both ports,
+                          routing, and the fused maps through a power-on with BIST
+========================= ============================================================
+
+``ref_check`` also checks the plans at every budget over ids 3 to 179, the R36
+budgets, the spares split below a budget of 4, the load of array-map records
+and the allocation cases of R38 on the model alone.
+
 Online test
 ~~~~~~~~~~~
 
@@ -381,6 +436,77 @@ checks that a write to the way is on the port in the cycle ``o_lock_req``
 rises, stops its writes once it sees the request, and expects one abort. The
 sweep of ``online_march_b`` still places its hits by time, and no test proves
 that it lands between every pair of operations on the first words.
+
+Migration
+~~~~~~~~~
+
+The migration tests (``dv/field/migrate_tests.svh``) run in ``tb_field``
+like the online tests. Most of them start with a power-on without BIST and a
+RUN of the four spare arrays alone, so that every spare is tested since
+power-on and free. The migration part of ``dv/ref/cnm_ref_online_pkg.sv``
+says whether step 0 refuses a spare, and runs the spare test (a destructive
+March C- with the solid background in the logical domain) and the copy on
+copies of the spare's and the source's cells with the SRAM models' fault
+semantics, the pinned word taking the place of its read. From that the tests
+expect the log entry with its address, the interrupt bits, the map word
+through SEL 180 to 183, SPARE_MAP and the fuse records. Every functional
+read is judged by the harness scoreboard in every step, and after a switch
+the monitor counts the accesses at the replaced array's macros, which must
+be none.
+
+======================== ==============================================================
+Test                     What it shows
+======================== ==============================================================
+online_mig_slice         A hard stuck-at in a way whose four spare rows are fused in
+                         use: the slice gives up and the way moves to its spare under
+                         traffic, with snoops of the way completing in the copy and
+                         writes in the spare test. ``MIGRATED`` only, no
+                         ``UNREPAIRABLE``
+online_mig_command       ONL_MIGRATE under reads, writes and snoops: the readback
+                         while running and after, a second command refused with
+                         PSLVERR, writes held through the copy, the other bank of the
+                         pair unchanged
+online_mig_refused       ``MIGRATE_REFUSED`` with address 1 (a map fused valid), 2 (a
+                         spare fused bad) and 3 (a spare not tested since power-on),
+                         and the fused map serving its way from the spare
+online_mig_pinned        R37: a word pinned by a failed read-back, once from a cell
+                         that cannot rise and once from a coupling fault inside the
+                         word whose aggressor the slice writes, read and written in
+                         every step and reaching the spare with its last write
+online_mig_lock_timeout  No grant in the copy: ``LOCK_TIMEOUT`` after exactly
+                         ONL_TIMEOUT cycles, the map word unchanged, the way still on
+                         its array, then a migration that completes
+online_mig_spare_bad     A stuck-at in the spare: ``SPARE_BAD`` 1 without a lock
+                         request, the next command refused with address 2, and the
+                         bad-mark record from FUSE_PROG
+online_mig_readback      An idempotent coupling inside a spare word, which the solid
+                         spare test cannot see and the copied word triggers:
+                         ``SPARE_BAD`` 2, the lock released, the way on its array
+online_mig_stop          A RUN in the spare test and in the copy and a RELOAD in the
+                         copy: ``MIGRATE_STOPPED`` with the step, the map unchanged,
+                         every word kept. A RUN taken one cycle before the lock
+                         release, aimed from a reference migration, lets the switch
+                         complete before the RUN runs
+online_mig_reset         ``i_rst_n`` in the spare test, the copy and one cycle before
+                         the release: no map after the power-on flow, no log entry,
+                         the way reads 0
+online_mig_fuse          R39 with a bit program time of 300 cycles: FUSE_PROG before
+                         the command (programming first, no spare test and no lock
+                         request until the eFuse is idle), in the copy and one cycle
+                         before the release (the map in the records, programming
+                         only after the release, the lock no longer than without
+                         programming), a RELOAD right after FUSE_DONE, and a power-on
+                         from the records finding the four maps
+online_mig_after         A slice of a replaced way reaches only the spare, and a hard
+                         stuck-at in the spare is soft-repaired on the spare's collar
+                         (image entry 176 + *p*, ``REPAIRED`` for the way)
+======================== ==============================================================
+
+The switch itself is not visible at the ports, so ``online_mig_stop``,
+``online_mig_reset`` and ``online_mig_fuse`` take the time from the lock grant to
+the lock release of a reference migration with no traffic and aim at one cycle
+before the release of a later one under the same conditions. The aim is
+checked against the release seen in that migration.
 
 Cases of the design review
 --------------------------
@@ -613,7 +739,17 @@ Cover point               Event
 ``lbist_fail``,           run, HARD and UNSTABLE
 ``lbist_hard``,
 ``lbist_unstable``
+``mig_migrated``          A migration's switch, seen as its ``MIGRATED``
+                          entry
+``mig_refused_<a>``       A migration refused with address 1, 2 and 3
+``mig_spare_bad_<a>``     A spare found bad in the spare test (1) and on the
+                          read-back (2)
+``mig_stopped_<n>``       A migration stopped by an offline command in step
+                          0, 1 and 2
 ``lbist_command``,        A session accepted by command, at power-on and
 ``lbist_poweron``,        after an online slice ended for it
 ``lbist_after_slice``
+``map_record_read``       A sealed array-map record read from the eFuse
+``bad_mark_read``         A sealed bad-marking record read from the eFuse
+``map_record_sealed``     The seal bit of an array-map record programmed
 ========================= ==================================================
