@@ -2165,7 +2165,9 @@ them.
 From acceptance to bit 11 falling the engine needs at most one restore walk
 (three engine operations per word), two writes of a pinned word and the lock
 release. A soft repair in progress adds its own time, which includes up to
-``ONL_TIMEOUT`` cycles of waiting for the lock.
+``ONL_TIMEOUT`` cycles of waiting for the lock. A migration in steps 0 to 2
+adds the write of its map word, and one in its switch adds the rest of the
+switch, a few cycles and the image grants.
 
 Log and interrupts
 ~~~~~~~~~~~~~~~~~~
