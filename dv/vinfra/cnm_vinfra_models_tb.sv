@@ -153,6 +153,27 @@ module cnm_vinfra_models_tb;
     .wd_in  (wd[M_PLAIN+3][63:0]),
     .rd_out (rd[M_PLAIN+3][63:0])
   );
+  // A spare array's macro as the core places it, never enabled
+  logic [127:0] spare_rd;
+  for (genvar p = 1; p < 2; p++) begin : g_spare
+    if (1) begin : u_spare
+      if (1) begin : u_collar
+        if (1) begin : u_ram
+          if (1) begin : g_split
+            fakeram_256x128 u_main_hi (
+              .clk    (clk),
+              .ce_in  (1'b0),
+              .we_in  (1'b0),
+              .addr_in(8'd0),
+              .wd_in  ('0),
+              .rd_out (spare_rd)
+            );
+          end
+        end
+      end
+    end
+  end
+
   for (genvar b = 2; b < 3; b++) begin : g_decoy
     if (1) begin : g_bank_0
       for (genvar w = 5; w < 6; w++) begin : g_dat
@@ -548,6 +569,51 @@ module cnm_vinfra_models_tb;
     do_expect(kind, high, word, "TF down, cannot fall");
     do_clear();
 
+    // Cluster: a block of rows and columns stuck at 1
+    begin
+      fault_t block = new_fault(FLT_BLOCK);
+      block.row = 20;
+      block.rows = 3;
+      block.col = 7;
+      block.cols = 3;
+      block.value = 1'b1;
+      do_fault(kind, block);
+      do_write(kind, 21, '0);
+      word = '0;
+      word[9:7] = 3'b111;
+      do_expect(kind, 21, word, "block stuck at 1");
+      do_write(kind, 23, '0);
+      do_expect(kind, 23, '0, "row below the block");
+      do_clear();
+    end
+
+    // Dead macro: the first macro of the array (and, for data, one of the
+    // spare-row macros) holds a fixed word whatever is written
+    begin
+      fault_t dead = new_fault(FLT_BLOCK);
+      void'(macro_region(id_of(kind), 0, dead.row, dead.rows, dead.col, dead.cols));
+      dead.garbage = 1'b1;
+      do_fault(kind, dead);
+      for (int pass = 0; pass < 2; pass++) begin
+        do_write(kind, 5, pass ? ones : '0);
+        word = pass ? ones : '0;
+        for (int unsigned c = dead.col; c < dead.col + dead.cols; c++) word[c] = garbage_bit(5, c);
+        do_expect(kind, 5, word, pass ? "dead macro after ones" : "dead macro after zeros");
+      end
+      do_clear();
+      if (kind == ARR_DAT) begin
+        void'(macro_region(id_of(kind), 4, dead.row, dead.rows, dead.col, dead.cols));
+        do_fault(kind, dead);
+        do_write(kind, spare1, ones);
+        word = ones;
+        for (int unsigned c = 46; c < 92; c++) word[c] = garbage_bit(spare1, c);
+        do_expect(kind, spare1, word, "dead spare-row macro");
+        do_write(kind, 300, ones);
+        do_expect(kind, 300, ones, "main row beside a dead spare-row macro");
+        do_clear();
+      end
+    end
+
     // Inversion coupling, main aggressor, victim in the last spare row
     do_fault(kind, coupling(FLT_CF_INV, 12, 0, 1'b1, last, 40, 1'b0));
     do_write(kind, last, '0);
@@ -932,6 +998,9 @@ module cnm_vinfra_models_tb;
     if (!macro_place("g_bank[1].u_bank_port.g_tag[3].u_collar.u_ram.u_main", map) ||
         !map.mapped || map.id != TAG_ID || map.cols != TAG_PHYS_BITS)
       fail("tag macro misplaced");
+    if (!macro_place("g_spare[1].u_spare.u_collar.u_ram.g_split.u_main_hi", map) || !map.mapped ||
+        map.id != SPARE_ID_BASE + 1 || map.row_base != 256 || map.cols != DAT_BITS)
+      fail("spare array macro misplaced");
     if (!macro_place("u_plain_256x128", map) || map.mapped || !macro_place("u_plain_256x64", map) ||
         map.mapped || !macro_place("g_decoy[2].g_bank_0.g_dat[5].u_ram.u_main_lo", map) ||
         map.mapped)
