@@ -686,10 +686,10 @@ In functional mode the spare array takes its requests from bank
 reach the spare through that bank before the map is valid (see `Migration
 (field build)`_). The engine marks such a request for the spare, and it then
 goes to the spare with the spare's row remap and I/O shift whatever its way.
-It must come from the bank that ``bank`` names. The request from the other
-bank of the pair never reaches the spare, and a request for the replaced way
-from that bank goes to its own array as usual. In offline test the spare takes
-its requests from bank 2\ *p*, whatever the map holds.
+It must come from the bank that ``bank`` names, because no request of the
+other bank of the pair ever reaches the spare. In that other bank, way
+``way`` is its own array as usual. In offline test the spare takes its
+requests from bank 2\ *p*, whatever the map holds.
 
 The spare drives one read word for each bank of its pair. A word is zero
 unless the spare took a read for that bank in the previous cycle, so a bank
