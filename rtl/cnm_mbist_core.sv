@@ -490,11 +490,11 @@ module cnm_mbist_core
   dat_req_t   [NUM_BANKS-1:0] bp_dat_req;
   logic       [NUM_BANKS-1:0] bp_dat_ready;
   dat_rdata_t [NUM_BANKS-1:0] bp_dat_rdata;
-  logic       [NUM_BANKS-1:0] bp_dat_spare;
   entry_load_t entry_load;
 
   // Shared spare arrays, one per bank pair, and their links to the two banks
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  logic [NUM_BANKS-1:0] bp_dat_spare;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
   col_entry_t [NUM_SPARE_ARRAYS-1:0] spare_col;
   logic [NUM_SPARE_ARRAYS-1:0] spare_active;
@@ -817,7 +817,7 @@ module cnm_mbist_core
     logic unused_field_in;
 
     assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp,
-                               onl_stop, onl_hold, sched_reload, spare_map, spare_usable};
+                               onl_stop, onl_hold, sched_reload};
     assign bp_dat_req      = i_dat_req;
     assign bp_dat_spare    = '0;
     assign o_dat_ready     = bp_dat_ready;
