@@ -304,7 +304,9 @@ spare_fuse_records        Preset records: a later map wins, a bad mark clears a 
                           another pair is bad; fused maps stay through a power-on with
                           BIST
 spare_range_only          RUN over RANGE 176 to 179 with MATS+, a fused map that stays
-                          over its spare's unrepairable result, IN_USE_UNREP
+                          over its spare's unrepairable result, IN_USE_UNREP, and a
+                          RUN of the spares on every background code, whose session
+                          lengths show all nine intra-word backgrounds
 spare_r36_budgets         MATS+ RUNs at budgets 12, 20, 24, 28 and 30 over ids 0 to
                           179 and 16 over 4 to 179, each finding the stuck-at-0 of id
                           108 and the stuck-at-1 of spare 179 on lane 24, with no

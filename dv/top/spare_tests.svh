@@ -47,19 +47,19 @@ class spare_tests;
   // RUN of arrays first to last, its sessions seen at the macros and its
   // results against the model
   static task run_range(input int first, input int last, input int budget, input int alg,
-                        input string label);
+                        input string label, input bit [NUM_BG-1:0] bgsel = NUM_BG'(1));
     march_elem_t none[MAX_ELEMS];
     logic [31:0] data;
     int polls;
     for (int e = 0; e < MAX_ELEMS; e++) none[e] = '0;
     top_tests::reg_write(REG_BUDGET, 32'(budget));
     top_tests::reg_write(REG_ALGO, 32'(alg));
-    top_tests::reg_write(REG_BGSEL, 32'h1);
+    top_tests::reg_write(REG_BGSEL, 32'(bgsel));
     top_tests::reg_write(REG_RANGE, 32'(last << RANGE_LAST_LSB | first << RANGE_FIRST_LSB));
     top_tests::reg_write(REG_STATUS, 32'hFFFF_FFFF);
     top_tests::run_first = first;
     top_tests::run_last = last;
-    top_tests::set_session_params(first, last, budget, alg, NUM_BG'(1), 1'b0, none, 0);
+    top_tests::set_session_params(first, last, budget, alg, bgsel, 1'b0, none, 0);
     top_tests::model_run();
 
     cnm_fault_pkg::activity_start();
@@ -351,6 +351,12 @@ class spare_tests;
     top_tests::check_array_list(ids, "RANGE 176 to 179");
     top_tests::check_arrays(SPARE_ID_BASE, NUM_ALL_ARRAYS - 1, "RANGE 176 to 179");
     check_pair_routing(64, "RANGE 176 to 179");
+
+    // The spares are 129 bits wide like data arrays, so they run all nine
+    // intra-word backgrounds (codes 4 to 12), which the session lengths show
+    run_range(SPARE_ID_BASE, NUM_ALL_ARRAYS - 1, 16, ALG_MATS_PLUS, "spares on every background",
+              NUM_BG'(13'h1FFF));
+    top_tests::check_arrays(SPARE_ID_BASE, NUM_ALL_ARRAYS - 1, "spares on every background");
   endtask
 
   // R36: RUNs of MATS+ at budgets 12, 20, 24, 28 and 30 over ids 0 to 179
