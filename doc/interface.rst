@@ -606,10 +606,10 @@ that is sealed, has a good check and a known kind is applied to the image:
 
 A later record for the same spare wins. A row map of a tag or snoop-filter
 array uses the low 7 bits of ``addr``. Array-map records are described in
-`Shared spare arrays`_. Any other non-blank slot is bad,
-including one whose ``id`` is 180 or above. Bad
-slots are counted (FUSE register), skipped and never reused. New records are
-appended after the last non-blank slot.
+`Shared spare arrays`_. Any other non-blank slot is bad, including a row map,
+column map or retire record whose ``id`` is 180 or above. Bad slots are
+counted (FUSE register), skipped and never reused. New records are appended
+after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
 array id order, and then one for each candidate map word (see `Shared spare
