@@ -88,6 +88,7 @@ class migrate_tests;
     if (now != state)
       fail($sformatf("%s: engine not in state %0d within %0d cycles (state %0d)", label, state,
                      limit, now));
+    else note($sformatf("%s: state %0d seen in cycle %0d", label, state, u_h.cycle));
   endtask
 
   static task migrate(input int bank, input int way, input bit expect_err = 1'b0);
@@ -232,9 +233,12 @@ class migrate_tests;
   endtask
 
   // Traffic, judged by the harness scoreboard
+  // The scoreboard takes the last completion at a later falling edge, so the
+  // functional model is read two cycles after the cache model is idle
   static task fill_way(input int bank, input int way);
     for (int r = 0; r < DAT_ROWS; r++) post_write(bank, way, r, random_word());
     u_h.u_cache.wait_idle();
+    cycles(2);
   endtask
 
   static task read_way(input int bank, input int way, input string label);
@@ -433,7 +437,13 @@ class migrate_tests;
     onl_setup('{id}, ALG_MATS_PLUS);
     wait_state(STATE_SPARE_TEST, 600_000, label);
     onl_write(ONL_CTRL, 32'(ALG_MATS_PLUS) << CTRL_ALG_LSB);
-    for (int i = 0; i < 16; i++) post_write(bank, way, below(DAT_ROWS), random_word());
+    for (int i = 0; i < 16; i++) begin
+      int target;
+      target = below(DAT_ROWS);
+      if (target == row) note($sformatf("%s: write of the pinned word posted in cycle %0d", label,
+                                        u_h.cycle));
+      post_write(bank, way, target, random_word());
+    end
     wait_state(STATE_COPY, 200_000, label);
     u_h.u_cache.snoop_stats(worst, count);
     snoops_before = count;
@@ -584,6 +594,7 @@ class migrate_tests;
       onl_setup('{id}, ALG_MARCH_CM);
       wait_state(STATE_SPARE_TEST, 800_000, label);
       onl_write(ONL_CTRL, 32'(ALG_MARCH_CM) << CTRL_ALG_LSB);
+      note($sformatf("%s: writes of the pinned word posted in cycle %0d", label, u_h.cycle));
       post_write(bank, way, row, random_word());
       post_read(bank, way, row);
       post_write(bank, way, row, random_word());
@@ -711,13 +722,13 @@ class migrate_tests;
     u_h.u_efuse.erase_all();
     power_on("power-on");
     fill_way(bank, way);
-    do begin
-      post_write(bank, way, row, random_word());
-      u_h.u_cache.wait_idle();
-      void'(func_read(dat_id(bank, way), row, data));
-    end while (data[40] != 1'b1 || data[41] != 1'b0);
-    aggressor = 40;
-    victim = 41;
+    void'(func_read(dat_id(bank, way), row, data));
+    aggressor = -1;
+    victim = -1;
+    for (int c = 0; c < DAT_BITS; c++) begin
+      if (data[c] && aggressor < 0) aggressor = c;
+      if (!data[c] && victim < 0) victim = c;
+    end
     void'(cnm_fault_pkg::add_cf_id(spare_id(pair), row, aggressor, 1'b1, row, victim, 1'b1));
     @(negedge u_h.clk);
     @(negedge u_h.clk);
