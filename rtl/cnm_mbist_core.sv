@@ -778,6 +778,7 @@ module cnm_mbist_core
       .o_lock_req     (o_lock_req),
       .i_lock_gnt     (lock_gnt),
       .i_spare_map    (spare_map),
+      .i_spare_entries(spare_entries),
       .i_spare_usable (spare_usable),
       .o_entry_load   (entry_load),
       .o_img_req      (onl_img_req),

@@ -41,6 +41,7 @@ module cnm_online
 
     // Soft repair and migration
     input  spare_map_t  [NUM_SPARE_ARRAYS-1:0] i_spare_map,
+    input  spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] i_spare_entries,
     input  logic        [NUM_SPARE_ARRAYS-1:0] i_spare_usable,
     output entry_load_t                        o_entry_load,
     output img_req_t                           o_img_req,
@@ -311,6 +312,7 @@ module cnm_online
       .i_bank        (bank_r),
       .i_way         (way_r),
       .i_spare_usable(i_spare_usable),
+      .i_spare_entries(i_spare_entries[pair]),
       .o_ready       (mig_ready),
       .o_refuse      (mig_refuse),
       .o_holds       (mig_holds),

@@ -19,8 +19,10 @@ module cnm_online_migrate
     input logic [BANK_W-1:0] i_bank,
     input logic [ WAY_W-1:0] i_way,
 
-    // Spares tested since power-on with a usable result
-    input logic [NUM_SPARE_ARRAYS-1:0] i_spare_usable,
+    // Spares tested since power-on with a usable result, and the spare
+    // entries of the pair's spare collar
+    input logic         [NUM_SPARE_ARRAYS-1:0] i_spare_usable,
+    input spare_entry_t [  NUM_SPARE_ROWS-1:0] i_spare_entries,
 
     // Map word read, and the refusal it gives (0 none, else the address of
     // MIGRATE_REFUSED)
@@ -185,12 +187,32 @@ module cnm_online_migrate
     o_img_req.wdata = IMG_W'(wdata);
   end
 
-  // Map loads write the map alone. The spare entry fields are left at zero.
+  // A map load also carries a spare entry load of the spare collar, and it
+  // must change no remap. It clears the lowest entry the remap does not use,
+  // or with all four in use sets entry 0 to the row it already holds.
+  logic free_found;
+  logic [SPARE_W-1:0] free_index;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_index = '0;
+    for (int i = NUM_SPARE_ROWS - 1; i >= 0; i--) begin
+      if (!i_spare_entries[i].valid || i_spare_entries[i].retired) begin
+        free_found = 1'b1;
+        free_index = SPARE_W'(i);
+      end
+    end
+  end
+
   always_comb begin
     o_entry_load = '0;
     o_entry_load.valid = load_r;
     o_entry_load.bank = i_bank;
     o_entry_load.way = i_way;
+    o_entry_load.spare = free_index;
+    o_entry_load.row = free_found ? '0 : i_spare_entries[0].row;
+    o_entry_load.clear = free_found;
+    o_entry_load.clear_spare = free_index;
     o_entry_load.to_spare = 1'b1;
     o_entry_load.map_load = 1'b1;
     o_entry_load.map = '{valid: switch_r, bank: i_bank[0], way: i_way};
@@ -217,6 +239,13 @@ module cnm_online_migrate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {MG_WAIT, MG_HELD} |-> !(o_img_req.valid && !o_img_req.write))
   else $error("online migration: a second map read while the image is held");
+
+  a_map_load_keeps_remap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_entry_load.valid |-> o_entry_load.clear ? o_entry_load.clear_spare == o_entry_load.spare &&
+        (!i_spare_entries[o_entry_load.spare].valid || i_spare_entries[o_entry_load.spare].retired) :
+        o_entry_load.spare == '0 && i_spare_entries[0].valid && !i_spare_entries[0].retired)
+  else $error("online migration: map load that would change the spare's remap");
 
   a_irq_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_repair |=> !o_irq_repair)

@@ -75,11 +75,18 @@ module tb_cnm_online
   logic [NUM_BANKS-1:0] bp_spare;
   logic [NUM_BANKS-1:0] bp_ready;
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
+  spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
   logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
 
-  // The engine sees the maps the spare collars hold
+  // The engine sees the maps and spare entries the spare collars hold
   always_comb begin
-    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) spare_map[p] = tb_online_pkg::spare_map[p];
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      spare_map[p] = tb_online_pkg::spare_map[p];
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        spare_entries[p][i] = '{valid: tb_online_pkg::spare_row_valid[p][i], retired: 1'b0,
+                                row: tb_online_pkg::spare_row_of[p][i]};
+      end
+    end
   end
   dat_rdata_t [NUM_BANKS-1:0] bp_rdata;
 
@@ -102,6 +109,7 @@ module tb_cnm_online
       .o_lock_req    (lock_req),
       .i_lock_gnt    (lock_gnt),
       .i_spare_map   (spare_map),
+      .i_spare_entries(spare_entries),
       .i_spare_usable(spare_usable),
       .o_entry_load  (entry_load),
       .o_img_req     (img_req),
@@ -2192,9 +2200,21 @@ module tb_cnm_online
     endfunction
 
     // Map loads of a migration as the specification gives them
+    // Its entry part clears the lowest entry the spare does not use, or sets
+    // entry 0 to its own row when all four are in use
     static function entry_load_t map_load(int bank, int way, bit valid);
       entry_load_t load;
+      int p = bank / 2;
       load = '0;
+      load.row = tb_online_pkg::spare_row_of[p][0];
+      for (int i = NUM_SPARE_ROWS - 1; i >= 0; i--) begin
+        if (!tb_online_pkg::spare_row_valid[p][i]) begin
+          load.spare = 2'(i);
+          load.clear_spare = 2'(i);
+          load.clear = 1'b1;
+          load.row = '0;
+        end
+      end
       load.valid = 1'b1;
       load.bank = 3'(bank);
       load.way = 4'(way);
@@ -2236,14 +2256,19 @@ module tb_cnm_online
     endtask
 
     // A migration by command under traffic, with writes to the way until
-    // the lock and after the switch
-    static task migrate_case();
+    // the lock and after the switch. The spare may have spare rows of its
+    // own in use, which the map loads must leave as they are.
+    static task migrate_case(int rows_used);
       int bank = 3;
       int way = 5;
       int id = bank * NUM_WAYS + way;
       img_map_t want;
       logic [31:0] word;
       entry_load_t want_loads[$];
+      for (int i = 0; i < rows_used; i++) begin
+        tb_online_pkg::spare_row_valid[1][i] = 1'b1;
+        tb_online_pkg::spare_row_of[1][i] = ROW_W'(3 * i + 2);
+      end
       spare_usable = 4'b0010;
       traffic_on[bank] = 1'b1;
       target_way[bank] = way;
@@ -2297,6 +2322,13 @@ module tb_cnm_online
         fail($sformatf("first spare operations %p cycles after the map loads", spare_op_gaps));
       end
       if (writes_taken[bank] == 0) fail("no functional write taken");
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (tb_online_pkg::spare_row_valid[1][i] != (i < rows_used) ||
+            (i < rows_used && int'(tb_online_pkg::spare_row_of[1][i]) != 3 * i + 2)) begin
+          fail($sformatf("spare entry %0d changed: valid %0d row %0d", i,
+                         tb_online_pkg::spare_row_valid[1][i], tb_online_pkg::spare_row_of[1][i]));
+        end
+      end
       reg_read(ONL_COUNTS, word);
       if (word[7:0] != 1) fail($sformatf("COUNTS %h", word));
       reg_read(ONL_SLICES, word);
@@ -2719,7 +2751,9 @@ module tb_cnm_online
       "mid_timeout": online_steps::mid_timeout_case();
       "mid_starve": online_steps::mid_starve_case();
       "offline_lock_pin": online_steps::offline_lock_pin_case();
-      "migrate": online_steps::migrate_case();
+      "migrate": online_steps::migrate_case(0);
+      "migrate_spare_rows": online_steps::migrate_case(1);
+      "migrate_spare_full": online_steps::migrate_case(4);
       "migrate_pin": online_steps::migrate_pin_case(1'b0);
       "migrate_fuse_wait": online_steps::migrate_pin_case(1'b1);
       "migrate_refused": online_steps::migrate_refused_case();

@@ -2,6 +2,7 @@
 // rows, remap through spare entries, the one-cycle entry load and faults.
 // The pair's spare array sits in the testbench package and takes the
 // bank's requests flagged for the spare and those of the way its map names.
+// A map load sets the map and, as every entry load, its spare entries.
 module tb_online_bank
   import cnm_pkg::*;
   import tb_online_pkg::*;
@@ -137,7 +138,7 @@ module tb_online_bank
       map_q2.valid <= 1'b0;
     end else begin
       ready_q <= i_func_en;
-      load_q  <= i_entry_load.map_load ? '0 : i_entry_load;
+      load_q  <= i_entry_load;
       map_q   <= i_entry_load.map_load ? i_entry_load : '0;
       map_q2  <= map_q;
     end
@@ -160,8 +161,9 @@ module tb_online_bank
       end
     end
 
-    // A map load changes only the map, and requests from the second cycle
-    // after it use the new map. Both banks of the pair keep the same copy.
+    // A map load also loads the spare entry it names. Requests from the
+    // second cycle after it use the new map, and both banks of the pair
+    // keep the same copy.
     if (i_rst_n && map_q2.valid && int'(map_q2.bank) / 2 == PAIR) begin
       spare_map[PAIR] = map_q2.map;
     end
