@@ -879,12 +879,15 @@ spare word in ascending order. Neither reads back its writes. A functional
 write to the way in step 1 is no write hit: it goes to the original way and
 aborts nothing.
 
-A map load is an entry load with ``map_load`` set. It writes the map of the
-pair of ``bank`` and nothing else, so the bank ports ignore its ``spare``,
-``row``, ``clear`` and ``clear_spare`` fields (the engine sends them as 0,
-with ``to_spare`` set). The engine sends map loads only in steps 1 and 3. The
-first spare operation of step 1 is taken two cycles after the load at the
-earliest, so it already reaches the spare. In step 3, with the load in cycle
+A map load is an entry load with ``map_load`` and ``to_spare`` set, so like
+every entry load it also loads a spare entry, here one of the spare collar.
+The engine picks that part so that no remap changes: it clears the lowest
+entry that the remap does not use (not valid, or retired), or, when all four
+are in use, it sets entry 0 to the row it already holds. For example, with
+spare rows 0 and 1 of the spare holding rows 12 and 40, the load clears entry
+2. The engine sends map loads only in steps 1 and 3. The first spare
+operation of step 1 is taken two cycles after the load at the earliest, so it
+already reaches the spare. In step 3, with the load in cycle
 *L* and the map word's write granted in cycle *w* (*w* >= *L*), the repair
 event pulses in *w* + 1 and the ``MIGRATED`` entry appears in *w* + 2, the
 timing of ``REPAIRED``. ``req`` falls no earlier than *w* + 4, so every write
