@@ -383,6 +383,8 @@ class migrate_tests;
     expect_log(LOG_KIND_MIGRATED, dat_id(bank, way), 0, label);
     expect_irq(1'b1, 1'b0, label);
     expect_maps(label);
+    expect_entry(spare_id(pair_of_bank(bank)), img[spare_id(pair_of_bank(bank))], label);
+    expect_entry(dat_id(bank, way), img[dat_id(bank, way)], label);
   endtask
 
   // Stuck-at on a bit that holds the stuck value, so the word is intact
@@ -432,11 +434,14 @@ class migrate_tests;
     if (soft_repair(id, img[id], row, after)) fail($sformatf("%s: model finds a spare row", label));
     expect_clean_copy(bank, way, 1'b0, 0, label);
 
-    start_traffic(bank, '1, ~(NUM_WAYS'(1) << way), 40);
-    snoop_way(bank, way, '{0, row, 256, 511});
+    // the faulty word is read only from the spare test on, see online_mig_pin_window
+    start_traffic(bank, ~(NUM_WAYS'(1) << way), ~(NUM_WAYS'(1) << way), 40);
+    snoop_way(bank, way, '{0, 256, 511});
     onl_setup('{id}, ALG_MATS_PLUS);
     wait_state(STATE_SPARE_TEST, 600_000, label);
     onl_write(ONL_CTRL, 32'(ALG_MATS_PLUS) << CTRL_ALG_LSB);
+    start_traffic(bank, '1, ~(NUM_WAYS'(1) << way), 40);
+    snoop_way(bank, way, '{0, row, 256, 511});
     for (int i = 0; i < 16; i++) begin
       int target;
       target = below(DAT_ROWS);
@@ -537,8 +542,9 @@ class migrate_tests;
   // way 6 has a cell that cannot rise, so the slice's write of the true word
   // leaves it damaged. Bank 5 way 2 has a coupling fault inside the word
   // whose aggressor bit the slice writes. Reads of the word go on through
-  // every step, and it is written in the spare test.
-  static task test_pinned();
+  // every step of the migration, and it is written in the spare test. With
+  // `window` the word is also snooped through the slice, first case only.
+  static task test_pinned(input bit window);
     int banks[2];
     int ways[2];
     int rows[2];
@@ -559,6 +565,7 @@ class migrate_tests;
       int col;
       int aggressor;
       string label;
+      if (window && k != 0) break;
       bank = banks[k];
       way = ways[k];
       id = dat_id(bank, way);
@@ -589,11 +596,13 @@ class migrate_tests;
       if (soft_repair(id, img[id], row, after)) fail($sformatf("%s: model finds a spare row", label));
       expect_clean_copy(bank, way, 1'b1, row, label);
 
-      start_traffic(bank, NUM_WAYS'(1) << way, ~(NUM_WAYS'(1) << way), 30);
-      snoop_way(bank, way, '{row, row, row, (row + 1) % DAT_ROWS});
+      start_traffic(bank, window ? NUM_WAYS'(1) << way : '0, ~(NUM_WAYS'(1) << way), 30);
+      if (window) snoop_way(bank, way, '{row, row, row, (row + 1) % DAT_ROWS});
       onl_setup('{id}, ALG_MARCH_CM);
       wait_state(STATE_SPARE_TEST, 800_000, label);
       onl_write(ONL_CTRL, 32'(ALG_MARCH_CM) << CTRL_ALG_LSB);
+      start_traffic(bank, NUM_WAYS'(1) << way, ~(NUM_WAYS'(1) << way), 30);
+      snoop_way(bank, way, '{row, row, row, (row + 1) % DAT_ROWS});
       note($sformatf("%s: writes of the pinned word posted in cycle %0d", label, u_h.cycle));
       post_write(bank, way, row, random_word());
       post_read(bank, way, row);
@@ -986,6 +995,7 @@ class migrate_tests;
       watch_efuse();
     join_none
     reference_migration(banks[0], ways[0], hold);
+    read_way(banks[0], ways[0], "reference migration");
 
     // before the command: programming first, no lock and no spare test meanwhile
     label = "FUSE_PROG before the migration";
@@ -1011,6 +1021,7 @@ class migrate_tests;
       fail($sformatf("%s: spare test started in cycle %0d, the eFuse busy until %0d", label,
                      cycle_at(u_h.u_mon.first_op_at), efuse_last));
     expect_maps(label);
+    read_way(banks[1], ways[1], label);
     u_h.u_lock.clear_history();
 
     // in the copy: the migration first, its map in the records
@@ -1039,6 +1050,8 @@ class migrate_tests;
     wait_command("RELOAD after FUSE_DONE");
     expect_irq(1'b1, 1'b0, label);
     expect_maps("RELOAD after FUSE_DONE");
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++)
+      expect_entry(spare_id(p), img[spare_id(p)], "RELOAD after FUSE_DONE");
     for (int k = 0; k < 3; k++) begin
       read_way(banks[k], ways[k], "RELOAD after FUSE_DONE");
       replaced_traffic(banks[k], ways[k], "RELOAD after FUSE_DONE");
