@@ -474,7 +474,11 @@ online_mig_refused       ``MIGRATE_REFUSED`` with address 1 (a map fused valid),
 online_mig_pinned        R37: a word pinned by a failed read-back, once from a cell
                          that cannot rise and once from a coupling fault inside the
                          word whose aggressor the slice writes, read and written in
-                         every step and reaching the spare with its last write
+                         every step of the migration and reaching the spare with its
+                         last write
+online_mig_pin_window    The first case of ``online_mig_pinned`` with the word also
+                         snooped through the slice, so a read falls between the
+                         engine's failing write and its read-back
 online_mig_lock_timeout  No grant in the copy: ``LOCK_TIMEOUT`` after exactly
                          ONL_TIMEOUT cycles, the map word unchanged, the way still on
                          its array, then a migration that completes
