@@ -50,9 +50,10 @@ read_rtl -top $top {*}$sources
 # Units stay apart so that area can be given by unit. The field units exist
 # only in the field build.
 set units {cnm_collar cnm_bank_port cnm_ra cnm_fail_lanes cnm_march cnm_sched
-  cnm_repair_dist cnm_fuse_ctrl cnm_tap cnm_tck_cdc cnm_regs cnm_result_file cnm_lbist}
+  cnm_repair_dist cnm_fuse_ctrl cnm_tap cnm_tck_cdc cnm_regs cnm_result_file cnm_lbist
+  cnm_spare_array cnm_spare_alloc}
 if {$top eq "cnm_mbist_field"} {
-  lappend units cnm_apb cnm_reg_arb cnm_online cnm_online_port cnm_recorder
+  lappend units cnm_apb cnm_reg_arb cnm_online cnm_online_migrate cnm_online_port cnm_recorder
 }
 set_keep_hierarchy -across $units
 
