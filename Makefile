@@ -226,7 +226,7 @@ PNR_SDC := pnr/block.sdc
 # Blocks: top module, parameters and file list of each
 PNR_BLOCKS ?= bank_factory bank_field ra fail_lanes sched march repair_dist fuse_ctrl \
   tap tck_cdc regs_factory regs_field result_file online online_port recorder apb reg_arb \
-  lbist
+  lbist pair_factory pair_field
 bank_factory_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=0 rtl/factory.f
 bank_field_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=1 rtl/field.f
 ra_BLOCK := cnm_ra - rtl/factory.f
@@ -246,6 +246,10 @@ recorder_BLOCK := cnm_recorder - rtl/field.f
 apb_BLOCK := cnm_apb - rtl/field.f
 reg_arb_BLOCK := cnm_reg_arb - rtl/field.f
 lbist_BLOCK := cnm_lbist - rtl/field.f
+# Bank pair 0 with its shared spare array (and online ports in the field
+# build), wired as in the core by a wrapper that only the layout uses
+pair_factory_BLOCK := cnm_bank_pair PAIR=0,FIELD=0 pnr/pair.f
+pair_field_BLOCK := cnm_bank_pair PAIR=0,FIELD=1 pnr/pair.f
 
 block_top = $(word 1,$($(1)_BLOCK))
 block_params = $(word 2,$($(1)_BLOCK))
