@@ -33,3 +33,14 @@ foreach net [$block getNets] {
 puts $handle "signal_nets $signal_nets"
 puts $handle "unrouted_nets $unrouted"
 close $handle
+
+# A bank pair also reports its spare and online paths. A failure there is
+# written into that report and leaves the run going, because the figures
+# above are the run's result.
+if {[string match pair_* $::env(DESIGN_NICKNAME)]} {
+  if {[catch {source [file join [file dirname [info script]] pair_paths.tcl]} error]} {
+    set handle [open $::env(REPORTS_DIR)/6_pair_paths.rpt a]
+    puts $handle "pair path report failed: $error"
+    close $handle
+  }
+}
