@@ -9,6 +9,19 @@ import sys
 PROTECTED_MACROS = ("fakeram_256x128", "fakeram_512x8", "fakeram_32x46", "fakeram_256x64")
 AREA_TARGET = 0.025  # factory build; the field build passes its own
 
+# Units whose macros are protected arrays: the cache's 176 arrays sit in the
+# collars, the four spare arrays in the shared spare arrays
+ARRAY_UNITS = ("collars", "shared spare arrays")
+
+# Shared spare arrays: the spare array of each pair (its collar and request
+# multiplexer), the allocation, and the migration unit inside the online
+# engine. The bank ports' replaced-way decode is part of the bank ports.
+SPARE_UNITS = {
+    "u_spare": "shared spare arrays",
+    "u_spare_alloc": "shared spare arrays",
+    "u_migrate": "shared spare arrays",
+}
+
 # Field units whose own submodules reuse names of the list below, by the
 # name of their instance in the core
 OUTER_UNITS = {
@@ -38,12 +51,14 @@ UNITS = [
 UNIT_ORDER = ["collars", "bank ports", "redundancy analysis", "fail lanes",
               "March engine", "scheduler", "repair distribution", "fuse controller",
               "access path", "online engine", "online bank state", "recorder",
-              "APB4 slave", "logic BIST", "core wiring"]
+              "APB4 slave", "logic BIST", "shared spare arrays", "core wiring"]
 
 # Area lines of the plan that the summary checks, in um2. The logic BIST
-# line holds the controller with its own register decode.
+# line holds the controller with its own register decode, and the shared
+# spare arrays' line is the field build's.
 UNIT_LINES = {
     "logic BIST": 350.0,
+    "shared spare arrays": 600.0,
 }
 
 
@@ -65,6 +80,19 @@ def lef_area(macro):
 def unit_of(name):
     """Unit of a cell, and the array type for collar cells."""
     parts = name.split("/")
+    # Instances of the core and of the online engine, with the leaf's own
+    # flattened prefix; a spare array's instance sits directly in a g_spare
+    # generate of the core, not inside an array wrapper
+    levels = [level for part in parts[:-1] for level in part.split(".")]
+    levels += parts[-1].split(".")[:-1]
+    for index, level in enumerate(levels):
+        instance = re.sub(r"\[\d+\]$", "", level)
+        if instance not in SPARE_UNITS:
+            continue
+        if instance == "u_spare" and not (index and levels[index - 1].startswith("g_spare[")
+                                          and "u_ram" not in levels[:index]):
+            continue
+        return SPARE_UNITS[instance], ""
     for part in parts[:-1]:
         instance = re.sub(r"\[\d+\]$", "", part.split(".")[-1])
         if instance in OUTER_UNITS:
@@ -114,14 +142,16 @@ def main():
     collar_area = collections.defaultdict(float)
     collar_count = collections.defaultdict(set)
     protected_count = collections.Counter()
+    array_count = collections.defaultdict(collections.Counter)
     protected_lib = 0.0
     other_macros = collections.defaultdict(float)
     for name, reference, area, macro in cells:
         area = float(area)
         unit, kind = unit_of(name)
         if macro == "1":
-            if reference in PROTECTED_MACROS and unit == "collars":
+            if reference in PROTECTED_MACROS and unit in ARRAY_UNITS:
                 protected_count[reference] += 1
+                array_count[unit][reference] += 1
                 protected_lib += area
             else:
                 other_macros[(unit, reference)] += area
@@ -132,7 +162,12 @@ def main():
             collar_area[kind] += area
             collar_count[kind].add(name.rsplit("/", 1)[0])
 
-    protected_lef = sum(count * lef_area(macro) for macro, count in protected_count.items())
+    def lef_total(counts):
+        return sum(count * lef_area(macro) for macro, count in counts.items())
+
+    protected_lef = lef_total(protected_count)
+    cache_lef = lef_total(array_count["collars"])
+    spare_lef = lef_total(array_count["shared spare arrays"])
     out.append(f"Synthesis of {top}, slow corner (RVT SS NLDM)")
     out.append("")
     out.append("Area (um2)")
@@ -141,6 +176,8 @@ def main():
         verdict = "met" if ratio <= target else "missed"
         out.append(f"  logic outside the macros        {logic:12,.1f}")
         out.append(f"  protected arrays' macros (LEF)  {protected_lef:12,.1f}")
+        out.append(f"    cache arrays (collars)        {cache_lef:12,.1f}")
+        out.append(f"    shared spare arrays           {spare_lef:12,.1f}")
         out.append(f"  protected arrays' macros (lib)  {protected_lib:12,.1f}")
         for macro in PROTECTED_MACROS:
             out.append(f"    {macro:28} {protected_count[macro]:5} instances")
@@ -148,7 +185,15 @@ def main():
         for (unit, macro), area in sorted(other_macros.items()):
             out.append(f"    {macro:20} in {unit:22} {area:10,.1f}")
         out.append(f"  logic / protected (LEF)         {100 * ratio:11.2f} %"
-                   f"  target {100 * target:.1f} %, {verdict}")
+                   f"  target {100 * target:.1f} % ({target * protected_lef:,.0f} um2), {verdict}")
+        # The same logic against the cache's own arrays, for the reader
+        if cache_lef:
+            alone = logic / cache_lef
+            out.append(f"  logic / cache arrays alone      {100 * alone:11.2f} %"
+                       f"  against {100 * target:.1f} % ({target * cache_lef:,.0f} um2),"
+                       f" {'met' if alone <= target else 'missed'}")
+        if not spare_lef:
+            missing.append("spare arrays' macros")
     else:
         missing.append("protected macro area")
 
