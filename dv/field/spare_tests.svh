@@ -194,11 +194,9 @@ class spare_field_tests;
   endtask
 
   // Preset array-map records: a later map wins, a bad mark clears a map and
-  // a map after a bad mark maps again. The fused maps route their ways and
-  // stay through a power-on with BIST that finds a replaced array dead, and
-  // array 40, whose spare is bad, stays unrepairable in use.
-  static task test_records();
-    int ids[$];
+  // a map after a bad mark maps again. A power-on without BIST loads them,
+  // and the fused maps route their ways under traffic.
+  static task test_fused(output int ids[$]);
     logic [31:0] data;
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
@@ -222,6 +220,15 @@ class spare_field_tests;
     check_routing(2, 8, 9, "field preset maps");
     check_pair_routing(80, "field preset maps");
     u_h.u_cache.random_traffic(seed, 800, 8'b0011_0011, 64);
+    if (u_h.read_errors != 0) fail($sformatf("%0d read errors", u_h.read_errors));
+  endtask
+
+  // The preset maps of test_fused stay through a power-on with BIST that
+  // finds a replaced array dead, and array 40, whose spare is bad, stays
+  // unrepairable in use.
+  static task test_records();
+    int ids[$];
+    test_fused(ids);
 
     void'(cnm_fault_pkg::add_dead_macro(20, 1));
     void'(cnm_fault_pkg::add_dead_macro(40, 0));

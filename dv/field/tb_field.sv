@@ -415,6 +415,10 @@ module tb_field;
       "field_lbist_poweron": lbist_tests::test_poweron();
       "field_spare_r38": spare_field_tests::test_r38();
       "field_spare_records": spare_field_tests::test_records();
+      "field_spare_fused": begin
+        int ids[$];
+        spare_field_tests::test_fused(ids);
+      end
       "online_mig_slice": migrate_tests::test_slice();
       "online_mig_command": migrate_tests::test_command();
       "online_mig_refused": migrate_tests::test_refused();
