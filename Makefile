@@ -323,7 +323,8 @@ $(addprefix equivalence-,$(PNR_BLOCKS)): equivalence-%:
 # Gate-level tests on the full-size netlists of make synth. The field netlist
 # also runs the logic BIST sessions of field_lbist_apb, which write their
 # settings through the APB, because the netlist keeps the top's default
-# LBIST_* parameters.
+# LBIST_* parameters, and field_spare_fused, whose fused maps send traffic
+# through the shared spare arrays.
 gls: gls-factory gls-field
 
 gls-factory:
@@ -351,5 +352,11 @@ gls-field:
 	  echo "PASS gate-level field field_lbist_apb"; \
 	else \
 	  echo "FAIL gate-level field field_lbist_apb, see $(PNR_DIR)/gls/field_lbist.log"; failed=1; \
+	fi; \
+	if $(call GLS_CMD,dv/gls/field.f,$(BUILD_DIR)/synth-field/netlist.v,tb_field,+TEST=field_spare_fused,$(PNR_DIR)/gls/field_spare.log) \
+	  && grep -q '^PASS field_spare_fused' $(PNR_DIR)/gls/field_spare.log; then \
+	  echo "PASS gate-level field field_spare_fused"; \
+	else \
+	  echo "FAIL gate-level field field_spare_fused, see $(PNR_DIR)/gls/field_spare.log"; failed=1; \
 	fi; \
 	exit $$failed
