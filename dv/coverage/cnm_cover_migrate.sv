@@ -6,7 +6,10 @@ module cnm_cover_migrate
     input logic i_rst_n,
     input logic i_log_valid,
     input log_kind_e i_log_kind,
-    input logic [cnm_pkg::ROW_W-1:0] i_log_addr
+    input logic [cnm_pkg::ROW_W-1:0] i_log_addr,
+    input logic i_migrating,
+    input logic [1:0] i_step,
+    input logic i_reload
 );
 
   c_mig_migrated :
@@ -44,6 +47,55 @@ module cnm_cover_migrate
   cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
                   i_log_addr == 2);
 
+  // Step changes: the spare test and the copy passed
+  c_mig_spare_pass :
+  cover property (@(posedge i_clk) i_rst_n && i_migrating && i_step == 2'd1 ##1 i_step == 2'd2);
+
+  c_mig_copy_pass :
+  cover property (@(posedge i_clk) i_rst_n && i_migrating && i_step == 2'd2 ##1 i_step == 2'd3);
+
+  c_mig_lock_timeout :
+  cover property (@(posedge i_clk) i_rst_n && i_migrating && i_log_valid &&
+                  i_log_kind == LOG_LOCK_TIMEOUT);
+
+  // The engine sees a RELOAD and a logic BIST session alike (i_reload set)
+  c_mig_stop_run_0 :
+  cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
+                  i_log_addr == 0 && !i_reload);
+
+  c_mig_stop_reload_0 :
+  cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
+                  i_log_addr == 0 && i_reload);
+
+  c_mig_stop_run_1 :
+  cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
+                  i_log_addr == 1 && !i_reload);
+
+  c_mig_stop_reload_1 :
+  cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
+                  i_log_addr == 1 && i_reload);
+
+  c_mig_stop_run_2 :
+  cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
+                  i_log_addr == 2 && !i_reload);
+
+  c_mig_stop_reload_2 :
+  cover property (@(posedge i_clk) i_rst_n && i_log_valid && i_log_kind == LOG_MIGRATE_STOPPED &&
+                  i_log_addr == 2 && i_reload);
+
+  // A synchronous reset still sees the step it ends
+  c_mig_reset_0 :
+  cover property (@(posedge i_clk) !i_rst_n && i_migrating && i_step == 2'd0);
+
+  c_mig_reset_1 :
+  cover property (@(posedge i_clk) !i_rst_n && i_migrating && i_step == 2'd1);
+
+  c_mig_reset_2 :
+  cover property (@(posedge i_clk) !i_rst_n && i_migrating && i_step == 2'd2);
+
+  c_mig_reset_3 :
+  cover property (@(posedge i_clk) !i_rst_n && i_migrating && i_step == 2'd3);
+
 endmodule
 
 // An unknown name in a connection is an error, not a new net
@@ -54,7 +106,10 @@ bind cnm_online cnm_cover_migrate u_cover_migrate (
     .i_rst_n    (i_rst_n),
     .i_log_valid(log_valid_r),
     .i_log_kind (log_r.kind),
-    .i_log_addr (log_r.addr)
+    .i_log_addr (log_r.addr),
+    .i_migrating(migrating_r),
+    .i_step     (mig_step_r),
+    .i_reload   (i_reload)
 );
 
 `default_nettype wire

@@ -2642,6 +2642,61 @@ module tb_cnm_online
       if (tb_online_pkg::spare_map[1].valid) fail("map valid after a reset in the copy");
     endtask
 
+    // A migration by command after a slice that pinned and repaired a word.
+    // The pinned word of that slice is gone, so the word written since must
+    // reach the spare as written.
+    static task migrate_after_pin_case();
+      int bank = 3;
+      int way = 5;
+      int id = bank * NUM_WAYS + way;
+      int row = 6;
+      logic [DAT_BITS-1:0] word;
+      hard_fault_case(id, row, F_STUCK, 17, LOG_REPAIRED, 0);
+      if (int'(u_dut.pin_addr_r) != row) fail("the slice pinned no word of the faulty row");
+
+      // New data in the repaired row, then the migration under traffic
+      word = ~shadow[key_of(bank, way, row)];
+      push_request(bank, '{valid: 1'b1, write: 1'b1, way: WAY_W'(way), addr: ROW_W'(row),
+                           wdata: word});
+      repeat (20) @(posedge clk);
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      reg_write(ONL_TIMEOUT, 10000);
+      migrate_command(bank, way);
+      wait_migration();
+      traffic_on[bank] = 1'b0;
+      repeat (10) @(posedge clk);
+      expect_log(LOG_MIGRATED, id, 0);
+      check_log();
+      if (shadow[key_of(bank, way, row)] !== word) fail("the written word was not taken");
+      check_spare(bank, way);
+    endtask
+
+    // A second migration, of another pair, after a spare that failed its test
+    static task migrate_after_bad_case();
+      int bank = 5;
+      int way = 2;
+      int id = bank * NUM_WAYS + way;
+      img_map_t want;
+      migrate_spare_bad_case(1);
+      spare_usable = 4'b0110;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      reg_write(ONL_TIMEOUT, 10000);
+      migrate_command(bank, way);
+      wait_migration();
+      traffic_on[bank] = 1'b0;
+      repeat (10) @(posedge clk);
+      expect_log(LOG_MIGRATED, id, 0);
+      check_log();
+      want = '0;
+      want.map = '{valid: 1'b1, bank: 1'b1, way: 4'(way)};
+      want.cand = 1'b1;
+      check_map(2, want, "after the second migration");
+      check_spare(bank, way);
+    endtask
+
     // A slice of a replaced way tests the spare, and its soft repair
     // works on the spare's image entry and collar (to_spare)
     static task replaced_slice_case();
@@ -2766,6 +2821,8 @@ module tb_cnm_online
       "migrate_stop_switch": online_steps::migrate_stop_case(3, 1'b0);
       "migrate_stop_pinned": online_steps::migrate_stop_case(1, 1'b1);
       "migrate_reset": online_steps::migrate_reset_case();
+      "migrate_after_pin": online_steps::migrate_after_pin_case();
+      "migrate_after_bad": online_steps::migrate_after_bad_case();
       "replaced_slice": online_steps::replaced_slice_case();
       default: begin
         $display("FAIL %s: unknown case", test_name);
