@@ -748,6 +748,30 @@ Cover point               Event
                           read-back (2)
 ``mig_stopped_<n>``       A migration stopped by an offline command in step
                           0, 1 and 2
+``mig_spare_pass``,       The spare test passed (step 1 to 2), and the copy
+``mig_copy_pass``         read back equal (step 2 to the switch)
+``mig_lock_timeout``      A migration ending by the timeout of its lock wait
+``mig_stop_<k>_<n>``      A migration stopped in step 0, 1 and 2 as the engine
+                          sees it, by a stop without (``run``) and with
+                          (``reload``) the reload input, which a RELOAD and a
+                          logic BIST session both set
+``mig_<c>_stop_<n>``      The same at the field build's top, by the command
+                          that stopped it (``run``, ``reload``, ``lbist``)
+``mig_reset_<n>``         ``i_rst_n`` asserted during a migration, in step 0
+                          to 3
+``alloc_hard_map``,       A free spare mapped to a need seen in both runs,
+``alloc_kept_map``        and to a need of the kept run only
+``alloc_hard_beats_kept`` A need of both runs taking a pair from a kept-run
+                          need, and (``alloc_kept_loses_to_hard``) a
+                          kept-run need losing to one of both runs
+``alloc_tie_lower_id``,   Two needs of one pair of the same kind, the new one
+``alloc_tie_higher_id``   with the lower and with the higher id
+``alloc_spare_bad``,      A need whose spare is not free: marked bad,
+``alloc_spare_untested``, without a usable result, and with a kept
+``alloc_spare_unrep``     unrepairable result
+``alloc_map_kept``        A valid map word kept at the end of a pass
+``alloc_mapped_unrep``    A mapped spare whose own kept result is
+                          unrepairable, so the pair stays in use unrepairable
 ``lbist_command``,        A session accepted by command, at power-on and
 ``lbist_poweron``,        after an online slice ended for it
 ``lbist_after_slice``
