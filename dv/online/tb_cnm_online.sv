@@ -2653,6 +2653,7 @@ module tb_cnm_online
       logic [DAT_BITS-1:0] word;
       hard_fault_case(id, row, F_STUCK, 17, LOG_REPAIRED, 0);
       if (int'(u_dut.pin_addr_r) != row) fail("the slice pinned no word of the faulty row");
+      expected_log.delete();
 
       // New data in the repaired row, then the migration under traffic
       word = ~shadow[key_of(bank, way, row)];
@@ -2680,6 +2681,7 @@ module tb_cnm_online
       int id = bank * NUM_WAYS + way;
       img_map_t want;
       migrate_spare_bad_case(1);
+      expected_log.delete();
       spare_usable = 4'b0110;
       traffic_on[bank] = 1'b1;
       target_way[bank] = way;
