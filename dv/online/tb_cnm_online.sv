@@ -2545,7 +2545,7 @@ module tb_cnm_online
 
     // An offline command in each step. Steps 0 to 2 stop the migration with
     // the map word as it was, the switch runs to its end.
-    static task migrate_stop_case(int step, bit pinned);
+    static task migrate_stop_case(int step, bit pinned, bit reload = 1'b1);
       int bank = 2;
       int way = 9;
       int id = bank * NUM_WAYS + way;
@@ -2589,7 +2589,7 @@ module tb_cnm_online
         end
         default: wait (u_dut.state_r == ONL_SWITCH);
       endcase
-      offline_command(1'b1, bank, stop_cycles);
+      offline_command(reload, bank, stop_cycles);
       fuse_busy = 1'b0;
       if (pinned) reg_write(ONL_CTRL, 32'd0);
       reg_read(ONL_MIGRATE, word);
@@ -2613,17 +2613,30 @@ module tb_cnm_online
       else check_memory('{id});
     endtask
 
-    // Reset in the copy: the migration ends at once
-    static task migrate_reset_case();
+    // Reset in step 0, the spare test or the copy: the migration ends at once
+    static task migrate_reset_case(int step = 2);
       int bank = 3;
       int way = 8;
       spare_usable = 4'b0010;
       traffic_on[bank] = 1'b1;
       target_way[bank] = way;
       reg_write(ONL_TIMEOUT, 10000);
+      if (step == 0) fuse_busy = 1'b1;
       migrate_command(bank, way);
-      wait (u_dut.state_r == ONL_COPY);
-      repeat (30) @(posedge clk);
+      case (step)
+        0: begin
+          wait (u_dut.state_r == ONL_MAP);
+          repeat (50) @(posedge clk);
+        end
+        1: begin
+          wait (u_dut.state_r == ONL_SPARE);
+          repeat (100) @(posedge clk);
+        end
+        default: begin
+          wait (u_dut.state_r == ONL_COPY);
+          repeat (30) @(posedge clk);
+        end
+      endcase
       rst_n <= 1'b0;
       func_en <= 1'b0;
       @(posedge clk);
@@ -2632,6 +2645,7 @@ module tb_cnm_online
         @(posedge clk);
         if (lock_req[bank].req || entry_load.valid || img_req.valid) fail("engine active in reset");
       end
+      fuse_busy = 1'b0;
       rst_n <= 1'b1;
       repeat (5) @(posedge clk);
       func_en <= 1'b1;
@@ -2639,7 +2653,7 @@ module tb_cnm_online
       traffic_on[bank] = 1'b0;
       if (u_dut.state_r != ONL_IDLE || loads.size() != 0) fail("engine busy after the reset");
       online_steps::check_log();
-      if (tb_online_pkg::spare_map[1].valid) fail("map valid after a reset in the copy");
+      if (tb_online_pkg::spare_map[1].valid) fail("map valid after a reset in the migration");
     endtask
 
     // A migration by command after a slice that pinned and repaired a word.
@@ -2823,6 +2837,11 @@ module tb_cnm_online
       "migrate_stop_switch": online_steps::migrate_stop_case(3, 1'b0);
       "migrate_stop_pinned": online_steps::migrate_stop_case(1, 1'b1);
       "migrate_reset": online_steps::migrate_reset_case();
+      "migrate_reset_map": online_steps::migrate_reset_case(0);
+      "migrate_reset_test": online_steps::migrate_reset_case(1);
+      "migrate_run_map": online_steps::migrate_stop_case(0, 1'b0, 1'b0);
+      "migrate_run_test": online_steps::migrate_stop_case(1, 1'b0, 1'b0);
+      "migrate_run_copy": online_steps::migrate_stop_case(2, 1'b0, 1'b0);
       "migrate_after_pin": online_steps::migrate_after_pin_case();
       "migrate_after_bad": online_steps::migrate_after_bad_case();
       "replaced_slice": online_steps::replaced_slice_case();
