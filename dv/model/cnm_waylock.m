@@ -1,4 +1,5 @@
--- Way lock, abort and restore between the online engine, the bank port and the cache controller
+-- Way lock, abort and restore between the online engine, the bank port and the cache controller,
+-- and the lock of a migration's copy and switch to the spare array
 
 const
   WORDS: 2;
@@ -18,7 +19,7 @@ type
   bit_t: 0 .. 1;
   pass_t: 0 .. 1;
 
-  engine_state_t: enum {E_IDLE, E_TEST, E_RESTORE, E_LOCK_WAIT, E_LOCKED, E_RELEASE_WAIT};
+  engine_state_t: enum {E_IDLE, E_TEST, E_RESTORE, E_LOCK_WAIT, E_LOCKED, E_COPY, E_RELEASE_WAIT};
   controller_state_t: enum {C_OPEN, C_DRAIN, C_GRANTED};
 
   -- Edges of req and gnt, in the order they happen
@@ -36,6 +37,10 @@ var
   polarity: array [word_t] of bit_t;
   last_write: array [word_t] of bit_t;
 
+  -- Spare array during a migration's copy. After the switch the spare
+  -- serves the way, so mem stands for it from then on.
+  spare: array [word_t] of bit_t;
+
   -- Online engine
   e_state: engine_state_t;
   e_pass: pass_t;
@@ -45,6 +50,7 @@ var
   e_attempts: 0 .. RETRIES;
   e_wait: 0 .. TIMEOUT;
   e_steps: 0 .. SLICE_BOUND;
+  e_migrate: boolean;
   port_cycles: 0 .. STARVE;
 
   -- Cache controller and its writes in flight to the way
@@ -74,7 +80,7 @@ end;
 
 function engine_uses_port(): boolean;
 begin
-  return e_state = E_TEST | e_state = E_RESTORE | e_state = E_LOCKED;
+  return e_state = E_TEST | e_state = E_RESTORE | e_state = E_LOCKED | e_state = E_COPY;
 end;
 
 -- Channels
@@ -136,6 +142,8 @@ begin
   undefine e_attempts;
   undefine e_steps;
   undefine e_wait;
+  e_migrate := false;
+  undefine spare;
 end;
 
 procedure start_pass(s: engine_state_t);
@@ -163,6 +171,9 @@ begin
   switch e_state
   case E_LOCKED:
     error "functional write to the way under the lock";
+
+  case E_COPY:
+    error "functional write to the way during the copy";
 
   case E_TEST:
     mem[w] := stored(d, polarity[w]);
@@ -205,6 +216,8 @@ begin
   undefine e_attempts;
   undefine e_wait;
   undefine e_steps;
+  e_migrate := false;
+  undefine spare;
   port_cycles := 0;
   c_state := C_OPEN;
   undefine in_flight;
@@ -284,7 +297,11 @@ rule "engine sees an edge of gnt"
 begin
   switch to_engine[0]
   case M_GNT:
-    if e_state = E_LOCK_WAIT then
+    if e_state = E_LOCK_WAIT & e_migrate then
+      undefine e_wait;
+      start_pass(E_COPY);
+      undefine e_pass;
+    elsif e_state = E_LOCK_WAIT then
       undefine e_wait;
       start_pass(E_LOCKED);
     elsif e_state = E_RELEASE_WAIT then
@@ -323,6 +340,49 @@ begin
     undefine e_wait;
     e_state := E_RELEASE_WAIT;
     send_controller(M_RELEASE);
+  endif;
+end;
+
+-- Migration of the way to the spare. The spare test (step 1) needs no
+-- lock and leaves the way alone, so the model starts at the copy's lock
+-- request (step 2). The copy reads each word of the way and writes it to
+-- the spare, and the switch (step 3) moves the way to the spare before the
+-- lock is released. A lock timeout abandons the migration.
+rule "engine starts a migration"
+  e_state = E_IDLE
+==>
+begin
+  e_steps := 0;
+  port_cycles := 0;
+  e_migrate := true;
+  request_lock();
+end;
+
+rule "engine copy operation"
+  e_state = E_COPY
+==>
+begin
+  engine_cycle();
+  if !e_pending then
+    e_held := stored(mem[e_pointer], polarity[e_pointer]);
+    e_pending := true;
+  else
+    spare[e_pointer] := e_held;
+    drop_held();
+    if e_pointer < WORDS - 1 then
+      e_pointer := e_pointer + 1;
+    else
+      -- Switch: the spare serves the way from here on
+      for w: word_t do
+        assert spare[w] = last_write[w] "spare misses a write at the switch";
+        mem[w] := spare[w];
+        polarity[w] := 0;
+      endfor;
+      undefine spare;
+      undefine e_pointer;
+      e_state := E_RELEASE_WAIT;
+      send_controller(M_RELEASE);
+    endif;
   endif;
 end;
 
@@ -387,10 +447,16 @@ invariant "functional view is the last functional write"
   endforall;
 
 invariant "engine writes under the lock only with the controller drained"
-  e_state = E_LOCKED -> (c_state = C_GRANTED & in_flight_count = 0);
+  (e_state = E_LOCKED | e_state = E_COPY) -> (c_state = C_GRANTED & in_flight_count = 0);
+
+invariant "copied words hold the last write"
+  e_state = E_COPY ->
+  forall w: word_t do
+    w < e_pointer -> spare[w] = last_write[w]
+  endforall;
 
 invariant "words are true outside a slice"
-  (e_state = E_IDLE | e_state = E_LOCK_WAIT | e_state = E_RELEASE_WAIT) ->
+  (e_state = E_IDLE | e_state = E_LOCK_WAIT | e_state = E_COPY | e_state = E_RELEASE_WAIT) ->
   forall w: word_t do
     polarity[w] = 0
   endforall;
