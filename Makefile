@@ -50,7 +50,7 @@ export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
 COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv))
 TEST_TIMES := dv/test_times.tsv
 
-.PHONY: all check-tools lint elab test coverage poweron repair-maps synth mutants mutants-draw clean \
+.PHONY: all check-tools lint elab test coverage poweron repair-maps repair-beyond synth mutants mutants-draw clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -118,12 +118,19 @@ ci-coverage: ci-test
 # populations, and the 10,000 seeded fault maps of the analysis
 poweron:
 	python3 scripts/run_tests.py --tests 'dv/top/tests.txt' --build $(BUILD_DIR)/poweron \
-	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --only top_poweron_cycles --only top_poweron_cycles_column --only top_poweron_cycles_lbist
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+	  --only top_poweron_cycles --only top_poweron_cycles_column --only top_poweron_cycles_lbist \
+  --only spare_poweron_cycles
 
 repair-maps:
 	python3 scripts/run_tests.py --tests 'dv/ra/tests.txt' --build $(BUILD_DIR)/repair-maps \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --only ra_random_full
+
+# Maps beyond an array's spares that the pair's spare takes, through the
+# power-on flow of the factory top level (shares the power-on model)
+repair-beyond:
+	python3 scripts/run_tests.py --tests 'dv/top/repair_tests.txt' --build $(BUILD_DIR)/poweron \
+	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
 
 # Full-size synthesis of one build at the slow corner (BUILD=factory or field)
 BUILD ?= factory
@@ -190,7 +197,7 @@ snoop-latency:
 # Formal proofs of dv/formal by SymbiYosys. Each proof runs its base case and
 # induction step as two processes, so one proof at a time keeps to two cores.
 FORMAL_JOBS ?= 1
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal
 

@@ -392,6 +392,101 @@ class spare_tests;
     top_tests::report_traffic("R36");
   endtask
 
+  // A data array of each pair made unrepairable in both runs: a dead macro,
+  // or, with `beyond` set, rows that each fail at two columns, more than
+  // four spare rows and one spare I/O can cover
+  static function void unrepairable_per_pair(input bit beyond, output int ids[$]);
+    int id;
+    int rows;
+    int row;
+    int column;
+    ids.delete();
+    for (int p = 0; p < NUM_SPARE_ARRAYS; p++) begin
+      id = 2 * p * NUM_WAYS + $urandom_range(0, 2 * NUM_WAYS - 1);
+      ids.push_back(id);
+      if (!beyond) begin
+        void'(cnm_fault_pkg::add_dead_macro(id, 0));
+        continue;
+      end
+      rows = $urandom_range(NUM_SPARE_ROWS + 1, NUM_SPARE_ROWS + 4);
+      for (int r = 0; r < rows; r++) begin
+        row = r * (DAT_ROWS / (NUM_SPARE_ROWS + 4)) + $urandom_range(0, 50);
+        column = $urandom_range(0, DAT_BITS / 2 - 1);
+        void'(cnm_fault_pkg::add_stuck_at(id, row, column, 1'($urandom_range(0, 1))));
+        void'(cnm_fault_pkg::add_stuck_at(id, row, column + DAT_BITS / 2, 1'($urandom_range(0, 1))));
+      end
+    end
+  endfunction
+
+  // Cycles of the power-on flow with the stated population and one data
+  // array per pair moved to its spare
+  static task test_poweron_cycles();
+    int ids[$];
+    int listed[$];
+    top_tests::populate(1'b0);
+    unrepairable_per_pair(1'b0, ids);
+    top_tests::faulty_ids(listed);
+    u_h.u_efuse.erase_all();
+    top_tests::power_on(1'b1, "power-on");
+    $display("POWERON cycles=%0d population=stated, one dead data array per pair (%0p)",
+             top_tests::poweron_cycles, ids);
+    if (top_tests::poweron_cycles > top_tests::POWERON_LIMIT)
+      fail($sformatf("power-on took %0d cycles, limit %0d", top_tests::poweron_cycles,
+                     top_tests::POWERON_LIMIT));
+    top_tests::check_status_after_power_on(1'b1, "power-on");
+    foreach (ids[i])
+      if (!is_replaced(ids[i])) fail($sformatf("model: array %0d is not replaced", ids[i]));
+    check_pass(listed, "power-on");
+    foreach (ids[i]) check_pair_routing(ids[i], "power-on");
+  endtask
+
+  // Seeded maps beyond an array's spares, one per pair each power-on, a
+  // quarter of the spares given a repairable map of their own. The figure
+  // counts the ways that the design moves to a spare which the reference
+  // model also moves, beside the model's own count.
+  static task test_beyond_maps();
+    int rounds;
+    int ids[$];
+    int expected;
+    int replaced;
+    int total;
+    string label;
+    result_t results[NUM_ALL_ARRAYS];
+    img_entry_t images[NUM_ALL_ARRAYS];
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+    expected = 0;
+    replaced = 0;
+    total = 0;
+    for (int round = 0; round < rounds; round++) begin
+      label = $sformatf("beyond-capacity round %0d", round);
+      cnm_fault_pkg::clear_all_faults();
+      cnm_fault_pkg::rng_seed(top_tests::seed * 1000 + round);
+      u_h.u_efuse.erase_all();
+      unrepairable_per_pair(1'b1, ids);
+      for (int p = 0; p < NUM_SPARE_ARRAYS; p++)
+        if ($urandom_range(0, 3) == 0) cnm_fault_pkg::add_repairable_map(SPARE_ID_BASE + p);
+      top_tests::power_on(1'b1, label);
+      top_tests::check_status_after_power_on(1'b1, label);
+      check_pass(ids, label);
+      top_tests::read_array_list(ids, results, images);
+      foreach (ids[i]) begin
+        total++;
+        if (is_replaced(ids[i])) expected++;
+        if (results[ids[i]].replaced && results[ids[i]].spare == PAIR_W'(i) && is_replaced(ids[i])) begin
+          replaced++;
+          check_pair_routing(ids[i], label);
+        end else if (results[ids[i]].replaced != is_replaced(ids[i])) begin
+          fail($sformatf("%s: array %0d result %08h, model replaced %0d", label, ids[i],
+                         results[ids[i]], is_replaced(ids[i])));
+        end
+      end
+    end
+    $display("BEYOND maps=%0d replaced=%0d expected=%0d", total, replaced, expected);
+    if (total == 0 || replaced != expected)
+      fail($sformatf("%0d of %0d beyond-capacity maps replaced, model %0d", replaced, total,
+                     expected));
+  endtask
+
   static task run(input string name);
     if (!$value$plusargs("SEED=%d", top_tests::seed)) top_tests::seed = 1;
     u_h.u_bfm.log_completed = 1'b0;
@@ -417,6 +512,8 @@ class spare_tests;
       "spare_fuse_records": test_fuse_records();
       "spare_range_only": test_range_spares();
       "spare_r36_budgets": test_r36();
+      "spare_poweron_cycles": test_poweron_cycles();
+      "spare_beyond_maps": test_beyond_maps();
       default: fail($sformatf("unknown test %s", name));
     endcase
     if (read_errors > 0) fail($sformatf("%0d read errors", read_errors));
