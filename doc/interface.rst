@@ -2485,9 +2485,10 @@ slice, a write hit at any point and the restore.
 =================== =============================== ========= ======== =====
 Model               Size                            States    Rules    Time
 =================== =============================== ========= ======== =====
-``cnm_waylock``     2 words, 1-bit data, 2 retries, 46,152    121,096  < 1 s
+``cnm_waylock``     2 words, 1-bit data, 2 retries, 47,048    123,628  < 1 s
                     2 writes in flight, timeout 2,
-                    starvation 2
+                    starvation 2, migration copy
+                    and switch
 ``cnm_online_port`` 3 words, 1-bit data, March B,   33,344    190,382  2 s
                     starvation 2
 =================== =============================== ========= ======== =====
@@ -2497,7 +2498,12 @@ that the stored polarity of every word matches the port's tables. The first
 also checks that no engine operation runs under the lock unless the
 controller has granted and has no write in flight, that every word is true
 between slices, and that a slice ends within its retry bound (``ONL_RETRY``
-attempts and their restores, the timeout and one locked slice). The second
+attempts and their restores, the timeout and one locked slice). The first
+model also runs a migration from the copy's lock request on: after the
+grant the engine copies every word to the spare, switches the way to it
+and releases the lock, and at the switch the spare must hold the last
+write of every word. The spare test needs no lock and leaves the way alone,
+so the model leaves it out, and it has no pinned word. The second
 also checks that every engine read matches the held true word, that no
 functional request waits two cycles in a row, and that the pointer leaves
 every word in the passed polarity. In both, a slice end must stay reachable
