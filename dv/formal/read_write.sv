@@ -19,6 +19,7 @@ module cnm_fml_read_write
     input logic next_new_op,
     input logic next_new_op_write,
     input logic [ROW_W-1:0] next_new_op_addr,
+    input logic next_new_op_spare,
     input logic [DAT_BITS-1:0] next_free_wdata,
     input logic [7:0] next_starve,
     input logic next_pin_valid,
@@ -45,6 +46,7 @@ module cnm_fml_read_write
   logic new_op;
   logic new_op_write;
   logic [ROW_W-1:0] new_op_addr;
+  logic new_op_spare;
   logic [DAT_BITS-1:0] free_wdata;
   logic [7:0] starve;
   logic pin_valid;
@@ -63,6 +65,7 @@ module cnm_fml_read_write
     new_op <= next_new_op;
     new_op_write <= next_new_op_write;
     new_op_addr <= next_new_op_addr;
+    new_op_spare <= next_new_op_spare;
     free_wdata <= next_free_wdata;
     starve <= next_starve;
     pin_valid <= next_pin_valid;
@@ -85,6 +88,7 @@ module cnm_fml_read_write
   onl_cmd_t cmd;
   onl_rsp_t rsp;
   dat_req_t bp_req;
+  logic bp_spare;
   logic bp_ready;
   dat_rdata_t bp_rdata;
   logic dat_ready;
@@ -101,6 +105,7 @@ module cnm_fml_read_write
       .o_dat_ready(dat_ready),
       .o_dat_rdata(dat_rdata),
       .o_bp_req   (bp_req),
+      .o_bp_spare (bp_spare),
       .i_bp_ready (bp_ready),
       .i_bp_rdata (bp_rdata),
       .i_cmd      (cmd),
@@ -115,14 +120,18 @@ module cnm_fml_read_write
   logic [DAT_BITS-1:0] bank_rdata_q;
   logic bank_go;
 
+  // A request flagged for the spare goes to the pair's spare array, never
+  // to the way (read_write_bank), so it leaves the memory alone
   assign bp_ready = bank_ready && rst_n;
   assign bank_go = bp_req.valid && bp_ready;
   assign bp_rdata = bank_read_q ? bank_rdata_q : free_rdata;
 
   always @(posedge clk) begin
-    bank_read_q <= bank_go && !bp_req.write && watched(bp_req.way, bp_req.addr);
+    bank_read_q <= bank_go && !bp_req.write && !bp_spare && watched(bp_req.way, bp_req.addr);
     bank_rdata_q <= bank_word;
-    if (bank_go && bp_req.write && watched(bp_req.way, bp_req.addr)) bank_word <= bp_req.wdata;
+    if (bank_go && bp_req.write && !bp_spare && watched(bp_req.way, bp_req.addr)) begin
+      bank_word <= bp_req.wdata;
+    end
   end
 
   // Reference: the last functional write of one word of way 0 or 1, chosen
@@ -159,6 +168,7 @@ module cnm_fml_read_write
 
   logic op_valid;
   logic op_write;
+  logic op_spare;
   logic [ROW_W-1:0] op_addr;
   logic [DAT_BITS-1:0] op_wdata;
   logic op_pol;
@@ -237,6 +247,7 @@ module cnm_fml_read_write
   assign cmd.cur_pol = cmd_cur_pol;
   assign cmd.op_valid = op_valid;
   assign cmd.op_write = op_write;
+  assign cmd.op_spare = op_spare;
   assign cmd.op_addr = op_addr;
   assign cmd.op_wdata = op_wdata;
   assign cmd.starve = starve;
@@ -257,7 +268,7 @@ module cnm_fml_read_write
   logic new_pol;
 
   assign flip_addr = restoring ? rptr : ptr;
-  assign new_pol = stored_pol[new_op_addr[2:0]] ^ (new_op_addr == flip_addr);
+  assign new_pol = stored_pol[new_op_addr[2:0]] ^ (new_op_addr == flip_addr && !new_op_spare);
 
   always @(posedge clk) begin
     if (!rst_n || !bp_ready) begin
@@ -282,7 +293,7 @@ module cnm_fml_read_write
       // Engine operations
       if (op_valid && rsp.done) begin
         op_valid <= 1'b0;
-        if (op_write && !rsp.dropped) begin
+        if (op_write && !op_spare && !rsp.dropped) begin
           stored_pol[op_addr[2:0]] <= op_pol;
           if (!restoring && op_addr == ptr) cur_pol <= ~cur_pol;
           if (restoring && op_addr == rptr) rcur_pol <= ~rcur_pol;
@@ -291,9 +302,10 @@ module cnm_fml_read_write
       if (new_op && !op_valid) begin
         op_valid <= 1'b1;
         op_write <= new_op_write;
+        op_spare <= new_op_spare;
         op_addr  <= new_op_addr;
         op_pol   <= new_pol;
-        op_wdata <= (known && watched(way, new_op_addr)) ?
+        op_wdata <= (known && watched(way, new_op_addr) && !new_op_spare) ?
             shadow ^ {DAT_BITS{new_pol}} : free_wdata;
       end
 
@@ -354,7 +366,7 @@ module cnm_fml_read_write
       endcase
       if (new_op && !op_valid) begin
         assume (active && new_op_addr < ROW_W'(DEPTH));
-        if (new_op_write) assume (new_op_addr == flip_addr);
+        if (new_op_write && !new_op_spare) assume (new_op_addr == flip_addr);
       end
     end
   end
@@ -398,12 +410,13 @@ module cnm_fml_read_write
       if (op_valid) begin
         assert (active && op_addr < ROW_W'(DEPTH));
         assert (u_op.eng_pending);
-        if (op_write) assert (op_addr == flip_addr);
+        if (op_write && !op_spare) assert (op_addr == flip_addr);
       end
 
       // A pending write that no longer holds the true word is one the port
       // will drop
-      if (op_valid && op_write && !(restoring ? (u_op.cancel_r && op_addr == rptr) : u_op.abort_r))
+      if (op_valid && op_write && !op_spare &&
+          !(restoring ? (u_op.cancel_r && op_addr == rptr) : u_op.abort_r))
       begin
         assert (op_pol == (stored_pol[op_addr[2:0]] ^ (op_addr == flip_addr)));
         if (known && watched(way, op_addr)) begin

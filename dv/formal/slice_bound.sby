@@ -7,7 +7,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --ignore-assertions cnm_pkg.sv cnm_online_pkg.sv cnm_lfsr.sv cnm_misr.sv cnm_ram_sp.sv cnm_macros.sv cnm_online_regs.sv cnm_online_lock.sv cnm_online_seq.sv cnm_online_repair.sv cnm_online.sv slice_bound.sv --top cnm_fml_slice_bound
+read_slang -D SYNTHESIS --ignore-assertions cnm_pkg.sv cnm_online_pkg.sv cnm_lfsr.sv cnm_misr.sv cnm_ram_sp.sv cnm_macros.sv cnm_online_regs.sv cnm_online_lock.sv cnm_online_seq.sv cnm_online_repair.sv cnm_online_migrate.sv cnm_online.sv slice_bound.sv --top cnm_fml_slice_bound
 prep -flatten -top cnm_fml_slice_bound
 add -assume env_ok
 add -assert bound_ok
@@ -32,5 +32,6 @@ setundef -anyseq
 ../../rtl/cnm_online_lock.sv
 ../../rtl/cnm_online_seq.sv
 ../../rtl/cnm_online_repair.sv
+../../rtl/cnm_online_migrate.sv
 ../../rtl/cnm_online.sv
 slice_bound.sv
