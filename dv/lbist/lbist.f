@@ -5,5 +5,5 @@ rtl/cnm_misr.sv
 rtl/cnm_lbist.sv
 dv/ref/cnm_ref_lbist_pkg.sv
 dv/lbist/tb_cc_stub.sv
+dv/lbist/tb_lbist_pair.sv
 dv/lbist/tb_cnm_lbist.sv
-dv/lbist/tb_cnm_lbist_defaults.sv
