@@ -27,10 +27,13 @@ class Test:
         self.source = source
 
 
-def parse_tests(root, pattern):
+def parse_tests(root, patterns):
+    """Test lines of the lists that the space-separated patterns name."""
     tests = []
     errors = []
-    for path in sorted(glob.glob(os.path.join(root, pattern))):
+    paths = sorted({path for pattern in patterns.split()
+                    for path in glob.glob(os.path.join(root, pattern))})
+    for path in paths:
         rel = os.path.relpath(path, root)
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
@@ -417,9 +420,11 @@ def main():
         for name in sorted(set(args.only) - {test.name for test in tests}):
             errors.append(f"test {name} is not listed")
         tests = [test for test in tests if test.name in args.only]
-    names = [test.name for test in tests]
-    for name in sorted({name for name in names if names.count(name) > 1}):
-        errors.append(f"test name {name} is listed twice")
+    # A name may appear on two lines, in CI's list and the regression's, when
+    # each line runs it in other simulators
+    runs_named = [(test.name, sim) for test in tests for sim in test.sims]
+    for name, sim in sorted({run for run in runs_named if runs_named.count(run) > 1}):
+        errors.append(f"test {name} is listed twice for {sim}")
 
     # Each Verilator model is built once, and the tests that use it start when
     # it is ready. A free slot takes the job that heads the longest chain of
