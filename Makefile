@@ -50,7 +50,7 @@ export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
 COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv))
 TEST_TIMES := dv/test_times.tsv
 
-.PHONY: all check-tools lint elab test coverage poweron repair-maps synth mutants mutants-draw clean \
+.PHONY: all check-tools lint elab test regress coverage poweron repair-maps synth mutants mutants-draw clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -82,11 +82,19 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	fi
 
 # Unit and top-level tests of dv/*/tests.txt
+TEST_DIR ?= $(BUILD_DIR)/test
+
 test:
-	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(BUILD_DIR)/test \
+	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(TEST_DIR) \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --build-timeout $(BUILD_TIMEOUT) --results $(BUILD_DIR)/test/results.tsv \
+	  --build-timeout $(BUILD_TIMEOUT) --results $(TEST_DIR)/results.tsv \
 	  $(addprefix --extra-source ,$(COVER_SOURCES)) --times $(TEST_TIMES)
+
+# The full list: the tests of CI and the long runs of dv/*/regress.txt that
+# CI leaves out
+regress:
+	$(MAKE) --no-print-directory test TESTS='dv/*/tests.txt dv/*/regress.txt' \
+	  TEST_DIR=$(BUILD_DIR)/regress
 
 # Line and branch coverage of rtl/ and the test plan's cover points, from
 # the Verilator runs of make test

@@ -34,8 +34,8 @@ Findings
        every engine write, ahead of the element pointer.
      - ``online_unit_marchb_hits_a``, ``online_unit_marchb_hits_b`` and
        ``online_march_b`` (a snoop and a write hit between every pair of
-       operations), ``online_cx_snoop_march_b``, and the Murphi model of the
-       online port.
+       operations, in ``make regress``), ``online_cx_snoop_march_b``, and the
+       Murphi model of the online port.
    * - R2
      - One hard multi-bit row fail and one one-off fail in another row. Judged
        per array, the differing runs call the whole array transient and the

@@ -6,7 +6,10 @@ Every test is self-checking. Expected values come from the reference model in
 the interface specification, never from the design. Each test runs with
 assertions on, from a random initial state and on a fixed seed, and has a
 cycle watchdog. The lists ``dv/*/tests.txt`` name the tests that ``make test``
-runs and the simulators each runs in.
+runs and the simulators each runs in. ``make regress`` runs them together
+with the lines of ``dv/*/regress.txt``, the long runs that CI leaves out:
+``vinfra_faults_4state``, the simulator run of ``field_offline`` and
+``online_march_b``.
 
 Unit tests
 ----------
