@@ -36,13 +36,16 @@ export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
 # Verilator for the test runner; the runner fills the braces. Every model
 # counts line, branch and cover-property hits of the RTL, so the test runs
-# give the coverage data. The compile jobs take their slots from the runner.
+# give the coverage data. The model's make is called here, not by
+# Verilator's --build, which passes -j 1 and so would compile one file at a
+# time; this make takes its compile slots from the runner's jobserver.
 VLT_COVERAGE := dv/coverage/rtl_only.vlt
-export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
+export VLT_BUILD_CMD := verilator --cc --exe --main --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
   --coverage-line --coverage-user $(VLT_COVERAGE) \
   -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
+  && $(MAKE) -C {mdir} -f V{top}.mk \
+  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{coverage} {plusargs}
 
