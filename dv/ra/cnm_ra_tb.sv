@@ -562,55 +562,322 @@ module cnm_ra_tb;
     @(sess_done);
   endtask
 
-  // Checks against the independent model
-  function automatic bit check_array(int id, bit second, string tag, bit expect_repairable = 1);
-    int l;
-    int best;
-    int best_col;
-    string why;
-    fault_map_t m;
-    img_entry_t img;
-    result_t res;
-    bit ok;
-    l = lane_of(id);
-    m = kept_map(l, second);
-    best = min_spares(m, fused[id], best_col);
-    img = image[id];
-    res = results[id];
-    ok = 1;
-    if (result_writes[id] == 0 || !res.tested) begin
-      $display("%s id %0d: no result", tag, id);
-      return 0;
-    end
-    if (best < 0) begin
-      if (expect_repairable) $display("%s id %0d: the reference finds no repair", tag, id);
-      if (!res.unrepairable) begin
-        $display("%s id %0d: unrepairable map reported repairable", tag, id);
-        ok = 0;
-      end
-      return ok && !expect_repairable ? 1 : 0;
-    end
-    if (res.unrepairable) begin
-      $display("%s id %0d: reported unrepairable, reference needs %0d spares (column %0d)%s", tag,
-               id, best, best_col, res.overflow ? ", lane overflowed" : "");
-      return 0;
-    end
-    if (!repair_valid(m, fused[id], img, why)) begin
-      $display("%s id %0d: invalid repair: %s", tag, id, why);
-      return 0;
-    end
-    if (res.rows_used != 3'(spares_used(
-            img
-        ) - (img.col.valid ? 1 : 0)) || res.spio_used != img.col.valid) begin
-      $display("%s id %0d: result spares disagree with the image", tag, id);
-      return 0;
-    end
-    if (res.repaired != (spares_used(img) != 0)) begin
-      $display("%s id %0d: repaired flag wrong", tag, id);
-      return 0;
-    end
-    return 1;
+  // Repeat-run rule against both runs' maps, as the specification states it.
+  // A run counts as failing in its failing cells, in every cell of a row
+  // that failed in two or more columns, and in every cell of its new
+  // excluded column. A row that failed in the excluded column and exactly
+  // one other column may count either way, so we take a lower and an upper
+  // bound. Cells that the fuses already take out of use are left out.
+  // Independently of these rules, every cell failing in both runs must end
+  // covered by a fused allocation or a fuse candidate.
+  int rr_excl[2];
+  bit rr_new[2];
+  int rr_fused_col;
+  int rr_coarse;  // candidates over no cell that failed in both runs
+
+  // Failing cells of physical row r in run k, fused column left out
+  function automatic word_t rr_fails(fault_map_t m, int r);
+    word_t w;
+    w = m.fails[r];
+    if (rr_fused_col >= 0) w[rr_fused_col] = 1'b0;
+    return w;
   endfunction
+
+  // Whether row r of run k counts as failing in every column: 2 when it
+  // must, 1 when it may, 0 when it must not
+  function automatic int rr_wide(fault_map_t m, int k, int r);
+    word_t w;
+    int excl;
+    bit in_excl;
+    int others;
+    w = m.fails[r];
+    excl = (rr_fused_col >= 0) ? rr_fused_col : rr_excl[k];
+    in_excl = (excl >= 0) && w[excl];
+    if (excl >= 0) w[excl] = 1'b0;
+    others = popcount(w);
+    if (others >= 2) return 2;
+    if (others == 1 && in_excl) return 1;
+    return 0;
+  endfunction
+
+  // Whether run k counts cell (r, c) as failing, with row r taken as wide or not
+  function automatic bit rr_counts(fault_map_t m, int k, int r, int c, bit wide);
+    word_t w;
+    if (c == rr_fused_col) return 0;
+    w = rr_fails(m, r);
+    return wide || w[c] || (rr_new[k] && c == rr_excl[k]);
+  endfunction
+
+  // The checks and the one-array step are static methods of a class, so
+  // that Verilator builds each body once instead of inlining it at every call
+  class ra_checks;
+
+    static function bit check_array(int id, bit second, string tag, bit expect_repairable = 1);
+      int l;
+      int best;
+      int best_col;
+      string why;
+      fault_map_t m;
+      img_entry_t img;
+      result_t res;
+      bit ok;
+      l = lane_of(id);
+      m = kept_map(l, second);
+      best = min_spares(m, fused[id], best_col);
+      img = image[id];
+      res = results[id];
+      ok = 1;
+      if (result_writes[id] == 0 || !res.tested) begin
+        $display("%s id %0d: no result", tag, id);
+        return 0;
+      end
+      if (best < 0) begin
+        if (expect_repairable) $display("%s id %0d: the reference finds no repair", tag, id);
+        if (!res.unrepairable) begin
+          $display("%s id %0d: unrepairable map reported repairable", tag, id);
+          ok = 0;
+        end
+        return ok && !expect_repairable ? 1 : 0;
+      end
+      if (res.unrepairable) begin
+        $display("%s id %0d: reported unrepairable, reference needs %0d spares (column %0d)%s",
+                 tag, id, best, best_col, res.overflow ? ", lane overflowed" : "");
+        return 0;
+      end
+      if (!repair_valid(m, fused[id], img, why)) begin
+        $display("%s id %0d: invalid repair: %s", tag, id, why);
+        return 0;
+      end
+      if (res.rows_used != 3'(spares_used(
+              img
+          ) - (img.col.valid ? 1 : 0)) || res.spio_used != img.col.valid) begin
+        $display("%s id %0d: result spares disagree with the image", tag, id);
+        return 0;
+      end
+      if (res.repaired != (spares_used(img) != 0)) begin
+        $display("%s id %0d: repaired flag wrong", tag, id);
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    static function bit check_repeat(int id, string tag);
+      int l;
+      int rows;
+      int spio;
+      int excl;
+      int best_col;
+      int first_col;
+      fault_map_t first;
+      fault_map_t kept;
+      fault_map_t runs[2];
+      img_entry_t img;
+      bit transient;
+      bit spared[int];
+      bit retire_hard[NUM_SPARE_ROWS];
+      l = lane_of(id);
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) retire_hard[i] = 0;
+      first = kept_map(l, 0);
+      kept = kept_map(l, 1);
+      runs[0] = first;
+      runs[1] = kept;
+      img = image[id];
+      rows = main_rows(kept.kind);
+      spio = spio_index(kept.kind);
+      excl = img.col.valid ? int'(img.col.idx) : spio;
+      transient = 0;
+
+      for (int r = 0; r < rows; r++) begin
+        word_t hard;
+        hard = first.fails[r] & kept.fails[r];
+        if (hard == '0) continue;
+        for (int c = 0; c <= spio; c++) begin
+          bit covered;
+          if (!hard[c] || (c == excl && excl == spio)) continue;
+          // A fused row stays on its fused spare at a power-on without BIST
+          covered = ((c == excl) && (img.col.fused || img.col.cand)) || fused_row(fused[id], r);
+          for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+            if (img.spare[i].valid && int'(img.spare[i].row) == r) begin
+              covered |= img.spare[i].fused || img.spare[i].cand;
+            end
+          end
+          if (!covered) begin
+            $display("%s id %0d: hard cell (%0d,%0d) has no fuse candidate", tag, id, r, c);
+            return 0;
+          end
+        end
+      end
+
+      // An unrepairable first run makes every new allocation hard
+      if (min_spares(first, fused[id], best_col) < 0) return 1;
+
+      first_col = chosen_column(first, fused[id]);
+      rr_fused_col = fused[id].spio_retired ? spio : (fused[id].col_valid ? fused[id].col : -1);
+      rr_excl[0] = (first_col != spio) ? first_col : -1;
+      rr_new[0] = (first_col != spio) && rr_fused_col < 0;
+      rr_excl[1] = img.col.valid ? excl : -1;
+      rr_new[1] = img.col.valid && !img.col.fused;
+
+      // A fused spare row that the kept run retires is hard when the first
+      // run counts it as failing in a column the kept repair includes: a
+      // failing cell there, or the first run's new column. The spare that
+      // takes its row follows it. One that only the first run retires is a
+      // transient.
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        word_t first_out;
+        bit first_retired;
+        if (!fused[id].row_valid[i] || fused[id].retired[i]) continue;
+        first_out = rr_fails(first, rows + i);
+        first_out[excl] = 1'b0;
+        retire_hard[i] = (first_out != '0) || (rr_new[0] && rr_excl[0] != excl);
+        first_out = first.fails[rows+i];
+        first_out[first_col] = 1'b0;
+        first_retired = first_out != '0;
+        if (img.retired[i]) begin
+          if (img.spare[i].cand != retire_hard[i]) begin
+            $display("%s id %0d: retire of fused spare %0d candidate %0d, rule gives %0d", tag, id,
+                     i, img.spare[i].cand, retire_hard[i]);
+            return 0;
+          end
+          if (!retire_hard[i]) transient = 1;
+        end else if (first_retired) begin
+          transient = 1;
+        end
+      end
+
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        int r;
+        bit hard_lo;
+        bit hard_hi;
+        if (!img.spare[i].valid || img.spare[i].fused) continue;
+        r = int'(img.spare[i].row);
+        spared[r] = 1;
+        if (!img.spare[i].cand) transient = 1;
+        // A row moved off a retired fused spare is a candidate with the retire
+        if (fused_row(fused[id], r)) begin
+          for (int f = 0; f < NUM_SPARE_ROWS; f++) begin
+            if (fused[id].row_valid[f] && !fused[id].retired[f] && fused[id].row[f] == r &&
+                img.spare[i].cand != retire_hard[f]) begin
+              $display("%s id %0d: moved fused row %0d candidate %0d, its retire %0d", tag, id, r,
+                       img.spare[i].cand, retire_hard[f]);
+              return 0;
+            end
+          end
+          continue;
+        end
+        hard_lo = 0;
+        hard_hi = 0;
+        for (int c = 0; c <= spio; c++) begin
+          if (c == excl) continue;
+          hard_lo |= rr_counts(
+              first, 0, r, c, rr_wide(first, 0, r) == 2
+          ) && rr_counts(
+              kept, 1, r, c, rr_wide(kept, 1, r) == 2
+          );
+          hard_hi |= rr_counts(
+              first, 0, r, c, rr_wide(first, 0, r) != 0
+          ) && rr_counts(
+              kept, 1, r, c, rr_wide(kept, 1, r) != 0
+          );
+        end
+        if (img.spare[i].cand ? !hard_hi : hard_lo) begin
+          $display("%s id %0d: row %0d candidate %0d, rule gives %0d to %0d", tag, id, r,
+                   img.spare[i].cand, hard_lo, hard_hi);
+          return 0;
+        end
+        if (img.spare[i].cand && (first.fails[r] & kept.fails[r]) == '0) rr_coarse++;
+      end
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        if (img.spare[i].valid && img.spare[i].fused) spared[int'(img.spare[i].row)] = 1;
+      end
+
+      // The new column counts as failing in every row of the kept run. A row
+      // of the first run that counts because it is wide is not looked at when
+      // it is a main row the kept repair spares, or a spare row it leaves
+      // unused.
+      if (rr_new[1]) begin
+        bit hard_lo;
+        bit hard_hi;
+        hard_lo = 0;
+        hard_hi = 0;
+        for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) begin
+          bit skip_wide;
+          bit certain;
+          bit possible;
+          int wide;
+          if (r < rows && fused_row(fused[id], r)) continue;
+          if (r >= rows && fused[id].retired[r-rows]) continue;
+          skip_wide = (r < rows) ? spared.exists(r) : !img.spare[r-rows].valid;
+          wide = rr_wide(first, 0, r);
+          certain = 1;
+          possible = 0;
+          for (int w = 0; w < 2; w++) begin
+            bit counted;
+            if ((w == 1 && wide == 0) || (w == 0 && wide == 2)) continue;
+            counted = (w == 1) ? !skip_wide : rr_counts(first, 0, r, excl, 0);
+            certain &= counted;
+            possible |= counted;
+          end
+          hard_lo |= certain;
+          hard_hi |= possible;
+        end
+        if (!img.col.cand) transient = 1;
+        if (img.col.cand ? !hard_hi : hard_lo) begin
+          $display("%s id %0d: column %0d candidate %0d, rule gives %0d to %0d", tag, id, excl,
+                   img.col.cand, hard_lo, hard_hi);
+          return 0;
+        end
+        if (img.col.cand) begin
+          bit exact;
+          exact = 0;
+          for (int r = 0; r < rows + NUM_SPARE_ROWS; r++)
+          exact |= first.fails[r][excl] & kept.fails[r][excl];
+          if (!exact) rr_coarse++;
+        end
+      end
+
+      // First-run allocations lost by the kept repair
+      for (int r = 0; r < rows; r++) begin
+        word_t outside;
+        bit kept_row;
+        outside = first.fails[r];
+        outside[first_col] = 1'b0;
+        if (outside == '0 || fused_row(fused[id], r)) continue;
+        kept_row = 0;
+        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+          if (img.spare[i].valid && int'(img.spare[i].row) == r) kept_row = 1;
+        end
+        if (!kept_row) transient = 1;
+      end
+      if (first_col != spio && !fused[id].col_valid && !fused[id].spio_retired &&
+          !(img.col.valid && int'(img.col.idx) == first_col)) begin
+        transient = 1;
+      end
+
+      if (results[id].transient != transient) begin
+        $display("%s id %0d: transient flag %0d, expected %0d", tag, id, results[id].transient,
+                 transient);
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    static task one_array(int id, bit expect_repairable, string tag);
+      int ids[$];
+      ids.delete();
+      ids.push_back(id);
+      result_writes[id] = 0;
+      image[id] = fused_image(fused[id]);
+      run_session(array_type(ARRAY_ID_W'(id)), ids);
+      if (!check_array(id, had_retest[id], tag, expect_repairable) && expect_repairable) begin
+        print_map(hard_map[lane_of(id)], tag);
+        fail($sformatf("%s failed", tag));
+      end
+      if (!expect_repairable && !results[id].unrepairable)
+        fail($sformatf("%s: not flagged unrepairable", tag));
+    endtask
+
+  endclass
 
   // Random repairable maps
   int optimal_count;
@@ -793,7 +1060,7 @@ module cnm_ra_tb;
         int best;
         int best_col;
         id = ids[i];
-        if (check_array(
+        if (ra_checks::check_array(
                 id, result_writes[id] > 1 || results[id].hard, $sformatf("map %0d", done + i)
             )) begin
           repaired++;
@@ -813,246 +1080,6 @@ module cnm_ra_tb;
     if (repaired * 100 < count * 99)
       fail($sformatf("repaired %0d of %0d, below 99%%", repaired, count));
   endtask
-
-  // Repeat-run rule against both runs' maps, as the specification states it.
-  // A run counts as failing in its failing cells, in every cell of a row
-  // that failed in two or more columns, and in every cell of its new
-  // excluded column. A row that failed in the excluded column and exactly
-  // one other column may count either way, so we take a lower and an upper
-  // bound. Cells that the fuses already take out of use are left out.
-  // Independently of these rules, every cell failing in both runs must end
-  // covered by a fused allocation or a fuse candidate.
-  int rr_excl[2];
-  bit rr_new[2];
-  int rr_fused_col;
-  int rr_coarse;  // candidates over no cell that failed in both runs
-
-  // Failing cells of physical row r in run k, fused column left out
-  function automatic word_t rr_fails(fault_map_t m, int r);
-    word_t w;
-    w = m.fails[r];
-    if (rr_fused_col >= 0) w[rr_fused_col] = 1'b0;
-    return w;
-  endfunction
-
-  // Whether row r of run k counts as failing in every column: 2 when it
-  // must, 1 when it may, 0 when it must not
-  function automatic int rr_wide(fault_map_t m, int k, int r);
-    word_t w;
-    int excl;
-    bit in_excl;
-    int others;
-    w = m.fails[r];
-    excl = (rr_fused_col >= 0) ? rr_fused_col : rr_excl[k];
-    in_excl = (excl >= 0) && w[excl];
-    if (excl >= 0) w[excl] = 1'b0;
-    others = popcount(w);
-    if (others >= 2) return 2;
-    if (others == 1 && in_excl) return 1;
-    return 0;
-  endfunction
-
-  // Whether run k counts cell (r, c) as failing, with row r taken as wide or not
-  function automatic bit rr_counts(fault_map_t m, int k, int r, int c, bit wide);
-    word_t w;
-    if (c == rr_fused_col) return 0;
-    w = rr_fails(m, r);
-    return wide || w[c] || (rr_new[k] && c == rr_excl[k]);
-  endfunction
-
-  function automatic bit check_repeat(int id, string tag);
-    int l;
-    int rows;
-    int spio;
-    int excl;
-    int best_col;
-    int first_col;
-    fault_map_t first;
-    fault_map_t kept;
-    fault_map_t runs[2];
-    img_entry_t img;
-    bit transient;
-    bit spared[int];
-    bit retire_hard[NUM_SPARE_ROWS];
-    l = lane_of(id);
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) retire_hard[i] = 0;
-    first = kept_map(l, 0);
-    kept = kept_map(l, 1);
-    runs[0] = first;
-    runs[1] = kept;
-    img = image[id];
-    rows = main_rows(kept.kind);
-    spio = spio_index(kept.kind);
-    excl = img.col.valid ? int'(img.col.idx) : spio;
-    transient = 0;
-
-    for (int r = 0; r < rows; r++) begin
-      word_t hard;
-      hard = first.fails[r] & kept.fails[r];
-      if (hard == '0) continue;
-      for (int c = 0; c <= spio; c++) begin
-        bit covered;
-        if (!hard[c] || (c == excl && excl == spio)) continue;
-        // A fused row stays on its fused spare at a power-on without BIST
-        covered = ((c == excl) && (img.col.fused || img.col.cand)) || fused_row(fused[id], r);
-        for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-          if (img.spare[i].valid && int'(img.spare[i].row) == r) begin
-            covered |= img.spare[i].fused || img.spare[i].cand;
-          end
-        end
-        if (!covered) begin
-          $display("%s id %0d: hard cell (%0d,%0d) has no fuse candidate", tag, id, r, c);
-          return 0;
-        end
-      end
-    end
-
-    // An unrepairable first run makes every new allocation hard
-    if (min_spares(first, fused[id], best_col) < 0) return 1;
-
-    first_col = chosen_column(first, fused[id]);
-    rr_fused_col = fused[id].spio_retired ? spio : (fused[id].col_valid ? fused[id].col : -1);
-    rr_excl[0] = (first_col != spio) ? first_col : -1;
-    rr_new[0] = (first_col != spio) && rr_fused_col < 0;
-    rr_excl[1] = img.col.valid ? excl : -1;
-    rr_new[1] = img.col.valid && !img.col.fused;
-
-    // A fused spare row that the kept run retires is hard when the first
-    // run counts it as failing in a column the kept repair includes: a
-    // failing cell there, or the first run's new column. The spare that
-    // takes its row follows it. One that only the first run retires is a
-    // transient.
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      word_t first_out;
-      bit first_retired;
-      if (!fused[id].row_valid[i] || fused[id].retired[i]) continue;
-      first_out = rr_fails(first, rows + i);
-      first_out[excl] = 1'b0;
-      retire_hard[i] = (first_out != '0) || (rr_new[0] && rr_excl[0] != excl);
-      first_out = first.fails[rows+i];
-      first_out[first_col] = 1'b0;
-      first_retired = first_out != '0;
-      if (img.retired[i]) begin
-        if (img.spare[i].cand != retire_hard[i]) begin
-          $display("%s id %0d: retire of fused spare %0d candidate %0d, rule gives %0d", tag, id,
-                   i, img.spare[i].cand, retire_hard[i]);
-          return 0;
-        end
-        if (!retire_hard[i]) transient = 1;
-      end else if (first_retired) begin
-        transient = 1;
-      end
-    end
-
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      int r;
-      bit hard_lo;
-      bit hard_hi;
-      if (!img.spare[i].valid || img.spare[i].fused) continue;
-      r = int'(img.spare[i].row);
-      spared[r] = 1;
-      if (!img.spare[i].cand) transient = 1;
-      // A row moved off a retired fused spare is a candidate with the retire
-      if (fused_row(fused[id], r)) begin
-        for (int f = 0; f < NUM_SPARE_ROWS; f++) begin
-          if (fused[id].row_valid[f] && !fused[id].retired[f] && fused[id].row[f] == r &&
-              img.spare[i].cand != retire_hard[f]) begin
-            $display("%s id %0d: moved fused row %0d candidate %0d, its retire %0d", tag, id, r,
-                     img.spare[i].cand, retire_hard[f]);
-            return 0;
-          end
-        end
-        continue;
-      end
-      hard_lo = 0;
-      hard_hi = 0;
-      for (int c = 0; c <= spio; c++) begin
-        if (c == excl) continue;
-        hard_lo |= rr_counts(first, 0, r, c, rr_wide(first, 0, r) == 2) &&
-            rr_counts(kept, 1, r, c, rr_wide(kept, 1, r) == 2);
-        hard_hi |= rr_counts(first, 0, r, c, rr_wide(first, 0, r) != 0) &&
-            rr_counts(kept, 1, r, c, rr_wide(kept, 1, r) != 0);
-      end
-      if (img.spare[i].cand ? !hard_hi : hard_lo) begin
-        $display("%s id %0d: row %0d candidate %0d, rule gives %0d to %0d", tag, id, r,
-                 img.spare[i].cand, hard_lo, hard_hi);
-        return 0;
-      end
-      if (img.spare[i].cand && (first.fails[r] & kept.fails[r]) == '0) rr_coarse++;
-    end
-    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      if (img.spare[i].valid && img.spare[i].fused) spared[int'(img.spare[i].row)] = 1;
-    end
-
-    // The new column counts as failing in every row of the kept run. A row
-    // of the first run that counts because it is wide is not looked at when
-    // it is a main row the kept repair spares, or a spare row it leaves
-    // unused.
-    if (rr_new[1]) begin
-      bit hard_lo;
-      bit hard_hi;
-      hard_lo = 0;
-      hard_hi = 0;
-      for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) begin
-        bit skip_wide;
-        bit certain;
-        bit possible;
-        int wide;
-        if (r < rows && fused_row(fused[id], r)) continue;
-        if (r >= rows && fused[id].retired[r-rows]) continue;
-        skip_wide = (r < rows) ? spared.exists(r) : !img.spare[r-rows].valid;
-        wide = rr_wide(first, 0, r);
-        certain = 1;
-        possible = 0;
-        for (int w = 0; w < 2; w++) begin
-          bit counted;
-          if ((w == 1 && wide == 0) || (w == 0 && wide == 2)) continue;
-          counted = (w == 1) ? !skip_wide : rr_counts(first, 0, r, excl, 0);
-          certain &= counted;
-          possible |= counted;
-        end
-        hard_lo |= certain;
-        hard_hi |= possible;
-      end
-      if (!img.col.cand) transient = 1;
-      if (img.col.cand ? !hard_hi : hard_lo) begin
-        $display("%s id %0d: column %0d candidate %0d, rule gives %0d to %0d", tag, id, excl,
-                 img.col.cand, hard_lo, hard_hi);
-        return 0;
-      end
-      if (img.col.cand) begin
-        bit exact;
-        exact = 0;
-        for (int r = 0; r < rows + NUM_SPARE_ROWS; r++) exact |= first.fails[r][excl] & kept.fails[r][excl];
-        if (!exact) rr_coarse++;
-      end
-    end
-
-    // First-run allocations lost by the kept repair
-    for (int r = 0; r < rows; r++) begin
-      word_t outside;
-      bit kept_row;
-      outside = first.fails[r];
-      outside[first_col] = 1'b0;
-      if (outside == '0 || fused_row(fused[id], r)) continue;
-      kept_row = 0;
-      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-        if (img.spare[i].valid && int'(img.spare[i].row) == r) kept_row = 1;
-      end
-      if (!kept_row) transient = 1;
-    end
-    if (first_col != spio && !fused[id].col_valid && !fused[id].spio_retired &&
-        !(img.col.valid && int'(img.col.idx) == first_col)) begin
-      transient = 1;
-    end
-
-    if (results[id].transient != transient) begin
-      $display("%s id %0d: transient flag %0d, expected %0d", tag, id, results[id].transient,
-               transient);
-      return 0;
-    end
-    return 1;
-  endfunction
 
   // Random maps with transient single cells in one of the two runs
   task automatic repeat_maps(int count);
@@ -1083,9 +1110,11 @@ module cnm_ra_tb;
         end
         // Spare rows, fused ones among them, fail in one run or the other
         if ($urandom_range(0, 2) == 0)
-          add_cell(l, DAT_ROWS + $urandom_range(0, NUM_SPARE_ROWS - 1), $urandom_range(0, DAT_BITS), 1);
+          add_cell(l, DAT_ROWS + $urandom_range(0, NUM_SPARE_ROWS - 1), $urandom_range(0, DAT_BITS),
+                   1);
         if ($urandom_range(0, 2) == 0)
-          add_cell(l, DAT_ROWS + $urandom_range(0, NUM_SPARE_ROWS - 1), $urandom_range(0, DAT_BITS), 2);
+          add_cell(l, DAT_ROWS + $urandom_range(0, NUM_SPARE_ROWS - 1), $urandom_range(0, DAT_BITS),
+                   2);
         image[id] = fused_image(fused[id]);
         result_writes[id] = 0;
       end
@@ -1097,9 +1126,9 @@ module cnm_ra_tb;
         if (results[id].overflow || !had_retest[id]) continue;
         if (min_spares(kept_map(lane_of(id), 1), fused[id], best_col) < 0) continue;
         checked++;
-        if (check_array(
+        if (ra_checks::check_array(
                 id, 1, $sformatf("repeat map %0d", done + i)
-            ) && check_repeat(
+            ) && ra_checks::check_repeat(
                 id, $sformatf("repeat map %0d", done + i)
             )) begin
           passed++;
@@ -1112,28 +1141,14 @@ module cnm_ra_tb;
       done += size;
       session++;
     end
-    $display("repeat-run rule held for %0d of %0d retested maps, %0d candidates over no cell failing in both runs",
-             passed, checked, rr_coarse);
+    $display(
+        "repeat-run rule held for %0d of %0d retested maps, %0d candidates over no cell failing in both runs",
+        passed, checked, rr_coarse);
     if (passed != checked || checked == 0)
       fail($sformatf("repeat-run rule held for %0d of %0d", passed, checked));
   endtask
 
   // Directed cases
-  task automatic one_array(int id, bit expect_repairable, string tag);
-    int ids[$];
-    ids.delete();
-    ids.push_back(id);
-    result_writes[id] = 0;
-    image[id] = fused_image(fused[id]);
-    run_session(array_type(ARRAY_ID_W'(id)), ids);
-    if (!check_array(id, had_retest[id], tag, expect_repairable) && expect_repairable) begin
-      print_map(hard_map[lane_of(id)], tag);
-      fail($sformatf("%s failed", tag));
-    end
-    if (!expect_repairable && !results[id].unrepairable)
-      fail($sformatf("%s: not flagged unrepairable", tag));
-  endtask
-
   task automatic directed_unrepairable();
     int id;
     int pulses;
@@ -1145,7 +1160,7 @@ module cnm_ra_tb;
       add_cell(lane_of(id), 100 + 20 * k, 9);
     end
     pulses = unrep_pulses;
-    one_array(id, 0, "beyond capacity");
+    ra_checks::one_array(id, 0, "beyond capacity");
     if (unrep_pulses == pulses) fail("no unrepairable pulse");
   endtask
 
@@ -1161,7 +1176,7 @@ module cnm_ra_tb;
     add_cell(l, 5, 11);
     add_cell(l, DAT_ROWS + 0, 20);
     add_cell(l, DAT_ROWS + 0, 40);
-    one_array(id, 1, "spare bad after allocation");
+    ra_checks::one_array(id, 1, "spare bad after allocation");
     if (!results[id].spare_bad[0]) fail("spare 0 not flagged bad");
 
     // Same with spare 0 fused to row 5: it is retired and row 5 moves
@@ -1173,7 +1188,7 @@ module cnm_ra_tb;
     add_cell(l, 5, 11);
     add_cell(l, DAT_ROWS + 0, 20);
     add_cell(l, DAT_ROWS + 0, 40);
-    one_array(id, 1, "fused spare bad");
+    ra_checks::one_array(id, 1, "fused spare bad");
     if (!image[id].retired[0] || !image[id].spare[0].cand || image[id].spare[0].valid) begin
       fail("fused bad spare not retired as a candidate");
     end
@@ -1188,7 +1203,7 @@ module cnm_ra_tb;
     fused_clear(fused[id]);
     for (int k = 0; k < 5; k++) add_cell(l, 60 + 31 * k, 37);
     add_cell(l, 300, DAT_BITS);
-    one_array(id, 1, "spare I/O cell with column repair");
+    ra_checks::one_array(id, 1, "spare I/O cell with column repair");
     if (!image[id].col.valid || image[id].col.idx != 37) fail("column 37 not repaired");
   endtask
 
@@ -1204,7 +1219,7 @@ module cnm_ra_tb;
     add_cell(l, 70, 2);
     add_cell(l, 71, 90);
     add_cell(l, 400, 127);
-    one_array(id, 1, "spare row meets spare I/O");
+    ra_checks::one_array(id, 1, "spare row meets spare I/O");
     if (image[id].spare[1].valid) fail("spare 1 used though its spare I/O cell fails");
   endtask
 
@@ -1221,7 +1236,7 @@ module cnm_ra_tb;
       add_cell(l, 10 + 100 * k, 1);
       add_cell(l, 10 + 100 * k, 2);
     end
-    one_array(id, 1, "spare bad only in excluded column");
+    ra_checks::one_array(id, 1, "spare bad only in excluded column");
     if (!image[id].spare[2].valid) fail("spare 2 not used");
   endtask
 
@@ -1237,7 +1252,7 @@ module cnm_ra_tb;
     fused_clear(fused[id]);
     for (int k = 0; k < NUM_SPARE_ROWS; k++) add_cell(l, 20 + 10 * k, 12);
     for (int k = 0; k <= NUM_SPARE_ROWS; k++) add_cell(l, 200 + 10 * k, 50);
-    one_array(id, 1, "column at the spare-row limit");
+    ra_checks::one_array(id, 1, "column at the spare-row limit");
     if (!image[id].col.valid || image[id].col.idx != 50) fail("column 50 not repaired");
   endtask
 
@@ -1261,10 +1276,12 @@ module cnm_ra_tb;
       for (int k = 0; k <= NUM_SPARE_ROWS; k++) add_cell(l, 100 + 10 * k, 50);
       for (int k = 0; k < NUM_SPARE_ROWS; k++) add_cell(l, 300 + 10 * k, 12);
       if (variant < 2) add_cell(l, DAT_ROWS + 0, 12, variant == 0 ? 1 : 0);
-      one_array(id, variant != 1, $sformatf("spare row 0 in a column at the limit (%0d)", variant));
+      ra_checks::one_array(id, variant != 1, $sformatf(
+                           "spare row 0 in a column at the limit (%0d)", variant));
       // Column 50 is the only column that must be repaired, so column 12 is
       // included and the failing spare row 0 is bad in both runs
-      if (variant == 1 && !results[id].spare_bad[0]) fail("spare 0 failing in column 12 not flagged bad");
+      if (variant == 1 && !results[id].spare_bad[0])
+        fail("spare 0 failing in column 12 not flagged bad");
     end
   endtask
 
@@ -1298,7 +1315,8 @@ module cnm_ra_tb;
     run_session(ARR_DAT, ids);
     if (seen_overflow != '0) fail($sformatf("lockstep columns overflowed lanes %h", seen_overflow));
     foreach (ids[i]) begin
-      if (!check_array(ids[i], 1, "lockstep")) fail($sformatf("lockstep array %0d", ids[i]));
+      if (!ra_checks::check_array(ids[i], 1, "lockstep"))
+        fail($sformatf("lockstep array %0d", ids[i]));
     end
     if (evt_same_lane == same_lane) fail("no back-to-back events on one lane");
     if (evt_back_to_back == back_to_back) fail("no events in consecutive cycles");
@@ -1317,7 +1335,7 @@ module cnm_ra_tb;
       add_cell(l, 40, 3);
       add_cell(l, 40, 4);
       add_cell(l, 200, 77, 1);
-      one_array(id, 1, $sformatf("hard and transient (run %0d)", run));
+      ra_checks::one_array(id, 1, $sformatf("hard and transient (run %0d)", run));
       for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
         if (image[id].spare[i].valid && image[id].spare[i].cand && image[id].spare[i].row != 40) begin
           fail($sformatf("transient row %0d became a candidate", image[id].spare[i].row));
@@ -1350,7 +1368,7 @@ module cnm_ra_tb;
     for (int k = 0; k < 3; k++) add_cell(l, hard_rows[k], hard_cols[k]);
     add_cell(l, 40, 7, 1);
     add_cell(l, 50, 7, 1);
-    one_array(id, 1, "repeat run");
+    ra_checks::one_array(id, 1, "repeat run");
     if (result_writes[id] < 2) fail("no retest run");
     for (int k = 0; k < 3; k++) begin
       bit covered;
@@ -1375,7 +1393,7 @@ module cnm_ra_tb;
     trans_run[l] = 1;
     add_cell(l, 100, 20, 1);
     pulses = transient_pulses;
-    one_array(id, 1, "first-run-only cell");
+    ra_checks::one_array(id, 1, "first-run-only cell");
     if (result_writes[id] < 2) fail("no retest after a first-run fail");
     if (!results[id].transient) fail("first-run-only cell not flagged transient");
     if (results[id].hard) fail("first-run-only cell flagged hard");
@@ -1396,7 +1414,7 @@ module cnm_ra_tb;
     trans_run[l] = 1;
     for (int r = 5; r <= 10; r++) add_cell(l, r, 3);
     add_cell(l, 5, 7, 1);
-    one_array(id, 1, "row replaced by column");
+    ra_checks::one_array(id, 1, "row replaced by column");
     if (result_writes[id] < 2) fail("no retest after a new allocation");
     if (!image[id].col.valid || int'(image[id].col.idx) != 3 || !image[id].col.cand)
       fail("hard column 3 is not a candidate");
@@ -1411,9 +1429,8 @@ module cnm_ra_tb;
   // Cell (30,11) fails in both runs (unless hard_cell is clear), and rows 31
   // to 35 fail in column 11 in one run only, so that run excludes column 11
   // and the other spares row 30.
-  task automatic exchange_case(int id, int first_extra, int second_extra, bit wide_row,
-                               string tag, bit expect_col, bit expect_transient,
-                               bit hard_cell = 1);
+  task automatic exchange_case(int id, int first_extra, int second_extra, bit wide_row, string tag,
+                               bit expect_col, bit expect_transient, bit hard_cell = 1);
     int l;
     l = lane_of(id);
     map_clear(l, ARR_DAT);
@@ -1423,14 +1440,15 @@ module cnm_ra_tb;
     if (wide_row) add_cell(l, 30, 40, 1);
     for (int r = first_extra; r < first_extra + 5 && first_extra > 0; r++) add_cell(l, r, 11, 1);
     for (int r = second_extra; r < second_extra + 5 && second_extra > 0; r++) add_cell(l, r, 11, 2);
-    one_array(id, 1, tag);
+    ra_checks::one_array(id, 1, tag);
     if (result_writes[id] < 2) fail($sformatf("%s: no retest", tag));
-    if (!check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
+    if (!ra_checks::check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
     if (expect_col) begin
       if (!image[id].col.valid || int'(image[id].col.idx) != 11 || !image[id].col.cand)
         fail($sformatf("%s: column 11 is no candidate", tag));
       for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-        if (image[id].spare[i].valid) fail($sformatf("%s: row %0d kept a spare", tag, image[id].spare[i].row));
+        if (image[id].spare[i].valid)
+          fail($sformatf("%s: row %0d kept a spare", tag, image[id].spare[i].row));
       end
     end else begin
       if (image[id].col.valid) fail($sformatf("%s: column kept", tag));
@@ -1476,9 +1494,9 @@ module cnm_ra_tb;
     end
     if (hard_row) add_cell(l, 200, 5);
     if (first_column) for (int r = 10; r < 15; r++) add_cell(l, r, first_col, 1);
-    one_array(id, 1, tag);
+    ra_checks::one_array(id, 1, tag);
     if (result_writes[id] < 2) fail($sformatf("%s: no retest", tag));
-    if (!check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
+    if (!ra_checks::check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
     if (image[id].retired[0] != expect_retired)
       fail($sformatf("%s: spare 0 retired %0d", tag, image[id].retired[0]));
     moved = 0;
@@ -1487,7 +1505,8 @@ module cnm_ra_tb;
         moved = (i != 0);
         if (image[id].spare[i].fused == moved) fail($sformatf("%s: row 100 fused flag", tag));
         if (moved && image[id].spare[i].cand != expect_cand)
-          fail($sformatf("%s: row 100 on spare %0d candidate %0d", tag, i, image[id].spare[i].cand));
+          fail($sformatf("%s: row 100 on spare %0d candidate %0d", tag, i, image[id].spare[i].cand
+               ));
       end
     end
     if (moved != expect_retired) fail($sformatf("%s: row 100 not on the expected spare", tag));
@@ -1604,7 +1623,7 @@ module cnm_ra_tb;
     add_cell(lane_of(9), 33, 21);
     run_session(ARR_DAT, ids);
     foreach (ids[i]) begin
-      if (!check_array(ids[i], 0, "after reset"))
+      if (!ra_checks::check_array(ids[i], 0, "after reset"))
         fail($sformatf("array %0d after the reset", ids[i]));
       if (ids[i] != 9 && (image[ids[i]] != '0 || results[ids[i]].failed))
         fail($sformatf("array %0d not clean", ids[i]));
@@ -1633,13 +1652,13 @@ module cnm_ra_tb;
     add_cell(l, 100, 13);
     add_cell(l, 101, 50);
     run_session(ARR_DAT, ids_a);
-    if (!check_array(3, 1, "array 3")) fail("array 3");
+    if (!ra_checks::check_array(3, 1, "array 3")) fail("array 3");
     map_clear(l, ARR_DAT);
     for (int r = 0; r < DAT_ROWS; r++) add_cell(l, r, 64);
     add_cell(l, 300, 1);
     add_cell(l, 300, 2);
     run_session(ARR_DAT, ids_b);
-    if (!check_array(15, 1, "array 15")) fail("array 15");
+    if (!ra_checks::check_array(15, 1, "array 15")) fail("array 15");
     if (has_row_cand(image[15], 100) || has_row_cand(image[15], 101))
       fail("array 3's rows leaked into 15");
     if (!image[3].spare[0].valid && !image[3].spare[1].valid) fail("array 3's image lost");
