@@ -36,13 +36,16 @@ export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
 # Verilator for the test runner; the runner fills the braces. Every model
 # counts line, branch and cover-property hits of the RTL, so the test runs
-# give the coverage data. The compile jobs take their slots from the runner.
+# give the coverage data. The model's make is called here, not by
+# Verilator's --build, which passes -j 1 and so would compile one file at a
+# time; this make takes its compile slots from the runner's jobserver.
 VLT_COVERAGE := dv/coverage/rtl_only.vlt
-export VLT_BUILD_CMD := verilator --binary --timing --assert -Wno-fatal \
+export VLT_BUILD_CMD := verilator --cc --exe --main --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
   --coverage-line --coverage-user $(VLT_COVERAGE) \
   -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
+  && $(MAKE) -C {mdir} -f V{top}.mk \
+  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{coverage} {plusargs}
 
@@ -50,7 +53,7 @@ export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
 COVER_SOURCES := $(sort $(wildcard dv/coverage/cnm_cover_*.sv))
 TEST_TIMES := dv/test_times.tsv
 
-.PHONY: all check-tools lint elab test coverage poweron repair-maps repair-beyond synth mutants mutants-draw clean \
+.PHONY: all check-tools lint elab test regress coverage poweron repair-maps repair-beyond synth mutants mutants-draw clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -82,11 +85,19 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	fi
 
 # Unit and top-level tests of dv/*/tests.txt
+TEST_DIR ?= $(BUILD_DIR)/test
+
 test:
-	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(BUILD_DIR)/test \
+	python3 scripts/run_tests.py --tests '$(TESTS)' --build $(TEST_DIR) \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --build-timeout $(BUILD_TIMEOUT) --results $(BUILD_DIR)/test/results.tsv \
+	  --build-timeout $(BUILD_TIMEOUT) --results $(TEST_DIR)/results.tsv \
 	  $(addprefix --extra-source ,$(COVER_SOURCES)) --times $(TEST_TIMES)
+
+# The full list: the tests of CI and the long runs of dv/*/regress.txt that
+# CI leaves out
+regress:
+	$(MAKE) --no-print-directory test TESTS='dv/*/tests.txt dv/*/regress.txt' \
+	  TEST_DIR=$(BUILD_DIR)/regress
 
 # Line and branch coverage of rtl/ and the test plan's cover points, from
 # the Verilator runs of make test
