@@ -315,11 +315,12 @@ first reset edge, in reset as well.
 | Field | `field_lbist_apb` (`tb_field`) | pass, three APB sessions (a pass, a hard fail with a second run, a fail without one) judged against the reference model with the model's X paths masked, and none of the model's 6,620 requests taken |
 
 Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof but
-the two listed as known issues is decided, by k-induction. With `FORMAL_JOBS=1` the target took 3 min 27 s on
-one core before the spare arrays. On this version only `remap` and
-`read_write_bank` were run again, and `read_write_bank` now takes about
-7 minutes, so each proof's time limit is 600 s. `lbist_ports` and `slice_bound` fail on this version and are listed as
-known issues.
+the two listed as known issues is decided, by k-induction. With
+`FORMAL_JOBS=1` the whole target took about 10 minutes on this version, and
+`read_write_bank` alone about 7, so each proof's time limit is 600 s.
+`read_write` and `slice_bound` were run again alone after their harness
+fixes. `lbist_ports` and `slice_bound` fail on this version and are listed
+as known issues.
 
 | Proof | Property | Reduced to | Depth | Time |
 |---|---|---|---|---|
