@@ -33,7 +33,7 @@ module cnm_march
   function automatic logic [NUM_BG-1:0] bg_valid_mask(input arr_type_e t);
     logic [NUM_BG-1:0] m;
     for (int unsigned c = 0; c < NUM_BG; c++) begin
-      m[c] = (c < int'(BG_INTRA) + num_intra_bg((t == ARR_SPARE) ? ARR_DAT : t));
+      m[c] = (c < int'(BG_INTRA) + num_intra_bg(t));
     end
     return m;
   endfunction

@@ -147,7 +147,7 @@ package cnm_pkg;
   // Number of intra-word backgrounds of a type, ceil(log2 W) + 1
   function automatic int unsigned num_intra_bg(input arr_type_e t);
     case (t)
-      ARR_DAT: return 9;
+      ARR_DAT, ARR_SPARE: return 9;
       ARR_TAG: return 8;
       default: return 7;
     endcase
