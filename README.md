@@ -164,11 +164,12 @@ lane while its final allocation uses the word.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 464,347 um2 (11,609 um2) | 18,274 um2, 3.94% (missed) | `make synth` |
-| Logic outside the macros, field build | at most 5% of 464,347 um2 (23,217 um2) | 23,000 um2, 4.95% | `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,829 um2, 3.95% (missed); 4.05% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,268 um2, 4.88%; 5.01% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 51 um2) | `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 494 um2 field | `make synth`, `make synth BUILD=field` |
 | Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +141 ps factory, +46 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,718 ps factory, +5,705 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +73 ps factory, -52 ps field (missed, 19 endpoints) | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,753 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 94,822 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,302 cycles | `make poweron` |
 | Power-on at budget 16, stated population, with the logic BIST strap | none (reported beside the limit) | 95,594 cycles, the session passing | `make poweron` (`top_poweron_cycles_lbist`) |
@@ -199,23 +200,31 @@ models.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-on this version's RTL with three synthesis threads.
+on the shared spare arrays' RTL with two synthesis threads.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars, 176 (field: with the entry load) | 6,000 + 700 | 6,065 | 6,808 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,313 | 7,802 + 910 = 8,712 (over) |
-| Fail lanes | 2,300 | 2,190 | 2,218 |
-| Redundancy analysis | 1,100 | 896 | 894 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,502 | 1,539 |
-| Online engine | 1,700 | | 1,521 |
-| Recorder | 1,300 | | 947 |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,052 | 6,812 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,354 | 7,547 + 911 = 8,458 (over) |
+| Fail lanes | 2,300 | 2,185 | 2,181 |
+| Redundancy analysis | 1,100 | 899 | 894 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,579 | 1,598 |
+| Online engine, without its migration unit | 1,700 | | 1,553 |
+| Recorder | 1,300 | | 900 |
 | APB4 slave and arbiter (field registers count under access) | 400 | | 48 |
 | Logic BIST controller with its register decode | 350 | 292 | 292 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 494 |
 
-The bank ports grew by 139 um2 (factory) and 90 um2 (field) against version
-1.0, because their tag and snoop-filter read data is now zero after a cycle
-without a read, which a session needs and which the macros no longer give.
+The shared spare arrays' line holds the synthesis instances of the four
+spare arrays (collars 270 um2 factory and 299 um2 field, request
+multiplexers and read-select flops 86 and 105 um2), the allocation (79 and
+78 um2) and the online engine's migration unit (12 um2). The bank ports'
+replaced-way decode and their choice of the spare's repair register sit
+inside the bank ports and cannot be told apart by instance, so they count
+under the bank ports, which measured 7,313 um2 in the factory build before
+the feature. The field build holds its 5% of the protected macro area
+with the spare arrays' macros (587 um2 to spare) and is 51 um2 over 5% of
+the 176 cache arrays alone.
 The worst `clk` path with ideal clocks moves by 100 to 250 ps between
 synthesis runs of nearly the same RTL (the field build measured +163 ps
 before the analysis change and +46 ps after it, on a recorder path that did
@@ -241,9 +250,13 @@ Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
 from `make pnr`. The logic BIST controller and the blocks whose RTL changed
 in this version (both bank ports, the analysis, the scheduler and both
 register blocks) were laid out again on this version's RTL. The other rows
-are version 1.0's layouts of RTL that has not changed since. Every block
-has 0 router DRC violations and 0 unrouted nets, and every routed netlist
-passes `make equivalence`, the online engine's included.
+are version 1.0's layouts of RTL that has not changed since. Only the two
+bank-pair rows were laid out on the shared spare arrays' RTL; the other
+rows were not laid out again for it, although the bank ports, the online
+engine, the online port, the scheduler, the analysis, the repair
+distribution and the fuse controller have changed for it. Every block has
+0 router DRC violations and 0 unrouted nets, and every routed netlist of
+the other rows passes `make equivalence`, the online engine's included.
 
 | Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept |
 |---|---|---|---|---|---|---|---|
@@ -266,6 +279,8 @@ passes `make equivalence`, the online engine's included.
 | APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
 | Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | |
 | Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | |
+| Bank pair 0, factory (banks 0 and 1, spare array 176) | 25,961 | 210 | -77.9 (missed) | +917.1 | +13.0 | +16.0 | 3 of 3 |
+| Bank pair 0, field (with both online ports) | 29,056 | 210 | -287.5 (missed) | +735.9 | +4.2 | -5.5 (missed) | 136 of 136 |
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
@@ -273,6 +288,48 @@ The tightest setup path after layout is in the field bank port, from the
 data request port to the macro of data array 5 (+99.9 ps, against +222.3 ps
 on a tag request path in version 1.0). In the factory bank port it is the
 data request port to the macro of data array 8 (+236.8 ps).
+
+The bank-pair blocks (`pair_factory`, `pair_field`) hold both bank ports
+of pair 0 with their collars and arrays, the pair's spare array with its
+collar and request multiplexer, and in the field build both online ports,
+wired as in `cnm_mbist_core`. The core has no pair module, so the wrapper
+`pnr/cnm_bank_pair.sv` exists for the layout only, and its equivalence
+check proves the routed netlist equal to that wrapper. Each was laid out
+once, on a 555.5 x 555.5 um die. The layout writes the spare's own paths
+into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed end to end from the
+data request ports to the spare's macro pins and from the spare's macros to
+the read data ports of each bank:
+
+| Path, pair 0 | Factory setup WC | Factory hold BC | Field setup WC | Field hold BC |
+|---|---|---|---|---|
+| Bank 0 data request to spare array 176 | +84.1 | +86.5 | +131.5 | +80.1 |
+| Bank 1 (the far bank) data request to spare array 176 | +208.2 | +59.7 | -145.6 | +89.5 |
+| Spare array 176 to bank 0 read data | +683.2 | +661.6 | +125.0 | +845.6 |
+| Spare array 176 to bank 1 read data | +638.9 | +662.3 | +185.7 | +797.9 |
+| Online port 0 to bank 0's data macros | | | -20.9 | +483.4 |
+| Online port 1 to bank 1's data macros | | | -28.5 | +423.8 |
+| Online port 0 to spare array 176 | | | +20.9 | +554.0 |
+| Online port 1 to spare array 176 | | | -12.1 | +524.1 |
+
+Both pairs miss. The factory pair misses setup at WC by 77.9 ps on a tag
+request port of bank 0 (`i_tag_req` to a tag macro), not on a spare path.
+That path holds 21 hold buffers (about 870 ps) that the hold repair put on
+the port, because the port's minimum input delay is taken against an ideal
+clock while the macros' clock arrives about 600 ps late on a die of this
+size. The single bank port met that path (+236.8 ps) on a smaller die. The
+field pair's clock tree reaches its flops about 1,040 ps late, so its worst
+setup path is bank 0's read data from `dat_rd_way_q` to `o_dat_rdata`
+(-287.5 ps), whose output delay is taken against the ideal clock. Its far
+bank's request to the spare (-145.6 ps, `i_dat_req` of bank 1 through online
+port 1, the column-repair select and row remap of bank port 1 and the
+spare's multiplexer to the `ce_in` of spare array 176) carries about 500 ps
+of hold buffers on the port and a last gate (the collar's chip enable)
+driving the wire to the spare with a 400 ps slew. Register to register, the
+worst path is in online port 0, from `active_r` to `wait_r` (-144.8 ps,
+about 70 ps of it clock skew), and hold misses by 5.5 ps at BC between two
+entry registers of a data collar of bank 1. The port timing of these
+blocks needs port delays that carry the clock latency before their figures
+can be judged as the design's.
 
 Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
 bank 0 with other array ids), and the glue cells of `cnm_mbist_core`
@@ -309,6 +366,7 @@ first reset edge, in reset as well.
 |---|---|---|
 | Factory | `top_main_short` (`tb_factory`) | pass, power-on with BIST in 99,868 cycles and 121,942 functional reads checked without error |
 | Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
+| Field | `field_spare_fused` (`tb_field`) | not finished: started once on the netlist of the `make synth BUILD=field` run above, with the command of `make gls-field` |
 | Field | `field_lbist_apb` (`tb_field`) | pass, three APB sessions (a pass, a hard fail with a second run, a fail without one) judged against the reference model with the model's X paths masked, and none of the model's 6,620 requests taken |
 
 Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof is
@@ -382,20 +440,37 @@ detects is not detected.
 
 ## Known issues
 
-- The factory build's logic is 3.94% of the protected macro area against
-  2.5% (`make synth`), a structural miss that the design review expected
+- The factory build's logic is 3.95% of the protected macro area with the
+  spare arrays (18,829 um2 against 11,928 um2), and 4.05% of the 176 cache
+  arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
 - In the field build, which meets its 5% in all, two units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,808 against 6,700) and the bank ports with the online
-  state (8,712 against 8,000). Both had two area attempts in earlier
-  releases, and the bank ports grew by 90 um2 in this one for the zero read
-  data of their tag and snoop-filter ports. The field build keeps 217 um2 of
-  its 5%. The fail lanes and the central units meet their lines after this
+  the entry load (6,812 against 6,700) and the bank ports with the online
+  state (8,458 against 8,000). Both had two area attempts in earlier
+  releases. The field build keeps 587 um2 of its 5% of 477,103 um2, the
+  base with the four spare arrays' macros, and is 51 um2 (5.01%) over 5% of
+  the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
   release's attempt (the repeat filter reads the fail queue, and the March
   engine reads its elements by index instead of holding a rotating copy).
+- The field build misses `clk` by 52 ps in `make synth BUILD=field`, at
+  19 endpoints with ideal clocks. The worst paths are in the online engine
+  (`cnm_online.sv`, `state_r` back to `state_r`, -52 ps, and `state_r` to
+  `fail_addr_r`, -9 ps, both through a chain of full-adder cells), in the
+  fail lanes (`cnm_fail_lanes.sv`, `grant_r` to `grant_r` and `rr_mask_r`,
+  -45 ps, the same paths measured +269 ps in the factory run) and on the
+  shared spare's request path (-17 ps): the `valid` of bank 7's data
+  request selects between the controller and the engine in the online port
+  (`cnm_online_port.sv`, `o_bp_req`), then bank 7's write data passes the
+  column-repair select and I/O shift of `cnm_bank_port.sv` (`dat_wdata`,
+  `o_spare_wdata`) and the pair multiplexer of `cnm_spare_array.sv`
+  (`wdata`) to the `wd_in` pins of spare array 3. The multiplexer is one
+  AO22 cell, but it takes about 190 ps because the bank's write-data net
+  reaches the spare through a slow buffer that also drives the bank's own
+  arrays. The paths are left to their units' RTL; the clock was not
+  relaxed.
 - Synthesis's estimate of the layout (its note FLOW-040) puts both builds
   about 33 ps short of the clock, on the path from `i_trst_n` to the first
   flop of a TCK crossing synchronizer. The constraints declare that path
@@ -515,10 +590,21 @@ detects is not detected.
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
-- Layout runs unit by unit (`make pnr`), so paths between units, among
-  them the field build's path from the online port into the bank port, are
-  timed only by the synthesis estimate of `make synth`. Bank ports 1 to 7,
-  online ports 1 to 7 and the core's glue cells were not laid out.
+- Layout runs unit by unit (`make pnr`), so most paths between units are
+  timed only by the synthesis estimate of `make synth`. The bank-pair
+  blocks time the spare's paths and the online ports' paths into their
+  banks end to end for pair 0 only. Pairs 1 to 3 and the core's glue cells
+  were not laid out.
+- Both bank-pair layouts miss (`make pnr`): the factory pair by 77.9 ps of
+  setup at WC on a tag request port, the field pair by 287.5 ps of setup at
+  WC on a read data port and 5.5 ps of hold at BC. In the field pair the
+  far bank's request to the spare misses by 145.6 ps, the online ports'
+  paths into their banks' data macros by 20.9 and 28.5 ps, and online port
+  0's `active_r` to `wait_r` by 144.8 ps register to register. On a die of
+  556 um the clock reaches the macros 600 to 1,040 ps late, and the block
+  constraints time the ports against an ideal clock, so the port paths
+  carry hold buffers or lose the latency. Each block was laid out once, and
+  the paths were not mended.
 - The one attempt at laying out the whole field build in one run
   (`make pnr-whole_field`) missed: it was stopped after 60 minutes inside
   global route, so there is no DRC or routed timing figure. The block
