@@ -293,8 +293,8 @@ The bank-pair blocks (`pair_factory`, `pair_field`) hold both bank ports
 of pair 0 with their collars and arrays, the pair's spare array with its
 collar and request multiplexer, and in the field build both online ports,
 wired as in `cnm_mbist_core`. The core has no pair module, so the wrapper
-`pnr/cnm_bank_pair.sv` exists for the layout only, and its equivalence
-check proves the routed netlist equal to that wrapper. Each was laid out
+`pnr/cnm_bank_pair.sv` exists for the layout only. Both routed netlists
+pass `make equivalence` against that wrapper. Each was laid out
 once, on a 555.5 x 555.5 um die. The layout writes the spare's own paths
 into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed end to end from the
 data request ports to the spare's macro pins and from the spare's macros to
@@ -366,7 +366,7 @@ first reset edge, in reset as well.
 |---|---|---|
 | Factory | `top_main_short` (`tb_factory`) | pass, power-on with BIST in 99,868 cycles and 121,942 functional reads checked without error |
 | Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
-| Field | `field_spare_fused` (`tb_field`) | not finished: started once on the netlist of the `make synth BUILD=field` run above, with the command of `make gls-field` |
+| Field | `field_spare_fused` (`tb_field`) | pass, preset array-map records loaded by a power-on without BIST in 23,376 cycles, ways of banks 0, 1, 2, 4 and 5 routed to their spare or own arrays at the macro pins, 554 reads checked without error over 25,221 cycles (run with the command of `make gls-field` on the netlist of the `make synth BUILD=field` run above) |
 | Field | `field_lbist_apb` (`tb_field`) | pass, three APB sessions (a pass, a hard fail with a second run, a fail without one) judged against the reference model with the model's X paths masked, and none of the model's 6,620 requests taken |
 
 Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof is
