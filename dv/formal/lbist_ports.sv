@@ -38,7 +38,14 @@ module cnm_fml_lbist_ports
     input logic next_chain_dat,
     input logic next_chain_tag,
     input logic next_chain_sf,
-    input entry_load_t next_entry_load
+    input entry_load_t next_entry_load,
+    input logic next_alloc_done,
+    input logic next_dat_spare,
+    input spare_map_t next_spare_map,
+    input spare_entry_t [NUM_SPARE_ROWS-1:0] next_spare_spare,
+    input col_entry_t next_spare_col,
+    input logic [DAT_PHYS_BITS-1:0] next_spare_rdata,
+    input logic next_spare_active
 );
 
   localparam int unsigned DEPTH = 8;
@@ -87,6 +94,13 @@ module cnm_fml_lbist_ports
   logic chain_tag;
   logic chain_sf;
   entry_load_t entry_load;
+  logic alloc_done;
+  logic dat_spare;
+  spare_map_t spare_map;
+  spare_entry_t [NUM_SPARE_ROWS-1:0] spare_spare;
+  col_entry_t spare_col;
+  logic [DAT_PHYS_BITS-1:0] spare_rdata;
+  logic spare_active;
 
   always @(posedge clk) begin
     rst_n <= next_rst_n;
@@ -126,6 +140,13 @@ module cnm_fml_lbist_ports
     chain_tag <= next_chain_tag;
     chain_sf <= next_chain_sf;
     entry_load <= next_entry_load;
+    alloc_done <= next_alloc_done;
+    dat_spare <= next_dat_spare;
+    spare_map <= next_spare_map;
+    spare_spare <= next_spare_spare;
+    spare_col <= next_spare_col;
+    spare_rdata <= next_spare_rdata;
+    spare_active <= next_spare_active;
   end
 
   // The trace starts in reset
@@ -165,6 +186,8 @@ module cnm_fml_lbist_ports
   logic [31:0] poweron_cycles;
   logic run_done;
   logic cmd_err;
+  logic rerun_final;
+  logic alloc_start;
 
   cnm_sched u_sched (
       .i_clk           (clk),
@@ -202,6 +225,9 @@ module cnm_fml_lbist_ports
       .o_run_end       (run_end),
       .i_ra_done       (ra_done),
       .i_ra_retest     (ra_retest),
+      .o_rerun_final   (rerun_final),
+      .o_alloc_start   (alloc_start),
+      .i_alloc_done    (alloc_done),
       .o_img_clear     (img_clear),
       .i_img_clear_done(img_clear_done),
       .o_res_clear     (res_clear),
@@ -251,7 +277,8 @@ module cnm_fml_lbist_ports
       .o_cc_rst      (cc_rst)
   );
 
-  // One field-build bank port with two 8-word data arrays
+  // One field-build bank port with two 8-word data arrays. The spare array
+  // and the allocation are free inputs, registered like the others.
   dat_rdata_t dat_rdata;
   tag_rdata_t tag_rdata;
   sf_rdata_t sf_rdata;
@@ -263,6 +290,18 @@ module cnm_fml_lbist_ports
   logic chain_tag_out;
   logic chain_sf_out;
   fail_rpt_t [SLOTS_PER_BANK-1:0] rpt;
+  logic spare_func_ce;
+  logic spare_func_we;
+  logic [$clog2(DEPTH + NUM_SPARE_ROWS)-1:0] spare_row;
+  logic [DAT_PHYS_BITS-1:0] spare_wdata;
+  logic bp_test_mode;
+  logic spare_test_ce;
+  logic spare_test_we;
+  logic spare_act_set;
+  logic spare_load;
+  logic [NUM_SPARE_ROWS-1:0] load_hit;
+  logic [NUM_SPARE_ROWS-1:0] load_set;
+  logic [ROW_W-1:0] load_row;
 
   cnm_bank_port #(
       .BANK      (0),
@@ -294,13 +333,31 @@ module cnm_fml_lbist_ports
       .o_chain_tag  (chain_tag_out),
       .i_chain_sf   (chain_sf),
       .o_chain_sf   (chain_sf_out),
-      .i_entry_load (entry_load)
+      .i_entry_load   (entry_load),
+      .i_dat_spare    (dat_spare),
+      .i_spare_map    (spare_map),
+      .i_spare_spare  (spare_spare),
+      .i_spare_col    (spare_col),
+      .i_spare_rdata  (spare_rdata),
+      .o_spare_func_ce(spare_func_ce),
+      .o_spare_func_we(spare_func_we),
+      .o_spare_row    (spare_row),
+      .o_spare_wdata  (spare_wdata),
+      .o_test_mode    (bp_test_mode),
+      .o_spare_test_ce(spare_test_ce),
+      .o_spare_test_we(spare_test_we),
+      .o_spare_act_set(spare_act_set),
+      .i_spare_active (spare_active),
+      .o_spare_load   (spare_load),
+      .o_load_hit     (load_hit),
+      .o_load_set     (load_set),
+      .o_load_row     (load_row)
   );
 
   // Scheduler states in declaration order. The read frontend cannot name
   // another module's enum constants.
   localparam logic [4:0] SCHED_IDLE = 5'd0;
-  localparam logic [4:0] SCHED_ONL_STOP = 5'd20;
+  localparam logic [4:0] SCHED_ONL_STOP = 5'd22;
 
   // Functional accesses the bank port passes to its collars
   logic [WAYS-1:0] dat_taken;
@@ -314,7 +371,7 @@ module cnm_fml_lbist_ports
   always @(posedge clk) begin
     if (started && test_mode) begin
       assert (!dat_ready && !tag_ready && !sf_ready);
-      assert (dat_taken == '0 && tag_taken == '0 && sf_taken == '0);
+      assert (dat_taken == '0 && tag_taken == '0 && sf_taken == '0 && !spare_func_ce);
 
       // The scheduler holds the ports off in its session state
       assert (quiet && !func_en);
