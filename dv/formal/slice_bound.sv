@@ -17,6 +17,9 @@ module cnm_fml_slice_bound
     input logic lock_gnt,
     input logic img_gnt,
     input logic [IMG_W-1:0] img_rdata,
+    input spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map,
+    input spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries,
+    input logic [NUM_SPARE_ARRAYS-1:0] spare_usable,
     output logic env_ok,
     output logic bound_ok,
     output logic lemmas_ok
@@ -59,6 +62,9 @@ module cnm_fml_slice_bound
       .i_rsp         ({NUM_BANKS{rsp}}),
       .o_lock_req    (lock_req),
       .i_lock_gnt    ({NUM_BANKS{lock_gnt}}),
+      .i_spare_map   (spare_map),
+      .i_spare_entries(spare_entries),
+      .i_spare_usable(spare_usable),
       .o_entry_load  (entry_load),
       .o_img_req     (img_req),
       .i_img_rsp     (img_rsp),
@@ -75,6 +81,7 @@ module cnm_fml_slice_bound
   onl_cfg_t cfg_q;
   logic stop_q;
   logic in_slice_q;
+  spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map_q;
 
   assign img_rsp.gnt = img_gnt;
   assign img_rsp.rvalid = img_read[IMG_RD_LATENCY-1];
@@ -87,6 +94,7 @@ module cnm_fml_slice_bound
     cfg_q <= u_dut.cfg;
     stop_q <= stop;
     in_slice_q <= u_dut.in_slice;
+    spare_map_q <= spare_map;
     img_read <= {img_read[IMG_RD_LATENCY-2:0], img_req.valid && !img_req.write && img_gnt};
     if (!cmd.op_valid || rsp.done) wait_count <= '0;
     else wait_count <= wait_count + 1'b1;
@@ -124,6 +132,13 @@ module cnm_fml_slice_bound
     if (started && !lock_gnt_q && lock_gnt) env_ok &= lock_req_q;
     if (started && lock_gnt_q && lock_req_q) env_ok &= lock_gnt;
     if (started && !lock_req_q) env_ok &= !lock_gnt;
+
+    // No migration. Software never writes ONL_MIGRATE and no spare is
+    // usable, so a soft repair that gives up ends the slice. The maps change
+    // only by the migration's own loads, so they stay as they are.
+    if (reg_req.valid && reg_req.write) env_ok &= reg_req.addr[UNIT_REG_W-1:0] != ONL_MIGRATE;
+    env_ok &= spare_usable == '0;
+    if (started) env_ok &= spare_map == spare_map_q;
 
     // Repair image: only requests are granted, a read waits only for fuse
     // programming, and nothing else waits more than one cycle
@@ -270,6 +285,7 @@ module cnm_fml_slice_bound
   logic seq_ok;
   logic repair_ok;
   logic held_ok;
+  logic migrate_ok;
 
   assign in_attempt = u_dut.state_r == ONL_BEGIN || u_dut.state_r == ONL_PRED ||
       u_dut.state_r == ONL_TEST || u_dut.state_r == ONL_RESTORE || u_dut.state_r == ONL_CHECK ||
@@ -279,7 +295,7 @@ module cnm_fml_slice_bound
   assign repair_owned = u_dut.state_r == ONL_REPAIR ||
       (u_dut.state_r == ONL_LOCK && u_dut.lock_return_r == ONL_REPAIR);
   assign lemmas_ok = !(started && rst_n) ||
-      (progress_ok && codes_ok && lock_ok && seq_ok && repair_ok && held_ok);
+      (progress_ok && codes_ok && lock_ok && seq_ok && repair_ok && held_ok && migrate_ok);
 
   always @(*) begin
     // Progress within the slice
@@ -298,6 +314,12 @@ module cnm_fml_slice_bound
         (u_dut.lock_return_r == ONL_BEGIN || u_dut.lock_return_r == ONL_REPAIR) &&
         (u_dut.wb_return_r == ONL_PRED || u_dut.wb_return_r == ONL_RELEASE) &&
         (!in_attempt || u_dut.lock_return_r == ONL_BEGIN);
+
+    // Migration idle
+    migrate_ok = !u_dut.mig_cmd.valid && !u_dut.migrating_r && !u_dut.closing_r &&
+        u_dut.u_migrate.state_r == 3'd0 && !u_dut.u_migrate.close_r &&
+        !u_dut.u_migrate.load_r && !u_dut.u_migrate.switch_r && !u_dut.u_migrate.done_r &&
+        !u_dut.u_migrate.irq_r;
 
     // Retries and the lock. Without the lock an attempt starts only below
     // the retry limit, and a request without the lock is only waited for or

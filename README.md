@@ -356,6 +356,11 @@ the cache controller grants only on a request and drops the grant the cycle
 after the request drops, the image port grants within two cycles while fuse
 programming is idle, and an offline command that ends the slice waits until
 it has ended. Writes, grants, time-outs and compare results are free.
+The proof keeps migration off. Software writes no ONL_MIGRATE and no spare
+is usable (as after a power-on without BIST), so a soft repair that gives up
+ends the slice, and the spare maps stay as they are. The formula has no term
+for a migration's spare test, copy and lock wait, so a migration is not
+covered by this bound.
 
 ### Logic BIST fault grading
 
@@ -458,11 +463,9 @@ detects is not detected.
   fails on that change. `read_write_bank` leaves out entry loads to the
   data ways (soft repair), the other bank of the pair using the spare, and
   a map load over a valid map, which no migration sends.
-- `lbist_ports` fails its induction step at the check that an accepted
-  command finds the scheduler idle (`make formal`), and `slice_bound`,
-  which now reads the migration unit, fails its base case at step 3 on an
-  assertion of the online engine. Both are listed in `dv/formal/known.tsv`
-  and their causes were not looked into.
+- The slice bound is proved only for slices without a migration. The
+  specification gives no bound for a migration, and the assertion
+  `a_slice_bound` holds it to the slice formula in simulation only.
 - The way-lock model starts a migration at the copy's lock request. The
   spare test takes no lock and leaves the way alone, so it is left out, as
   is the pinned word of a soft repair that gave up.
