@@ -314,26 +314,25 @@ first reset edge, in reset as well.
 | Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
 | Field | `field_lbist_apb` (`tb_field`) | pass, three APB sessions (a pass, a hard fail with a second run, a fail without one) judged against the reference model with the model's X paths masked, and none of the model's 6,620 requests taken |
 
-Formal proofs (`make formal`, SymbiYosys on reduced sizes). Every proof but
-the two listed as known issues is decided, by k-induction. With
-`FORMAL_JOBS=1` the whole target took about 10 minutes on this version, and
-`read_write_bank` alone about 7, so each proof's time limit is 600 s.
-`read_write` and `slice_bound` were run again alone after their harness
-fixes. `lbist_ports` and `slice_bound` fail on this version and are listed
-as known issues.
+Formal proofs (`make formal`, SymbiYosys on reduced sizes). All ten proofs
+are decided by k-induction and none is listed as a known issue. With
+`FORMAL_JOBS=2` the whole target took about 6 minutes on this version, most
+of it `read_write_bank`, and each proof's time limit is 600 s. The times
+below are from that run. `lbist_ports` and `slice_bound` were also run alone
+after their harness fixes, in 18 s and 57 s.
 
 | Proof | Property | Reduced to | Depth | Time |
 |---|---|---|---|---|
-| `fail_lanes` | every report a fail lane queues reaches the analysis once, in order and unchanged | all 32 lanes as built | 4 | 8 s |
-| `read_write` | functional reads return the last functional write, whatever the online engine does, its operations on the spare included | online port, 2 ways of 8 words, the bank port taken as a memory | 8 | 23 s |
-| `read_write_bank` | the bank port, its arrays and the pair's spare return the last functional write of every data word, through a migration's spare operations, its map loads and the switch, and spare operations never enable a data array | field bank port, 2 data ways of 8 words, the pair's spare array of 8 words with the other bank idle, tag and snoop-filter collars and compare slots cut to free outputs | 8 steps (4 cycles) | 427 s |
+| `fail_lanes` | every report a fail lane queues reaches the analysis once, in order and unchanged | all 32 lanes as built | 4 | 13 s |
+| `read_write` | functional reads return the last functional write, whatever the online engine does, its operations on the spare included | online port, 2 ways of 8 words, the bank port taken as a memory | 8 | 12 s |
+| `read_write_bank` | the bank port, its arrays and the pair's spare return the last functional write of every data word, through a migration's spare operations, its map loads and the switch, and spare operations never enable a data array | field bank port, 2 data ways of 8 words, the pair's spare array of 8 words with the other bank idle, tag and snoop-filter collars and compare slots cut to free outputs | 8 steps (4 cycles) | 338 s |
 | `rec_contiguous` | recorder sequence numbers contiguous, every loss recorded | 2 banks, 4 FIFO slots, 16 records | 8 | 3 s |
 | `rec_queue` | every numbered event leaves the recorder FIFO once with its content, or inside exactly one loss record | 2 banks, 4 FIFO slots | 6 | 45 s |
-| `remap` | remap never selects a failing resource, and a functional request never enables a mapped-out array | field bank port, 2 data ways of 8 words, the pair's spare array | 8 steps (4 cycles) | 38 s |
-| `slice_bound` | a slice ends within (ONL_RETRY + 4) x 18,632 + 2 x ONL_TIMEOUT + 6,320 counted cycles | engine with 2-word ways, ONL_STARVE 1 to 8, ONL_RETRY 0 to 3, ONL_TIMEOUT 1 to 6 | 4 | 45 s |
-| `way_lock` | way-lock request and grant handshake, time-out | the engine's lock unit | 8 | 1 s |
-| `lbist_idle` | outside a session the controller outputs hold their idle values, and `o_cc_rst` is high exactly for RST_LEN cycles after a reset | logic BIST controller at its default settings, register writes and the scheduler's handshake free | 20 | 3 s |
-| `lbist_ports` | while test mode is high no bank port is ready or takes a request | scheduler and logic BIST controller as in the core, field bank port with 2 data ways of 8 words | 8 steps (4 cycles) | 15 s |
+| `remap` | remap never selects a failing resource, and a functional request never enables a mapped-out array | field bank port, 2 data ways of 8 words, the pair's spare array | 8 steps (4 cycles) | 18 s |
+| `slice_bound` | a slice ends within (ONL_RETRY + 4) x 18,632 + 2 x ONL_TIMEOUT + 6,320 counted cycles | engine with 2-word ways, ONL_STARVE 1 to 8, ONL_RETRY 0 to 3, ONL_TIMEOUT 1 to 6, no migration | 4 | 59 s |
+| `way_lock` | way-lock request and grant handshake, time-out | the engine's lock unit | 8 | 2 s |
+| `lbist_idle` | outside a session the controller outputs hold their idle values, and `o_cc_rst` is high exactly for RST_LEN cycles after a reset | logic BIST controller at its default settings, register writes and the scheduler's handshake free | 20 | 4 s |
+| `lbist_ports` | while test mode is high no bank port is ready or takes a request | scheduler and logic BIST controller as in the core, field bank port with 2 data ways of 8 words | 8 steps (4 cycles) | 19 s |
 
 The read-after-write property is proved in two parts. `read_write_bank`
 shows that the bank port behaves as a memory: with the row remap and I/O
