@@ -37,20 +37,26 @@ its 32 scan paths.
                              | analysis               |
                              +------------------------+
 
+  spare data arrays 176 to 179, one between the two banks of each pair
+
   coherence events (field) ---> recorder (FIFO, 1,024 x 64 records, MISR)
 
   cache controller's 32 scan paths, root clock gate, reset <---> logic BIST
                                     (PRPG, phase shifter, masks, MISR)
 ```
 
-This is version 1.1, which adds the logic BIST of the cache controller to
-both builds and makes the SRAM models no looser than the platform's. Both
-builds hold every feature below, and every measured figure in this file
+This version adds shared spare arrays to both builds: four spare data
+arrays, one per pair of banks, that replace a data array whose defects
+exceed its own spare rows and spare I/O. Version 1.1 added the logic BIST of
+the cache controller and made the SRAM models no looser than the platform's.
+Both builds hold every feature below, and every measured figure in this file
 comes from the make target named beside it, run on this version's sources.
-The targets that version 1.1 misses are in the known issues at the end: the
-factory build's area, the area lines of two units in the field build, one
-planted bug that neither a test nor a proof has closed, the time of CI on two cores, and the
-layout of a whole build in one run.
+Release 1.2 is not declared yet. The targets that this version misses are in
+the known issues at the end: the factory build's area, the field build's
+clock at the slow corner and its area over the 176 cache arrays alone, the
+area lines of two units, the setup and hold slack of the bank-pair layouts,
+one planted bug that neither a test nor a proof has closed, and the layout
+of a whole build in one run.
 
 ## Features
 
@@ -72,6 +78,16 @@ layout of a whole build in one run.
   the test, tests spares before use, reallocates bad spares and finds the
   repair with the fewest spares. The repeat-run rule separates hard defects
   (fuse candidates) from transients.
+- Four shared spare data arrays (ids 176 to 179), each serving a pair of
+  banks. A spare is an ordinary repairable data array with its own collar,
+  tested through its home bank as a type of its own. After a pass, a data
+  array that is still unrepairable gets its pair's spare (a need seen in
+  both runs first, then the lower id), and the map is held in the spare
+  collar, the repair image and an array-map fuse record. The bank sends the
+  replaced way's requests to the spare with read data in the next cycle.
+  In the field build the online engine moves a live way onto the spare after
+  a hard fault that soft repair cannot cover, or on command: a spare test, a
+  copy under the way lock checked by both MISRs, and a one-cycle switch.
 - Fuse records with a seal bit and a CRC from the signature unit, appended by
   command and merged at power-on.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and register access, and a
