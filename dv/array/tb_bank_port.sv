@@ -558,447 +558,457 @@ module tb_bank_port #(
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Functional traffic
-  //--------------------------------------------------------------------------
-
-  // Rows used often: the spare entries' rows and a few random ones
-  task automatic make_pools();
-    for (int a = 0; a < NUM_LOCAL; a++) begin
-      for (int i = 0; i < 8; i++) begin
-        pool[a][i] = (i < NUM_SPARE_ROWS) ? sp_row[a][i] : $urandom % lrows_of(a);
-      end
-    end
-  endtask
-
-  function automatic int pick_row(input int a);
-    if ($urandom % 2) return pool[a][$urandom%8];
-    return $urandom % lrows_of(a);
-  endfunction
-
-  task automatic new_dat_req();
-    dat_req.valid = ($urandom % 100) < 70;
-    dat_req.write = $urandom % 2;
-    dat_req.way   = $urandom % NUM_WAYS;
-    dat_req.addr  = pick_row(dat_req.way);
-    dat_req.wdata = {$urandom, $urandom, $urandom, $urandom};
-  endtask
-
-  task automatic new_tag_req();
-    int kind;
-    kind = $urandom % 10;
-    tag_req.valid = ($urandom % 100) < 70;
-    tag_req.wstrb = (kind < 4) ? '0 : (kind < 9) ? 4'(1 << ($urandom % TAGS_PER_BANK)) : 4'($urandom | 3);
-    tag_req.set = pick_row(FIRST_TAG + $urandom % TAGS_PER_BANK);
-    tag_req.wdata = {$urandom, $urandom, $urandom, $urandom};
-  endtask
-
-  task automatic new_sf_req();
-    int kind;
-    kind = $urandom % 10;
-    sf_req.valid = ($urandom % 100) < 70;
-    sf_req.wstrb = (kind < 4) ? '0 : (kind < 9) ? 2'(1 << ($urandom % SFS_PER_BANK)) : 2'b11;
-    sf_req.set = pick_row(FIRST_SF + $urandom % SFS_PER_BANK);
-    sf_req.wdata = {$urandom, $urandom};
-  endtask
-
-  // An entry load for a data collar of this bank or another one. A row held
-  // by another valid entry of the collar is cleared from it in the same load.
+  // Traffic and test path state
   int unsigned load_percent;
   int unsigned load_gap;
-
-  task automatic drive_entry_load();
-    int a;
-    entry_load = '0;
-    if (load_gap > 0) begin
-      load_gap--;
-      return;
-    end
-    if (($urandom % 100) >= load_percent) return;
-    entry_load.valid = 1'b1;
-    entry_load.bank = ($urandom % 4 == 0) ? 3'(BANK + 1 + $urandom % (NUM_BANKS - 1)) : 3'(BANK);
-    entry_load.way = WAY_W'($urandom % NUM_WAYS);
-    entry_load.spare = SPARE_W'($urandom % NUM_SPARE_ROWS);
-    a = entry_load.way;
-    entry_load.row = ROW_W'(($urandom % 2) ? pool[a][$urandom%8] : $urandom % DAT_ROWS);
-    entry_load.clear = $urandom % 2;
-    entry_load.clear_spare = SPARE_W'($urandom % NUM_SPARE_ROWS);
-    if (entry_load.bank == BANK) begin
-      for (int j = 0; j < NUM_SPARE_ROWS; j++) begin
-        if (j != entry_load.spare && sp_valid[a][j] && sp_row[a][j] == entry_load.row) begin
-          entry_load.clear = 1'b1;
-          entry_load.clear_spare = SPARE_W'(j);
-        end
-      end
-    end
-    load_gap = 2;
-  endtask
-
-  // One cycle of traffic, driven at the falling edge; a request is held
-  // until it is taken
-  task automatic traffic_cycle(input bit toggle_en);
-    @(negedge clk);
-    if (ENTRY_LOAD) drive_entry_load();
-    if (toggle_en) begin
-      if (func_en && ($urandom % 100) < 6) func_en = 1'b0;
-      else if (!func_en && ($urandom % 100) < 30) func_en = 1'b1;
-    end
-    if (!dat_req.valid || dat_taken) new_dat_req();
-    if (!tag_req.valid || tag_taken) new_tag_req();
-    if (!sf_req.valid || sf_taken) new_sf_req();
-  endtask
-
-  task automatic idle_ports();
-    @(negedge clk);
-    entry_load = '0;
-    dat_req = '0;
-    tag_req = '0;
-    sf_req = '0;
-  endtask
-
-  //--------------------------------------------------------------------------
-  // Repair chain load and check, all three segments at once
-  //--------------------------------------------------------------------------
-  task automatic chain_load(input bit load = 1'b1);
-    bit dat_stream[$];
-    bit tag_stream[$];
-    bit sf_stream [$];
-    int len;
-
-    // First bit shifted in ends in bit 0 of the last collar of a segment
-    for (int a = NUM_LOCAL - 1; a >= 0; a--) begin
-      bit [DAT_CHAIN_BITS-1:0] r;
-      r = pack_repair(a);
-      for (int b = 0; b < chain_w_of(a); b++) begin
-        case (type_of(
-            a
-        ))
-          ARR_DAT: dat_stream.push_back(r[b]);
-          ARR_TAG: tag_stream.push_back(r[b]);
-          default: sf_stream.push_back(r[b]);
-        endcase
-      end
-    end
-    len = dat_stream.size();
-
-    // Load, then shift the same streams again and compare what comes out
-    for (int pass = load ? 0 : 1; pass < 2; pass++) begin
-      for (int n = 0; n < len; n++) begin
-        int tag_n;
-        int sf_n;
-        @(negedge clk);
-        tag_n = n - (len - tag_stream.size());
-        sf_n  = n - (len - sf_stream.size());
-        if (pass == 1) begin
-          if (chain_dat_out !== dat_stream[n]) fail($sformatf("data chain bit %0d", n));
-          if (n < tag_stream.size() && chain_tag_out !== tag_stream[n])
-            fail($sformatf("tag chain bit %0d", n));
-          if (n < sf_stream.size() && chain_sf_out !== sf_stream[n])
-            fail($sformatf("sf chain bit %0d", n));
-        end
-        chain_shift  = 1'b1;
-        chain_dat_in = dat_stream[n];
-        chain_tag_in = (tag_n >= 0) ? tag_stream[tag_n] : 1'($urandom);
-        chain_sf_in  = (sf_n >= 0) ? sf_stream[sf_n] : 1'($urandom);
-      end
-    end
-    @(negedge clk);
-    chain_shift = 1'b0;
-  endtask
-
-  task automatic reload_repair();
-    func_en = 1'b0;
-    idle_ports();
-    repeat (2) @(negedge clk);
-    for (int a = 0; a < NUM_LOCAL; a++) random_repair(a);
-    chain_load();
-    clear_lmem();
-    make_pools();
-  endtask
-
-  // Every written logical word sits where the mapping puts it
-  task automatic check_physical();
-    int checked;
-    checked = 0;
-    take_snapshot();
-    for (int a = 0; a < NUM_LOCAL; a++) begin
-      logic [MAX_PHYS_BITS-1:0] mask;
-      mask = phys_mask_of(a);
-      for (int r = 0; r < lrows_of(a); r++) begin
-        if (lwritten[a][r]) begin
-          logic [MAX_PHYS_BITS-1:0] want;
-          int prow;
-          prow = phys_row_of(a, r);
-          want = phys_word_of(a, lmem[a][r]);
-          checked++;
-          if ((snap[a][prow] & mask) !== (want & mask)) begin
-            fail($sformatf(
-                 "array %0d row %0d at physical row %0d: %h, expected %h",
-                 a,
-                 r,
-                 prow,
-                 snap[a][prow] & mask,
-                 want & mask
-                 ));
-          end
-        end
-      end
-    end
-    $display("physical placement: %0d words checked", checked);
-  endtask
-
-  //--------------------------------------------------------------------------
-  // Test path: the testbench acts as the March engine and the scheduler
-  //--------------------------------------------------------------------------
   logic [MAX_PHYS_BITS-1:0] stored[NUM_LOCAL][DAT_PHYS_ROWS];
   bit cell_written[NUM_LOCAL][DAT_PHYS_ROWS];
   bit active[NUM_LOCAL];
-
-  function automatic logic [MAX_PHYS_BITS-1:0] background(input arr_type_e t, input int bg,
-                                                          input int addr, input bit value);
-    logic [MAX_PHYS_BITS-1:0] w;
-    for (int j = 0; j < MAX_PHYS_BITS; j++) begin
-      bit b;
-      case (bg)
-        0: b = 0;
-        1: b = j[0] ^ addr[0];
-        2: b = (t == ARR_DAT) ? addr[2] : addr[0];
-        3: b = j[0];
-        default: b = (j >> (bg - 4)) & 1;
-      endcase
-      w[j] = b ^ value;
-    end
-    return w;
-  endfunction
-
-  function automatic fail_rpt_t report_of(input int a, input logic [MAX_PHYS_BITS-1:0] got,
-                                          input logic [MAX_PHYS_BITS-1:0] want);
-    fail_rpt_t r;
-    int count;
-    int main_bits;
-    logic [MAX_PHYS_BITS-1:0] diff;
-    main_bits = lbits_of(a);
-    diff = got ^ want;
-    r = '0;
-    count = 0;
-    for (int j = main_bits - 1; j >= 0; j--) begin
-      if (diff[j]) begin
-        count++;
-        r.idx = BIT_IDX_W'(j);
-      end
-    end
-    r.fail  = count > 0;
-    r.multi = count > 1;
-    r.spio  = diff[main_bits];
-    return r;
-  endfunction
-
-  task automatic activate(input arr_type_e t, input int unsigned density);
-    @(negedge clk);
-    sess_type = t;
-    act = '0;
-    act.clear = 1'b1;
-    for (int a = 0; a < NUM_LOCAL; a++) active[a] = 1'b0;
-
-    // At most one array per slot, as the scheduler forms sessions
-    for (int k = 0; k < SLOTS_PER_BANK; k++) begin
-      int members[$];
-      for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
-        if (slot_of(a) == k) members.push_back(a);
-      end
-      if (members.size() > 0 && ($urandom % 100) < density) begin
-        int a;
-        a = members[$urandom%members.size()];
-        @(negedge clk);
-        act = '0;
-        act.valid = 1'b1;
-        act.id = ARRAY_ID_W'(id_of(a));
-        active[a] = 1'b1;
-      end
-    end
-
-    // Ids of the neighbouring banks must not activate anything here
-    @(negedge clk);
-    act = '0;
-    act.valid = 1'b1;
-    act.id = ARRAY_ID_W'(id_of(0) + NUM_WAYS);
-    @(negedge clk);
-    act.id = ARRAY_ID_W'(id_of(FIRST_TAG) - 1);
-    @(negedge clk);
-    act = '0;
-  endtask
-
-  // One operation per row, with random bubbles; reads are compared only where
-  // every active array holds a written word, as the engine does
-  task automatic test_pass(input arr_type_e t, input bit write, input bit value, input int bg,
-                           input int write_percent, input bit descending, input int reset_at = -1);
-    int rows;
-    rows = phys_rows(t);
-    for (int n = 0; n < rows; n++) begin
-      int r;
-      bit all_written;
-      r = descending ? rows - 1 - n : n;
-      @(negedge clk);
-      while (($urandom % 8) == 0) begin
-        op = '0;
-        @(negedge clk);
-      end
-
-      // Reset drops the reports in flight and the active bits
-      if (n == reset_at) begin
-        op = '0;
-        rst_n = 1'b0;
-        for (int d = 1; d <= RPT_DELAY + 1; d++) begin
-          for (int s = 0; s < SLOTS_PER_BANK; s++) exp_rpt[(cyc+d)%16][s] = '0;
-        end
-        repeat (2) @(negedge clk);
-        rst_n = 1'b1;
-        for (int a = 0; a < NUM_LOCAL; a++) active[a] = 1'b0;
-        break;
-      end
-
-      op = '0;
-      op.valid = 1'b1;
-      op.write = write;
-      op.value = value;
-      op.bg = BG_W'(bg);
-      op.addr = PHYS_ADDR_W'(r);
-      all_written = 1'b1;
-      for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
-        if (active[a] && !cell_written[a][r]) all_written = 1'b0;
-      end
-      if (write) begin
-        if (($urandom % 100) >= write_percent) begin
-          op.valid = 1'b0;
-        end else begin
-          for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
-            if (active[a]) begin
-              stored[a][r] = background(t, bg, r, value) & width_mask(a);
-              cell_written[a][r] = 1'b1;
-            end
-          end
-        end
-      end else begin
-        op.cmp = all_written && (($urandom % 10) != 0);
-        if (op.cmp) begin
-          for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
-            if (active[a]) begin
-              exp_rpt[(cyc+RPT_DELAY)%16][slot_of(a)] =
-                  report_of(a, stored[a][r], background(t, bg, r, value));
-            end
-          end
-        end
-      end
-    end
-    @(negedge clk);
-    op = '0;
-    repeat (RPT_DELAY + 2) @(negedge clk);
-  endtask
-
-  // Flip a few written cells of active arrays: single bits, pairs in one byte
-  // group or in two, the spare I/O, and cells of the spare rows
-  task automatic corrupt(input arr_type_e t, input int count);
-    for (int n = 0; n < count; n++) begin
-      int a;
-      int r;
-      int width;
-      int kind;
-      int b0;
-      int b1;
-      a = first_of(t) + $urandom % count_of(t);
-      if (!active[a]) continue;
-      width = lbits_of(a) + 1;
-      r = (($urandom % 4) == 0) ? lrows_of(a) + $urandom % NUM_SPARE_ROWS : $urandom % lrows_of(a);
-      if (!cell_written[a][r]) continue;
-      kind = $urandom % 5;
-      b0   = $urandom % (width - 1);
-      b1   = -1;
-      case (kind)
-        1: b1 = (b0 & ~7) + ($urandom % 8);
-        2: b1 = $urandom % (width - 1);
-        3: b0 = width - 1;
-        4: b1 = width - 1;
-        default: ;
-      endcase
-      if (b1 >= width - 1 && kind != 4) b1 = -1;
-      if (b1 == b0) b1 = -1;
-      flip_cell(a, r, b0);
-      stored[a][r][b0] = ~stored[a][r][b0];
-      if (b1 >= 0) begin
-        flip_cell(a, r, b1);
-        stored[a][r][b1] = ~stored[a][r][b1];
-      end
-    end
-  endtask
-
-  // Arrays outside the session keep their contents, active ones hold what
-  // the test wrote
-  task automatic check_session_cells(input arr_type_e t);
-    take_snapshot();
-    for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
-      for (int r = 0; r < phys_rows(t); r++) begin
-        if (active[a] && cell_written[a][r] && snap[a][r] !== stored[a][r]) begin
-          fail($sformatf(
-               "array %0d physical row %0d holds %h, test wrote %h", a, r, snap[a][r], stored[a][r]
-               ));
-        end
-      end
-    end
-  endtask
-
   logic [MAX_PHYS_BITS-1:0] saved[NUM_LOCAL][DAT_PHYS_ROWS];
 
-  task automatic save_snapshot();
-    take_snapshot();
-    saved = snap;
-  endtask
+  // The steps below are static methods of a class, so that Verilator builds
+  // each body once instead of inlining it at every call
+  class bank_steps;
 
-  task automatic check_unchanged(input string what, input bit only_inactive);
-    take_snapshot();
-    for (int a = 0; a < NUM_LOCAL; a++) begin
-      if (only_inactive && active[a]) continue;
-      for (int r = 0; r < phys_rows(type_of(a)); r++) begin
-        if (snap[a][r] !== saved[a][r]) begin
-          fail($sformatf("%s: array %0d physical row %0d changed", what, a, r));
-          break;
+    //--------------------------------------------------------------------------
+    // Functional traffic
+    //--------------------------------------------------------------------------
+
+    // Rows used often: the spare entries' rows and a few random ones
+    static task make_pools();
+      for (int a = 0; a < NUM_LOCAL; a++) begin
+        for (int i = 0; i < 8; i++) begin
+          pool[a][i] = (i < NUM_SPARE_ROWS) ? sp_row[a][i] : $urandom % lrows_of(a);
         end
       end
-    end
-  endtask
+    endtask
 
-  task automatic test_session(input arr_type_e t);
-    int bg;
-    bit value;
-    bit desc;
-    activate(t, 70);
-    save_snapshot();
-    for (int a = 0; a < NUM_LOCAL; a++) begin
-      for (int r = 0; r < DAT_PHYS_ROWS; r++) cell_written[a][r] = 1'b0;
-    end
-    for (int run = 0; run < 2; run++) begin
-      bg = $urandom % int'(BG_INTRA + num_intra_bg(t));
-      value = $urandom % 2;
-      desc = $urandom % 2;
-      test_pass(t, 1'b1, value, bg, (run == 0) ? 85 : 100, desc);
-      check_session_cells(t);
-      corrupt(t, 12);
-      test_pass(t, 1'b0, value, bg, 0, !desc);
+    static function int pick_row(input int a);
+      if ($urandom % 2) return pool[a][$urandom%8];
+      return $urandom % lrows_of(a);
+    endfunction
 
-      // Inverted read polarity fails every compared word
-      test_pass(t, 1'b0, !value, bg, 0, desc);
-    end
-    check_unchanged("test session", 1'b1);
-  endtask
+    static task new_dat_req();
+      dat_req.valid = ($urandom % 100) < 70;
+      dat_req.write = $urandom % 2;
+      dat_req.way   = $urandom % NUM_WAYS;
+      dat_req.addr  = pick_row(dat_req.way);
+      dat_req.wdata = {$urandom, $urandom, $urandom, $urandom};
+    endtask
 
-  //--------------------------------------------------------------------------
-  // Sequence
-  //--------------------------------------------------------------------------
-  task automatic do_reset(input int cycles);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
+    static task new_tag_req();
+      int kind;
+      kind = $urandom % 10;
+      tag_req.valid = ($urandom % 100) < 70;
+      tag_req.wstrb = (kind < 4) ? '0 : (kind < 9) ? 4'(1 << ($urandom % TAGS_PER_BANK)) : 4'($urandom | 3);
+      tag_req.set = pick_row(FIRST_TAG + $urandom % TAGS_PER_BANK);
+      tag_req.wdata = {$urandom, $urandom, $urandom, $urandom};
+    endtask
+
+    static task new_sf_req();
+      int kind;
+      kind = $urandom % 10;
+      sf_req.valid = ($urandom % 100) < 70;
+      sf_req.wstrb = (kind < 4) ? '0 : (kind < 9) ? 2'(1 << ($urandom % SFS_PER_BANK)) : 2'b11;
+      sf_req.set = pick_row(FIRST_SF + $urandom % SFS_PER_BANK);
+      sf_req.wdata = {$urandom, $urandom};
+    endtask
+
+    // An entry load for a data collar of this bank or another one. A row held
+    // by another valid entry of the collar is cleared from it in the same load.
+
+    static task drive_entry_load();
+      int a;
+      entry_load = '0;
+      if (load_gap > 0) begin
+        load_gap--;
+        return;
+      end
+      if (($urandom % 100) >= load_percent) return;
+      entry_load.valid = 1'b1;
+      entry_load.bank = ($urandom % 4 == 0) ? 3'(BANK + 1 + $urandom % (NUM_BANKS - 1)) : 3'(BANK);
+      entry_load.way = WAY_W'($urandom % NUM_WAYS);
+      entry_load.spare = SPARE_W'($urandom % NUM_SPARE_ROWS);
+      a = entry_load.way;
+      entry_load.row = ROW_W'(($urandom % 2) ? pool[a][$urandom%8] : $urandom % DAT_ROWS);
+      entry_load.clear = $urandom % 2;
+      entry_load.clear_spare = SPARE_W'($urandom % NUM_SPARE_ROWS);
+      if (entry_load.bank == BANK) begin
+        for (int j = 0; j < NUM_SPARE_ROWS; j++) begin
+          if (j != entry_load.spare && sp_valid[a][j] && sp_row[a][j] == entry_load.row) begin
+            entry_load.clear = 1'b1;
+            entry_load.clear_spare = SPARE_W'(j);
+          end
+        end
+      end
+      load_gap = 2;
+    endtask
+
+    // One cycle of traffic, driven at the falling edge; a request is held
+    // until it is taken
+    static task traffic_cycle(input bit toggle_en);
+      @(negedge clk);
+      if (ENTRY_LOAD) drive_entry_load();
+      if (toggle_en) begin
+        if (func_en && ($urandom % 100) < 6) func_en = 1'b0;
+        else if (!func_en && ($urandom % 100) < 30) func_en = 1'b1;
+      end
+      if (!dat_req.valid || dat_taken) new_dat_req();
+      if (!tag_req.valid || tag_taken) new_tag_req();
+      if (!sf_req.valid || sf_taken) new_sf_req();
+    endtask
+
+    static task idle_ports();
+      @(negedge clk);
+      entry_load = '0;
+      dat_req = '0;
+      tag_req = '0;
+      sf_req = '0;
+    endtask
+
+    //--------------------------------------------------------------------------
+    // Repair chain load and check, all three segments at once
+    //--------------------------------------------------------------------------
+    static task chain_load(input bit load = 1'b1);
+      bit dat_stream[$];
+      bit tag_stream[$];
+      bit sf_stream [$];
+      int len;
+
+      // First bit shifted in ends in bit 0 of the last collar of a segment
+      for (int a = NUM_LOCAL - 1; a >= 0; a--) begin
+        bit [DAT_CHAIN_BITS-1:0] r;
+        r = pack_repair(a);
+        for (int b = 0; b < chain_w_of(a); b++) begin
+          case (type_of(
+              a
+          ))
+            ARR_DAT: dat_stream.push_back(r[b]);
+            ARR_TAG: tag_stream.push_back(r[b]);
+            default: sf_stream.push_back(r[b]);
+          endcase
+        end
+      end
+      len = dat_stream.size();
+
+      // Load, then shift the same streams again and compare what comes out
+      for (int pass = load ? 0 : 1; pass < 2; pass++) begin
+        for (int n = 0; n < len; n++) begin
+          int tag_n;
+          int sf_n;
+          @(negedge clk);
+          tag_n = n - (len - tag_stream.size());
+          sf_n  = n - (len - sf_stream.size());
+          if (pass == 1) begin
+            if (chain_dat_out !== dat_stream[n]) fail($sformatf("data chain bit %0d", n));
+            if (n < tag_stream.size() && chain_tag_out !== tag_stream[n])
+              fail($sformatf("tag chain bit %0d", n));
+            if (n < sf_stream.size() && chain_sf_out !== sf_stream[n])
+              fail($sformatf("sf chain bit %0d", n));
+          end
+          chain_shift  = 1'b1;
+          chain_dat_in = dat_stream[n];
+          chain_tag_in = (tag_n >= 0) ? tag_stream[tag_n] : 1'($urandom);
+          chain_sf_in  = (sf_n >= 0) ? sf_stream[sf_n] : 1'($urandom);
+        end
+      end
+      @(negedge clk);
+      chain_shift = 1'b0;
+    endtask
+
+    static task reload_repair();
+      func_en = 1'b0;
+      idle_ports();
+      repeat (2) @(negedge clk);
+      for (int a = 0; a < NUM_LOCAL; a++) random_repair(a);
+      chain_load();
+      clear_lmem();
+      make_pools();
+    endtask
+
+    // Every written logical word sits where the mapping puts it
+    static task check_physical();
+      int checked;
+      checked = 0;
+      take_snapshot();
+      for (int a = 0; a < NUM_LOCAL; a++) begin
+        logic [MAX_PHYS_BITS-1:0] mask;
+        mask = phys_mask_of(a);
+        for (int r = 0; r < lrows_of(a); r++) begin
+          if (lwritten[a][r]) begin
+            logic [MAX_PHYS_BITS-1:0] want;
+            int prow;
+            prow = phys_row_of(a, r);
+            want = phys_word_of(a, lmem[a][r]);
+            checked++;
+            if ((snap[a][prow] & mask) !== (want & mask)) begin
+              fail($sformatf(
+                   "array %0d row %0d at physical row %0d: %h, expected %h",
+                   a,
+                   r,
+                   prow,
+                   snap[a][prow] & mask,
+                   want & mask
+                   ));
+            end
+          end
+        end
+      end
+      $display("physical placement: %0d words checked", checked);
+    endtask
+
+    //--------------------------------------------------------------------------
+    // Test path: the testbench acts as the March engine and the scheduler
+    //--------------------------------------------------------------------------
+
+    static function logic [MAX_PHYS_BITS-1:0] background(input arr_type_e t, input int bg,
+                                                         input int addr, input bit value);
+      logic [MAX_PHYS_BITS-1:0] w;
+      for (int j = 0; j < MAX_PHYS_BITS; j++) begin
+        bit b;
+        case (bg)
+          0: b = 0;
+          1: b = j[0] ^ addr[0];
+          2: b = (t == ARR_DAT) ? addr[2] : addr[0];
+          3: b = j[0];
+          default: b = (j >> (bg - 4)) & 1;
+        endcase
+        w[j] = b ^ value;
+      end
+      return w;
+    endfunction
+
+    static function fail_rpt_t report_of(input int a, input logic [MAX_PHYS_BITS-1:0] got,
+                                         input logic [MAX_PHYS_BITS-1:0] want);
+      fail_rpt_t r;
+      int count;
+      int main_bits;
+      logic [MAX_PHYS_BITS-1:0] diff;
+      main_bits = lbits_of(a);
+      diff = got ^ want;
+      r = '0;
+      count = 0;
+      for (int j = main_bits - 1; j >= 0; j--) begin
+        if (diff[j]) begin
+          count++;
+          r.idx = BIT_IDX_W'(j);
+        end
+      end
+      r.fail  = count > 0;
+      r.multi = count > 1;
+      r.spio  = diff[main_bits];
+      return r;
+    endfunction
+
+    static task activate(input arr_type_e t, input int unsigned density);
+      @(negedge clk);
+      sess_type = t;
+      act = '0;
+      act.clear = 1'b1;
+      for (int a = 0; a < NUM_LOCAL; a++) active[a] = 1'b0;
+
+      // At most one array per slot, as the scheduler forms sessions
+      for (int k = 0; k < SLOTS_PER_BANK; k++) begin
+        int members[$];
+        for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
+          if (slot_of(a) == k) members.push_back(a);
+        end
+        if (members.size() > 0 && ($urandom % 100) < density) begin
+          int a;
+          a = members[$urandom%members.size()];
+          @(negedge clk);
+          act = '0;
+          act.valid = 1'b1;
+          act.id = ARRAY_ID_W'(id_of(a));
+          active[a] = 1'b1;
+        end
+      end
+
+      // Ids of the neighbouring banks must not activate anything here
+      @(negedge clk);
+      act = '0;
+      act.valid = 1'b1;
+      act.id = ARRAY_ID_W'(id_of(0) + NUM_WAYS);
+      @(negedge clk);
+      act.id = ARRAY_ID_W'(id_of(FIRST_TAG) - 1);
+      @(negedge clk);
+      act = '0;
+    endtask
+
+    // One operation per row, with random bubbles; reads are compared only where
+    // every active array holds a written word, as the engine does
+    static task test_pass(input arr_type_e t, input bit write, input bit value, input int bg,
+                          input int write_percent, input bit descending, input int reset_at = -1);
+      int rows;
+      rows = phys_rows(t);
+      for (int n = 0; n < rows; n++) begin
+        int r;
+        bit all_written;
+        r = descending ? rows - 1 - n : n;
+        @(negedge clk);
+        while (($urandom % 8) == 0) begin
+          op = '0;
+          @(negedge clk);
+        end
+
+        // Reset drops the reports in flight and the active bits
+        if (n == reset_at) begin
+          op = '0;
+          rst_n = 1'b0;
+          for (int d = 1; d <= RPT_DELAY + 1; d++) begin
+            for (int s = 0; s < SLOTS_PER_BANK; s++) exp_rpt[(cyc+d)%16][s] = '0;
+          end
+          repeat (2) @(negedge clk);
+          rst_n = 1'b1;
+          for (int a = 0; a < NUM_LOCAL; a++) active[a] = 1'b0;
+          break;
+        end
+
+        op = '0;
+        op.valid = 1'b1;
+        op.write = write;
+        op.value = value;
+        op.bg = BG_W'(bg);
+        op.addr = PHYS_ADDR_W'(r);
+        all_written = 1'b1;
+        for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
+          if (active[a] && !cell_written[a][r]) all_written = 1'b0;
+        end
+        if (write) begin
+          if (($urandom % 100) >= write_percent) begin
+            op.valid = 1'b0;
+          end else begin
+            for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
+              if (active[a]) begin
+                stored[a][r] = background(t, bg, r, value) & width_mask(a);
+                cell_written[a][r] = 1'b1;
+              end
+            end
+          end
+        end else begin
+          op.cmp = all_written && (($urandom % 10) != 0);
+          if (op.cmp) begin
+            for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
+              if (active[a]) begin
+                exp_rpt[(cyc+RPT_DELAY)%16][slot_of(a)] =
+                    report_of(a, stored[a][r], background(t, bg, r, value));
+              end
+            end
+          end
+        end
+      end
+      @(negedge clk);
+      op = '0;
+      repeat (RPT_DELAY + 2) @(negedge clk);
+    endtask
+
+    // Flip a few written cells of active arrays: single bits, pairs in one byte
+    // group or in two, the spare I/O, and cells of the spare rows
+    static task corrupt(input arr_type_e t, input int count);
+      for (int n = 0; n < count; n++) begin
+        int a;
+        int r;
+        int width;
+        int kind;
+        int b0;
+        int b1;
+        a = first_of(t) + $urandom % count_of(t);
+        if (!active[a]) continue;
+        width = lbits_of(a) + 1;
+        r = (($urandom % 4) == 0) ? lrows_of(a) + $urandom % NUM_SPARE_ROWS :
+            $urandom % lrows_of(a);
+        if (!cell_written[a][r]) continue;
+        kind = $urandom % 5;
+        b0   = $urandom % (width - 1);
+        b1   = -1;
+        case (kind)
+          1: b1 = (b0 & ~7) + ($urandom % 8);
+          2: b1 = $urandom % (width - 1);
+          3: b0 = width - 1;
+          4: b1 = width - 1;
+          default: ;
+        endcase
+        if (b1 >= width - 1 && kind != 4) b1 = -1;
+        if (b1 == b0) b1 = -1;
+        flip_cell(a, r, b0);
+        stored[a][r][b0] = ~stored[a][r][b0];
+        if (b1 >= 0) begin
+          flip_cell(a, r, b1);
+          stored[a][r][b1] = ~stored[a][r][b1];
+        end
+      end
+    endtask
+
+    // Arrays outside the session keep their contents, active ones hold what
+    // the test wrote
+    static task check_session_cells(input arr_type_e t);
+      take_snapshot();
+      for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
+        for (int r = 0; r < phys_rows(t); r++) begin
+          if (active[a] && cell_written[a][r] && snap[a][r] !== stored[a][r]) begin
+            fail(
+                $sformatf(
+                "array %0d physical row %0d holds %h, test wrote %h", a, r, snap[a][r], stored[a][r]
+                ));
+          end
+        end
+      end
+    endtask
+
+
+    static task save_snapshot();
+      take_snapshot();
+      saved = snap;
+    endtask
+
+    static task check_unchanged(input string what, input bit only_inactive);
+      take_snapshot();
+      for (int a = 0; a < NUM_LOCAL; a++) begin
+        if (only_inactive && active[a]) continue;
+        for (int r = 0; r < phys_rows(type_of(a)); r++) begin
+          if (snap[a][r] !== saved[a][r]) begin
+            fail($sformatf("%s: array %0d physical row %0d changed", what, a, r));
+            break;
+          end
+        end
+      end
+    endtask
+
+    static task test_session(input arr_type_e t);
+      int bg;
+      bit value;
+      bit desc;
+      activate(t, 70);
+      save_snapshot();
+      for (int a = 0; a < NUM_LOCAL; a++) begin
+        for (int r = 0; r < DAT_PHYS_ROWS; r++) cell_written[a][r] = 1'b0;
+      end
+      for (int run = 0; run < 2; run++) begin
+        bg = $urandom % int'(BG_INTRA + num_intra_bg(t));
+        value = $urandom % 2;
+        desc = $urandom % 2;
+        test_pass(t, 1'b1, value, bg, (run == 0) ? 85 : 100, desc);
+        check_session_cells(t);
+        corrupt(t, 12);
+        test_pass(t, 1'b0, value, bg, 0, !desc);
+
+        // Inverted read polarity fails every compared word
+        test_pass(t, 1'b0, !value, bg, 0, desc);
+      end
+      check_unchanged("test session", 1'b1);
+    endtask
+
+    //--------------------------------------------------------------------------
+    // Sequence
+    //--------------------------------------------------------------------------
+    static task do_reset(input int cycles);
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (cycles) @(negedge clk);
+      rst_n = 1'b1;
+    endtask
+
+  endclass
 
   initial begin
     int unsigned seed;
@@ -1040,14 +1050,14 @@ module tb_bank_port #(
     // compare of a type with no active array, and writes all report zero
     $display("phase: X blocking");
     for (int t = 0; t < 3; t++) begin
-      activate(arr_type_e'(t), 60);
+      bank_steps::activate(arr_type_e'(t), 60);
       for (int a = 0; a < NUM_LOCAL; a++) begin
         for (int r = 0; r < DAT_PHYS_ROWS; r++) cell_written[a][r] = 1'b0;
       end
-      test_pass(arr_type_e'(t), 1'b0, 1'b0, 0, 0, 1'b0);
-      test_pass(arr_type_e'(t), 1'b0, 1'b1, 1, 0, 1'b1);
+      bank_steps::test_pass(arr_type_e'(t), 1'b0, 1'b0, 0, 0, 1'b0);
+      bank_steps::test_pass(arr_type_e'(t), 1'b0, 1'b1, 1, 0, 1'b1);
     end
-    activate(ARR_TAG, 0);
+    bank_steps::activate(ARR_TAG, 0);
     sess_type = ARR_DAT;
     for (int r = 0; r < 16; r++) begin
       @(negedge clk);
@@ -1062,38 +1072,38 @@ module tb_bank_port #(
 
     // Functional traffic under random repair and ready backpressure
     $display("phase: functional traffic");
-    reload_repair();
+    bank_steps::reload_repair();
     func_en = 1'b1;
-    repeat (6000) traffic_cycle(1'b1);
+    repeat (6000) bank_steps::traffic_cycle(1'b1);
     func_en = 1'b1;
-    repeat (20) traffic_cycle(1'b0);
-    idle_ports();
-    check_physical();
+    repeat (20) bank_steps::traffic_cycle(1'b0);
+    bank_steps::idle_ports();
+    bank_steps::check_physical();
 
     for (int round = 0; round < 3; round++) begin
-      reload_repair();
+      bank_steps::reload_repair();
       func_en = 1'b1;
-      repeat (3000) traffic_cycle(1'b1);
+      repeat (3000) bank_steps::traffic_cycle(1'b1);
       func_en = 1'b1;
-      repeat (20) traffic_cycle(1'b0);
-      idle_ports();
-      check_physical();
+      repeat (20) bank_steps::traffic_cycle(1'b0);
+      bank_steps::idle_ports();
+      bank_steps::check_physical();
     end
 
     // Reset in mid-traffic: nothing is taken or written in reset, the repair
     // valid bits clear, and a request waits in the first cycle after reset
     $display("phase: reset under traffic");
-    reload_repair();
+    bank_steps::reload_repair();
     func_en = 1'b1;
-    repeat (1500) traffic_cycle(1'b1);
+    repeat (1500) bank_steps::traffic_cycle(1'b1);
     func_en = 1'b1;
-    repeat (5) traffic_cycle(1'b0);
-    save_snapshot();
+    repeat (5) bank_steps::traffic_cycle(1'b0);
+    bank_steps::save_snapshot();
     rst_n = 1'b0;
-    repeat (3) traffic_cycle(1'b0);
+    repeat (3) bank_steps::traffic_cycle(1'b0);
     @(negedge clk);
     rst_n = 1'b1;
-    check_unchanged("reset", 1'b0);
+    bank_steps::check_unchanged("reset", 1'b0);
     dat_req.valid = 1'b1;
     dat_req.write = 1'b0;
     tag_req.valid = 1'b1;
@@ -1102,37 +1112,37 @@ module tb_bank_port #(
     sf_req.wstrb  = 2'b01;
     #1;
     if (dat_ready !== 1'b0) fail("data port ready in the first cycle after reset");
-    repeat (1500) traffic_cycle(1'b1);
+    repeat (1500) bank_steps::traffic_cycle(1'b1);
     func_en = 1'b1;
-    repeat (20) traffic_cycle(1'b0);
-    idle_ports();
-    check_physical();
+    repeat (20) bank_steps::traffic_cycle(1'b0);
+    bank_steps::idle_ports();
+    bank_steps::check_physical();
 
     // The same with a reload after the reset
-    reload_repair();
+    bank_steps::reload_repair();
     func_en = 1'b1;
-    repeat (2000) traffic_cycle(1'b1);
-    idle_ports();
-    check_physical();
+    repeat (2000) bank_steps::traffic_cycle(1'b1);
+    bank_steps::idle_ports();
+    bank_steps::check_physical();
 
     // Entry loads under traffic, then the whole repair register of every
     // collar is shifted out and compared with the model
     if (ENTRY_LOAD) begin
       $display("phase: entry load under traffic");
       for (int round = 0; round < 3; round++) begin
-        reload_repair();
+        bank_steps::reload_repair();
         func_en = 1'b1;
         load_percent = 30;
-        repeat (3000) traffic_cycle(1'b1);
+        repeat (3000) bank_steps::traffic_cycle(1'b1);
         load_percent = 0;
         func_en = 1'b1;
-        repeat (20) traffic_cycle(1'b0);
-        idle_ports();
+        repeat (20) bank_steps::traffic_cycle(1'b0);
+        bank_steps::idle_ports();
         repeat (2) @(negedge clk);
-        check_physical();
+        bank_steps::check_physical();
         func_en = 1'b0;
         repeat (2) @(negedge clk);
-        chain_load(1'b0);
+        bank_steps::chain_load(1'b0);
       end
       $display("entry loads applied to this bank: %0d", loads_applied);
     end
@@ -1142,21 +1152,21 @@ module tb_bank_port #(
     func_en = 1'b0;
     repeat (2) @(negedge clk);
     for (int round = 0; round < 2; round++) begin
-      test_session(ARR_DAT);
-      test_session(ARR_TAG);
-      test_session(ARR_SF);
+      bank_steps::test_session(ARR_DAT);
+      bank_steps::test_session(ARR_TAG);
+      bank_steps::test_session(ARR_SF);
     end
 
     // Reset in the middle of a compared read pass: the reports in flight are
     // dropped, and reads after the reset report nothing
     $display("phase: reset in a test session");
-    activate(ARR_DAT, 100);
+    bank_steps::activate(ARR_DAT, 100);
     for (int a = 0; a < NUM_LOCAL; a++) begin
       for (int r = 0; r < DAT_PHYS_ROWS; r++) cell_written[a][r] = 1'b0;
     end
-    test_pass(ARR_DAT, 1'b1, 1'b0, 0, 100, 1'b0);
-    test_pass(ARR_DAT, 1'b0, 1'b1, 0, 0, 1'b0, 40);
-    test_pass(ARR_DAT, 1'b0, 1'b1, 0, 0, 1'b0);
+    bank_steps::test_pass(ARR_DAT, 1'b1, 1'b0, 0, 100, 1'b0);
+    bank_steps::test_pass(ARR_DAT, 1'b0, 1'b1, 0, 0, 1'b0, 40);
+    bank_steps::test_pass(ARR_DAT, 1'b0, 1'b1, 0, 0, 1'b0);
 
     // Report
     repeat (10) @(negedge clk);
