@@ -39,12 +39,18 @@ export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 # give the coverage data. The model's make is called here, not by
 # Verilator's --build, which passes -j 1 and so would compile one file at a
 # time; this make takes its compile slots from the runner's jobserver.
+# A model of less than VLT_ONE_UNIT_BYTES of C++ is compiled as one unit,
+# which took 8 to 60% less compute than file by file here, because every file
+# loads a precompiled header of about 100 MB. The top-level models stay file
+# by file, where one unit would be slower and could use one slot only.
 VLT_COVERAGE := dv/coverage/rtl_only.vlt
+VLT_ONE_UNIT_BYTES := 16000000
 export VLT_BUILD_CMD := verilator --cc --exe --main --timing --assert -Wno-fatal \
   -Wno-lint -Wno-style --x-initial unique --x-assign unique \
   --coverage-line --coverage-user $(VLT_COVERAGE) \
   -f {filelist} {cover} --top-module {top} -Mdir {mdir} -o vsim \
   && $(MAKE) -C {mdir} -f V{top}.mk \
+  $$(test $$(cat {mdir}/*.cpp | wc -c) -lt $(VLT_ONE_UNIT_BYTES) && echo VM_PARALLEL_BUILDS=0) \
   OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)
 export VLT_RUN_CMD := {mdir}/vsim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{coverage} {plusargs}
