@@ -545,6 +545,24 @@ detects is not detected.
   way's contents undefined. A word pinned after a failed read-back is
   written back into its own failing row when a RUN or RELOAD ends the
   slice, so it keeps its value only as far as its cells allow.
+- A functional read of a word in the cycles between the online engine's
+  write over a cell that cannot take the value and the read-back that pins
+  the word returns what the failing cells hold, not the last functional
+  write (`online_mig_pin_window`, a listed known test). Reads from the pin on
+  are served correctly, through a migration too. Serving the word from the
+  engine's held true word from its write until the read-back compares would
+  close the window. The fault predates the spare arrays and shows only with
+  a hard fault in the word being tested.
+- Of the migration's stops by an offline command, no field test meets a
+  RUN, RELOAD or LBIST session in step 0, a RELOAD or LBIST session in step
+  1 or an LBIST session in step 2 (`dv/coverage/known_gaps.tsv`). The online
+  unit tests stop a migration in each step through the engine's stop and
+  reload inputs, which the scheduler drives the same way for RELOAD and
+  LBIST, and field tests stop it by RUN in steps 1 and 2 and by RELOAD in
+  step 2.
+- The bank-pair layout blocks use a wrapper in `pnr/` that repeats the
+  core's wiring of a pair, because the core instantiates its bank ports and
+  spare arrays apart. A pair module used by the core would serve both.
 - A RUN, RELOAD or FUSE_PROG accepted during a soft repair waits for the
   repair, which can include up to ONL_TIMEOUT cycles (1,048,576 by
   default) of waiting for the way lock.
