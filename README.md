@@ -551,8 +551,9 @@ detects is not detected.
   write (`online_mig_pin_window`, a listed known test). Reads from the pin on
   are served correctly, through a migration too. Serving the word from the
   engine's held true word from its write until the read-back compares would
-  close the window. The fault predates the spare arrays and shows only with
-  a hard fault in the word being tested.
+  close the window. The window lies in the slice, not in the migration, by
+  a reading of the RTL, and shows only with a hard fault in the word being
+  tested. The test was not run on the sources before the spare arrays.
 - Of the migration's stops by an offline command, no field test meets a
   RUN, RELOAD or LBIST session in step 0, a RELOAD or LBIST session in step
   1 or an LBIST session in step 2 (`dv/coverage/known_gaps.tsv`). The online
