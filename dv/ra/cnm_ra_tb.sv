@@ -1397,9 +1397,9 @@ module cnm_ra_tb;
     flags_before = first_unrep_flags;
     run_session(ARR_SPARE, ids);
 
-    if (!check_array(176, 1, "spare 176")) fail("spare 176 not repaired");
+    if (!ra_checks::check_array(176, 1, "spare 176")) fail("spare 176 not repaired");
     if (results[176].spare_bad != 4'b0010) fail("spare 176: spare row 1 not reported bad");
-    if (!check_array(177, 1, "spare 177") || !image[177].col.valid || image[177].col.idx != 7'd64) begin
+    if (!ra_checks::check_array(177, 1, "spare 177") || !image[177].col.valid || image[177].col.idx != 7'd64) begin
       fail("spare 177: column 64 not excluded");
     end
     if (!results[178].unrepairable || !results[179].unrepairable) fail("spares 178 and 179 not unrepairable");
