@@ -128,6 +128,7 @@ keeps equal to the package.
 
 ```
 make lint elab test      # lint, elaboration check and tests, both builds
+make regress             # the tests of CI and the long runs of dv/*/regress.txt
 make coverage            # line, branch and cover-point figures of the test runs
 make formal              # SymbiYosys proofs of dv/formal
 make mutants             # planted-bug runs of dv/mutants/mutants.tsv
@@ -146,6 +147,13 @@ make pnr-whole_field     # one layout run of the whole field build (outside CI)
 
 The commands of the team's synthesis, layout, simulation and equivalence
 tools, and which tool runs each step, are in [tools/](tools/README.rst).
+
+Three long runs are left to `make regress`, each with its reason in its
+`dv/*/regress.txt` line: the four-state run of `vinfra_faults` (about 10
+minutes, the same checks run in Verilator in CI), the four-state run of
+`field_offline` (about 7 minutes, the test runs in Verilator in CI) and
+`online_march_b` (about 5 minutes, CI keeps the March B write-hit cases of
+the online unit tests and `online_cx_snoop_march_b`).
 
 CI (`.ci/run`) runs `make ci`, which starts lint, elab, test, formal and
 mutants under one parallel make of NPROC jobs (every core unless NPROC is
@@ -198,8 +206,8 @@ lane while its final allocation uses the word.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | not measured for the whole design on this version (see below); `cnm_lbist`, `cnm_tp_ctrl` and `cnm_tp_obs` 100% from the logic BIST unit and model tests alone | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | not measured for the whole design on this version; `cnm_lbist`, `cnm_tp_ctrl` and `cnm_tp_obs` 100% from the same tests | `make coverage` |
-| Planted bugs (51 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 43 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
-| CI time on 2 cores | at most 75 minutes | not measured to the end: stopped after 74 minutes with 94 of 331 test runs ended (missed, see Known issues) | `.ci/run` with NPROC=2 |
+| Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (in a `.ci/run` with NPROC=6, 950 s on its two job slots) |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured to the end on this version (see Known issues) | `.ci/run` with NPROC=2 |
 
 The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
 of this version, which was stopped before its tests had ended (see Known
@@ -637,19 +645,20 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- CI is over its time on two cores. A `.ci/run` from a clean clone with an
-  empty HOME and NPROC=2, pinned to two cores, was stopped after 74 minutes
-  with its tests unfinished. By then lint, elab, formal (10 proofs) and
-  mutants (51 rows, 817 s) had passed, and 94 of the 331 test runs had
-  ended: 93 passed and `lbist_ports` failed, because its count of judged
-  cycles still included cycle 0 after the controller model's read-data
-  window was narrowed to the specification's. The test was corrected after
-  that run started and passes, with every other logic BIST test, on the
-  final sources (run apart, not in a full CI run). The top-level models now
-  build in 562 s (factory) and 1,018 s (field) on two cores instead of 223 s
-  and 793 s, because both hold the cache controller model, and each of the
-  two logic BIST unit testbenches takes about 455 s to compile. The 8-core
-  time was not measured.
+- The two-core CI time of this version was not measured to the end. A
+  `.ci/run` of the integrated sources from a clean clone with an empty HOME
+  and NPROC=2, pinned to two cores, was lost when its make was ended
+  together with another run that shared its process group. A run of the
+  CI changes alone, before the spare arrays, on two pinned cores of a
+  machine whose other six cores ran other builds and tests, had ended 127
+  of its jobs after 67 minutes, so the 60 minutes are missed or at least not
+  shown. The CI changes of this version: one logic BIST unit model instead
+  of two, the tests of the analysis, bank port and logic BIST testbenches as
+  static class methods (Verilator builds each once instead of inlining it
+  at every call), the runner calling each model's make itself so that its
+  compile jobs take slots from the jobserver, small models compiled as one
+  unit, and `make regress` for the long runs. The spare arrays added about
+  25 top-level tests and made `read_write_bank` a proof of about 6 minutes.
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
