@@ -204,8 +204,8 @@ lane while its final allocation uses the word.
 | Seeded maps beyond an array's spares, one data array per pair, taken by the pair's spare | none stated (each as the reference model predicts) | 24 of 24 taken by the spare, as the reference model predicts (six power-ons, a quarter of the spares carrying a repairable map of their own) | `make repair-beyond` (`spare_beyond_maps`, six rounds) |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | not measured for the whole design on this version (see below); `cnm_lbist`, `cnm_tp_ctrl` and `cnm_tp_obs` 100% from the logic BIST unit and model tests alone | `make coverage` |
-| Branch coverage of the RTL, both builds | at least 90% | not measured for the whole design on this version; `cnm_lbist`, `cnm_tp_ctrl` and `cnm_tp_obs` 100% from the same tests | `make coverage` |
+| Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
+| Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (in a `.ci/run` with NPROC=6, 950 s on its two job slots) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured to the end on this version (see Known issues) | `.ci/run` with NPROC=2 |
 
