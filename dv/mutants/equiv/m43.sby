@@ -79,7 +79,8 @@ module miter
   miter_check u_check (
       .same_start  (same_start),
       .reset       (!i_rst_n),
-      .same_outputs(gold_out == gate_out)
+      .same_outputs(gold_out == gate_out),
+      .lemmas      (1'b1)
   );
 
 endmodule

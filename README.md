@@ -169,6 +169,18 @@ The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
 gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
 `dv/mutants/known.tsv`.
 
+A planted bug that its test does not catch is counted as equivalent only
+when every proof named after it in `dv/mutants/equiv/` passes, and the
+runner reruns those proofs on its own copy of `rtl/` each time. An `.eqy`
+file compares the unit and its mutated copy with eqy. A reset value that
+no output ever shows cannot be proved that way, because eqy splits the
+design at matched registers and takes each partition's inputs as free. For
+those the `.sby` file is a miter in SymbiYosys instead: the unit and its
+mutated copy start from one power-up state, get the same free inputs with
+reset asserted in the first cycle, and must agree on every output from then
+on (m28 on the TAP, m43 on one online port). A proof that fails or runs past
+the runner's limit leaves its row a survivor.
+
 Every test runs in Verilator, whose models are built once each with line
 and branch coverage of the RTL on, so the test runs also give the coverage
 data. The top-level tests of each build share one model (`tb_factory`,
