@@ -55,8 +55,7 @@ Release 1.2 is not declared yet. The targets that this version misses are in
 the known issues at the end: the factory build's area, the field build's
 clock at the slow corner and its area over the 176 cache arrays alone, the
 area lines of two units, the setup and hold slack of the bank-pair layouts,
-one planted bug that neither a test nor a proof has closed, and the layout
-of a whole build in one run.
+and the layout of a whole build in one run.
 
 ## Features
 
@@ -178,8 +177,13 @@ design at matched registers and takes each partition's inputs as free. For
 those the `.sby` file is a miter in SymbiYosys instead: the unit and its
 mutated copy start from one power-up state, get the same free inputs with
 reset asserted in the first cycle, and must agree on every output from then
-on (m28 on the TAP, m43 on one online port). A proof that fails or runs past
-the runner's limit leaves its row a survivor.
+on (m28 on the TAP, m43 on one online port). m41 holds the restore walk's
+first-word flag at 1, which turns each later restore step into a restore
+start. Only a port can tell the two apart, and only while it is active and
+not restoring, so its miter is the online engine with its eight ports at
+8-word ways. That miter also asserts lemmas that bound where the copies
+may differ, and k-induction proves them with the outputs in two steps. A
+proof that fails or runs past the runner's limit leaves its row a survivor.
 
 Every test runs in Verilator, whose models are built once each with line
 and branch coverage of the RTL on, so the test runs also give the coverage
@@ -634,16 +638,10 @@ detects is not detected.
   field build's online ports (`a_func_read_last_write`). The slice bound is
   proved with 2-word ways and ONL_TIMEOUT up to 6, not at 512 words and the
   reset value 0x100000, and with the settings held during the slice.
-- Two planted-bug survivors, m28 and m43, are waived with their reasons
-  (`dv/mutants/waivers.tsv`). Both rest on written arguments, not tool
-  proofs, because each is a reset value that is never seen and the
-  equivalence checker splits the design at the register that hides it.
-- Planted bug m41 (the restore walk's first-word flag held at 1) survives
-  and is listed in `dv/mutants/known.tsv`. By a reading of the RTL it is
-  equivalent from reset, so no test can catch it. The equivalence checker
-  cannot prove it, because it splits the design at matched registers, and a
-  miter of both designs (online engine with the eight online ports, 8-word
-  arrays) proved from reset did not finish within 6 minutes.
+- The proof of planted bug m41 holds at 8-word ways, not at 512 words. Its
+  miter names every register of the online engine and its ports, so a
+  register added to those units must be added there as well, or the proof
+  can fail.
 - The simulator runs of the top-level tests start the design from a random
   two-state state (the simulator's option, scoped to the design), not from
   X. Only `make gls` starts the netlists from X. Of the field tests, only
