@@ -1,0 +1,12 @@
+# Repair image shape (184 x 64)
+[gold]
+read_slang gold_rtl/cnm_ram_sp.sv syn/cnm_macros.sv --top cnm_ram_sp -G DEPTH=184 -G WIDTH=64 -D SYNTHESIS --ignore-assertions -Wno-range-oob
+prep -top cnm_ram_sp
+
+[gate]
+read_slang rtl/cnm_ram_sp.sv syn/cnm_macros.sv --top cnm_ram_sp -G DEPTH=184 -G WIDTH=64 -D SYNTHESIS --ignore-assertions -Wno-range-oob
+prep -top cnm_ram_sp
+
+[strategy sat]
+use sat
+depth 2
