@@ -331,7 +331,10 @@ def main():
             handle.write(f"{name}\t{seconds:.0f}\n")
     print(", ".join(f"{count} {result}" for result, count in sorted(counts.items())))
     print(f"{len(rows)} rows in {time.time() - started:.0f} s on {args.jobs} cores")
-    return 0 if counts.get("survived", 0) == 0 and counts.get("no verdict", 0) == 0 else 1
+    # A row whose line the runner cannot find fails the run, so that a moved
+    # statement is pointed at again instead of leaving the table unnoticed
+    failing = ("survived", "no verdict", "gone")
+    return 1 if any(counts.get(result, 0) for result in failing) else 0
 
 
 if __name__ == "__main__":
