@@ -108,10 +108,14 @@ module cnm_online
   logic [23:0] interval_cnt_r;
   logic [1:0] alg_r;
 
-  // Pinned word
+  // Pinned word. The same registers hold the true word of an engine write
+  // until its read-back compares (held_r), so reads of that word never see
+  // cells that did not take the write.
   logic pin_valid_r;
+  logic held_r;
   logic [ROW_W-1:0] pin_addr_r;
   logic [DAT_BITS-1:0] pin_r;
+  logic held_open;
 
   // Results of the runs
   logic located_r;
@@ -181,6 +185,11 @@ module cnm_online
   assign main_run = (run_r == RUN_MAIN) || (run_r == RUN_LOCATE);
   assign retry_locked = !locked && (attempts_r >= cfg.retry);
 
+  // Held word window, opened by a test-pass or restore write that the port
+  // took. A pinned word covers its own address, and a second word is not held.
+  assign held_open = (state_r == ONL_TEST || state_r == ONL_RESTORE) && done && !dropped &&
+      op_r.write && !pin_valid_r && !held_r;
+
   // A stop withdraws a lock request unless a soft repair waits for the lock
   assign lock_abandon = i_stop && (lock_return_r != ONL_REPAIR);
   // A soft repair that gave up hands its lock back before the migration
@@ -196,6 +205,7 @@ module cnm_online
   logic seq_pin_set;
   logic [ROW_W-1:0] seq_pin_addr;
   logic [DAT_BITS-1:0] seq_pin_data;
+  logic seq_held_end;
   logic seq_rb_fail;
   logic seq_hash_fail;
   logic [ROW_W-1:0] seq_addr;
@@ -216,6 +226,7 @@ module cnm_online
       .i_main_run   (main_run),
       .i_retest_addr(retest_addr_r),
       .i_pin_valid  (pin_valid_r),
+      .i_held_valid (held_r),
       .i_pin_addr   (pin_addr_r),
       .i_pin_data   (pin_r),
       .i_pcmd       (pcmd_r),
@@ -238,6 +249,7 @@ module cnm_online
       .o_pin_set    (seq_pin_set),
       .o_pin_addr   (seq_pin_addr),
       .o_pin_data   (seq_pin_data),
+      .o_held_end   (seq_held_end),
       .o_rb_fail    (seq_rb_fail),
       .o_hash_fail  (seq_hash_fail),
       .o_addr       (seq_addr),
@@ -337,6 +349,7 @@ module cnm_online
       interval_cnt_r <= '0;
       alg_r <= ONL_ALG_RESET;
       pin_valid_r <= 1'b0;
+      held_r <= 1'b0;
       located_r <= 1'b0;
       attempts_r <= '0;
       repair_start_r <= 1'b0;
@@ -359,8 +372,18 @@ module cnm_online
         op_r.valid <= 1'b0;
       end
 
-      // The device's writes keep the pinned word current
-      if (in_slice && rsp.wr_hit && pin_valid_r && rsp.wr_addr == pin_addr_r) begin
+      // Held word window
+      if (held_open) begin
+        held_r <= 1'b1;
+        pin_addr_r <= op_r.addr;
+        pin_r <= seq_pin_data;
+      end
+      if (seq_held_end || seq_pin_set) begin
+        held_r <= 1'b0;
+      end
+
+      // The device's writes keep the pinned or held word current
+      if (in_slice && rsp.wr_hit && (pin_valid_r || held_r) && rsp.wr_addr == pin_addr_r) begin
         pin_r <= rsp.wr_data;
       end
 
@@ -374,10 +397,14 @@ module cnm_online
       if (seq_op_drop) begin
         op_r.valid <= 1'b0;
       end
+      // A failed read-back of the held word pins it with the value it holds,
+      // which may already be a device write newer than the engine's copy
       if (seq_pin_set) begin
         pin_valid_r <= 1'b1;
-        pin_addr_r <= seq_pin_addr;
-        pin_r <= seq_pin_data;
+        pin_addr_r  <= seq_pin_addr;
+        if (!held_r || seq_pin_addr != pin_addr_r) begin
+          pin_r <= seq_pin_data;
+        end
       end
 
       // A migration by command starts between slices, with no pinned word
@@ -718,7 +745,7 @@ module cnm_online
     o_cmd.op_addr = op_r.addr;
     o_cmd.op_wdata = op_r.wdata;
     o_cmd.starve = cfg.starve;
-    o_cmd.pin_valid = pin_valid_r;
+    o_cmd.pin_valid = pin_valid_r || held_r;
     o_cmd.pin_addr = pin_addr_r;
     o_cmd.pin_data = pin_r;
   end
@@ -807,6 +834,11 @@ module cnm_online
   a_pin_in_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pin_valid_r |-> in_slice)
   else $error("online: a word is pinned outside a slice");
+
+  a_held_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    held_r |-> !pin_valid_r && (state_r == ONL_TEST || state_r == ONL_RESTORE))
+  else $error("online: held word open outside a test pass or restore");
 
 `ifndef SYNTHESIS
   // Largest limits of the slice. ONL_RETRY and ONL_TIMEOUT act at once, so

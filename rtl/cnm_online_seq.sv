@@ -24,6 +24,7 @@ module cnm_online_seq
 
     // Pinned word
     input logic                i_pin_valid,
+    input logic                i_held_valid,
     input logic [   ROW_W-1:0] i_pin_addr,
     input logic [DAT_BITS-1:0] i_pin_data,
 
@@ -52,6 +53,7 @@ module cnm_online_seq
     output logic                   o_pin_set,
     output logic    [   ROW_W-1:0] o_pin_addr,
     output logic    [DAT_BITS-1:0] o_pin_data,
+    output logic                   o_held_end,
 
     // Pass events
     output logic              o_rb_fail,
@@ -119,6 +121,8 @@ module cnm_online_seq
   logic test_fold;
   logic compact;
   logic pin_here;
+  logic held_here;
+  logic restore_pol;
   logic last_addr;
   logic hash_check;
   logic [DAT_BITS-1:0] val;
@@ -164,6 +168,7 @@ module cnm_online_seq
   assign pred_fold = (i_state == ONL_PRED) || (copy && elem_r == '0);
   assign test_fold = (i_state == ONL_TEST) || spare_test || (copy && elem_r != '0);
   assign pin_here = i_pin_valid && (i_pin_addr == addr_r);
+  assign held_here = i_held_valid && (i_pin_addr == addr_r);
   assign last_addr = tel.down ? (addr_r == '0) : (addr_r == LAST_WORD);
   assign expect_rb = hold_r ^ {DAT_BITS{op[0]}};
   assign hash_check = (i_state == ONL_TEST) && i_main_run && !readback_r;
@@ -175,6 +180,10 @@ module cnm_online_seq
     if (addr < ptr_r) return low_pol_r;
     return high_pol_r;
   endfunction
+
+  // A held word is rewritten by the restore whatever its polarity, so the
+  // port counts it inverted until that write
+  assign restore_pol = element_pol(addr_r) || held_here;
 
   // Value a read op folds. The prediction pass and the copy read words in
   // true polarity, and a pinned word stands in for its cells.
@@ -301,6 +310,7 @@ module cnm_online_seq
     o_pin_set = 1'b0;
     o_pin_addr = addr_r;
     o_pin_data = hold_r;
+    o_held_end = 1'b0;
     o_rb_fail = 1'b0;
     o_hash_fail = 1'b0;
     o_pass_end = 1'b0;
@@ -423,6 +433,7 @@ module cnm_online_seq
             SQ_PROC: begin
               seq_nxt = SQ_NEXT;
               readback_nxt = 1'b0;
+              o_held_end = readback_r && held_here;
               if (readback_r && rd_q != expect_rb) begin
                 // Keep the true word. In a main run the pass stops and
                 // the word is retested once the rest is restored.
@@ -476,10 +487,10 @@ module cnm_online_seq
             touched_nxt = 1'b0;
             readback_nxt = 1'b0;
             o_pcmd_set = 1'b1;
-            o_pcmd = port_cmd(first_word_r ? PCMD_RESTORE : PCMD_RSTEP, addr_r, 1'b0, 1'b0,
-                              element_pol(addr_r));
-            opi_nxt = (element_pol(addr_r) && !pin_here) ? 3'd0 : 3'd1;
-            seq_nxt = element_pol(addr_r) ? SQ_OP : SQ_NEXT;
+            o_pcmd =
+                port_cmd(first_word_r ? PCMD_RESTORE : PCMD_RSTEP, addr_r, 1'b0, 1'b0, restore_pol);
+            opi_nxt = (element_pol(addr_r) && !pin_here && !held_here) ? 3'd0 : 3'd1;
+            seq_nxt = restore_pol ? SQ_OP : SQ_NEXT;
             if (pin_here) begin
               hold_nxt = i_pin_data;
             end
@@ -487,23 +498,29 @@ module cnm_online_seq
 
           SQ_OP: begin
             if (touched_r) begin
+              o_held_end = held_here;
               opi_nxt = 3'd1;
               seq_nxt = SQ_NEXT;
             end else begin
               o_op_set = 1'b1;
-              o_op = engine_op(opi_r[0], addr_r, hold_r);
+              o_op = engine_op(opi_r[0], addr_r, held_here ? i_pin_data : hold_r);
               seq_nxt = SQ_WAIT;
+              if (held_here) begin
+                hold_nxt = i_pin_data;
+              end
             end
           end
 
           SQ_WAIT: begin
             if (touched_r) begin
+              o_held_end = held_here;
               o_op_drop = 1'b1;
-              opi_nxt   = 3'd1;
-              seq_nxt   = SQ_NEXT;
+              opi_nxt = 3'd1;
+              seq_nxt = SQ_NEXT;
             end else if (i_done && !i_op_write) begin
               seq_nxt = SQ_DATA;
             end else if (i_dropped) begin
+              o_held_end = held_here;
               seq_nxt = SQ_NEXT;
             end else if (i_done) begin
               readback_nxt = 1'b1;
@@ -517,6 +534,7 @@ module cnm_online_seq
           SQ_PROC: begin
             seq_nxt = SQ_NEXT;
             readback_nxt = 1'b0;
+            o_held_end = readback_r && held_here;
             if (!readback_r) begin
               hold_nxt = ~rd_q;
             end else if (rd_q != hold_r && !touched_r && !i_pin_valid) begin

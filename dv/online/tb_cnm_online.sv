@@ -551,6 +551,7 @@ module tb_cnm_online
   bit snoop_after_op = 1'b0;
   int hit_at = -1;
   int hit_step = 0;
+  bit hit_other = 1'b0;
   bit in_test;
   bit in_restore;
   int unsigned attempt;
@@ -649,6 +650,7 @@ module tb_cnm_online
         if (snoop_after_op) directed[mon_bank].push_back(req);
         if (!hit_pending && hit_at >= 0 && int'(word_ops) == hit_at + hit_step * int'(attempt) &&
             !lock_req[mon_bank].req) begin
+          if (hit_other) req.addr = ROW_W'((mon_word + 1) % DEPTH);
           req.write = 1'b1;
           req.wdata = {$urandom, $urandom, $urandom, $urandom};
           directed[mon_bank].push_back(req);
@@ -691,6 +693,40 @@ module tb_cnm_online
         req.wdata = {$urandom, $urandom, $urandom, $urandom};
         directed[mon_bank].push_back(req);
         half_hit_done = 1'b1;
+      end
+    end
+  end
+
+  // Reads of the word between an engine write of it and that write's
+  // read-back, in a test pass or a restore. With snoop_in_restore a read of
+  // the word follows every engine write of it in a restore as well.
+  bit snoop_in_restore = 1'b0;
+  bit write_open;
+  int unsigned window_reads;
+
+  always @(negedge clk) begin
+    dat_req_t req;
+    if (!rst_n || mon_bank < 0) begin
+      write_open = 1'b0;
+    end else begin
+      if (write_open && dat_req[mon_bank].valid && dat_ready[mon_bank] &&
+          !dat_req[mon_bank].write && int'(dat_req[mon_bank].way) == mon_way &&
+          int'(dat_req[mon_bank].addr) == mon_word) begin
+        window_reads++;
+      end
+      if (cmd.bank == BANK_W'(mon_bank) && port_rsp[mon_bank].done && !cmd.op_spare &&
+          int'(cmd.op_addr) == mon_word && (in_test || in_restore)) begin
+        write_open = cmd.op_write && !port_rsp[mon_bank].dropped;
+        if (cmd.op_write && in_restore && snoop_in_restore) begin
+          req = '0;
+          req.valid = 1'b1;
+          req.way = WAY_W'(mon_way);
+          req.addr = ROW_W'(mon_word);
+          directed[mon_bank].push_back(req);
+        end
+      end
+      if (cmd.bank == BANK_W'(mon_bank) && (cmd.cmd == PCMD_BEGIN || cmd.cmd == PCMD_END)) begin
+        write_open = 1'b0;
       end
     end
   end
@@ -854,6 +890,12 @@ module tb_cnm_online
     OFF_REPAIR,
     OFF_LOCK
   } offline_point_e;
+
+  typedef enum int {
+    WINDOW_TEST,
+    WINDOW_ABORT,
+    WINDOW_RESTORE
+  } pin_window_e;
 
   // The simulator's two-state start refuses a queue or table of this module
   // written from the class below when the module is not the top, so the test
@@ -1270,6 +1312,51 @@ module tb_cnm_online
       check_aborts(aborts);
       if (lock_requests != ((aborts == 15) ? 1 : 0))
         fail($sformatf("%0d lock requests", lock_requests));
+      check_memory(ids);
+    endtask
+
+    // A hard fault in the monitored word with a read of it after every engine
+    // operation, so that reads land between the engine's write over the bad
+    // cell and the read-back that finds it. The window opens in the test pass
+    // (stuck bit), in the test pass with a write hit to the next word before
+    // the read-back, or in the restore that follows a write hit elsewhere
+    // (a bit that cannot go back to its true value).
+    static task pin_window_case(pin_window_e where);
+      int bank = 1;
+      int way = 5;
+      int row = 7;
+      int bit_idx = 17;
+      int id = bank * NUM_WAYS + way;
+      int ids[$] = '{id};
+      logic [DAT_BITS-1:0] word;
+      word = shadow[key_of(bank, way, row)];
+      if (where == WINDOW_RESTORE) begin
+        add_fault(F_TRANSITION, bank, way, row, bit_idx, word[bit_idx]);
+      end else begin
+        add_fault(F_STUCK, bank, way, row, bit_idx, word[bit_idx]);
+      end
+      mon_bank = bank;
+      mon_way = way;
+      mon_word = row;
+      snoop_after_op = 1'b1;
+      snoop_in_restore = 1'b1;
+      if (where != WINDOW_TEST) begin
+        // Only the first attempt takes the hit: after the inverting write
+        // (operation 1) or after its read-back (operation 2)
+        hit_other = 1'b1;
+        hit_at = (where == WINDOW_ABORT) ? 1 : 2;
+        hit_step = 1000;
+      end
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      start_engine(ids, 2, 3, 8, 16, 1000);
+      wait_slices(1);
+      stop_engine();
+      expect_log(LOG_REPAIRED, id, row);
+      check_log();
+      check_aborts((where == WINDOW_TEST) ? 0 : 1);
+      if (window_reads == 0) fail("no read landed between an engine write and its read-back");
+      if (mem_phys(bank, way, row) != DAT_ROWS) fail("row not remapped to spare 0");
       check_memory(ids);
     endtask
 
@@ -2795,6 +2882,9 @@ module tb_cnm_online
       "marchb_hits_a": online_steps::marchb_case(0);
       "marchb_hits_b": online_steps::marchb_case(15);
       "pending_hit": online_steps::pending_hit_case();
+      "pin_window_test": online_steps::pin_window_case(WINDOW_TEST);
+      "pin_window_abort": online_steps::pin_window_case(WINDOW_ABORT);
+      "pin_window_restore": online_steps::pin_window_case(WINDOW_RESTORE);
       "abort_mats": online_steps::element_hits_case(0);
       "abort_marchx": online_steps::element_hits_case(1);
       "abort_marchc": online_steps::element_hits_case(2);
