@@ -2296,10 +2296,12 @@ These rules were settled with the protocol models (see `Way lock`_), and they
 say what the controller sees on the data port of the bank under test.
 
 * Every write of the online engine is read back while the engine still holds
-  the true word. On a mismatch the engine keeps the true word, serves
-  functional reads of that address from it until the repair is in place, and
-  copies it, not the damaged word, into the spare row. A functional read never
-  returns a value other than the last functional write.
+  the true word, and functional reads of that address are served from the
+  held word until the read-back has been compared (see `Held word`_). On a
+  mismatch the engine keeps the true word, serves functional reads of that
+  address from it until the repair is in place, and copies it, not the damaged
+  word, into the spare row. A functional read never returns a value other than
+  the last functional write.
 * Every output bit of a fold into the per-word hash or into the 32-bit MISR is
   the XOR of an odd number of data bits, so a fully inverted word always
   changes the fold. A signature mismatch without a located address starts one
@@ -2333,6 +2335,62 @@ say what the controller sees on the data port of the bank under test.
   way from word 0 upwards. Words below the restore pointer are in true
   polarity, and the others keep the polarity the slice tables give them.
 
+Held word
+~~~~~~~~~
+
+An engine write can land on a cell that cannot take the value, and only the
+read-back a few cycles later shows it. In between, the array holds the wrong
+value while the port already counts the word in its new polarity. To keep
+functional reads right in that time, the engine holds the true word of each
+write it makes to the way under test in a test pass or a restore. The window
+opens in the cycle after the port takes the write and closes in the cycle
+after the write's read-back has been compared. Inside it, functional reads of
+that address are served from the held word, as reads of a pinned word are,
+and functional writes of it update the held word. A read-back that matches
+closes the window, and reads go to the array again. One that differs makes
+the held word the pinned word, with the value it holds at that time.
+
+For example, March C- writes ~x over word 7 of way 5 in the test pass, and
+bit 17 of that word is stuck at the value of x. A snoop of word 7 in the next
+cycle would get x with bit 17 inverted from the array. It gets x from the
+held word instead, and so does every read up to the pin, which follows the
+read-back's compare without a gap.
+
+One word is held at a time, and only while no word is pinned. A pinned word
+covers its own address, so the retest of a pinned word needs no window. A
+write to another word while one is pinned opens none, which means that a
+second failing word in one slice is not covered.
+
+============================================= ===============================================
+Meets the window                              Outcome
+============================================= ===============================================
+Functional read or snoop of the held word     Returns the held word
+Functional write of the held word in a test   Stored in the array as any write, and the held
+pass                                          word takes its value. It is a write hit, so the
+                                              run aborts and the window stays open into the
+                                              restore.
+Functional write of the held word in a        Stored with the polarity of the tables, and the
+restore before the restore reaches it         held word takes its value
+Write hit to another word, or a stop for an   The run aborts or stops and the read-back is
+offline command, before the read-back         dropped. The window stays open into the restore.
+Restore reaching the held word                The restore writes the held word in true
+                                              polarity, whatever polarity the tables give the
+                                              word, and reads it back. A match closes the
+                                              window and a mismatch pins the word.
+Functional write of the held word in its      Stored in true polarity, the engine's write is
+restore step                                  cancelled, and the window closes
+Read-back of another word fails in the        That word is pinned and the held word is let go
+restore while one is held                     without a read-back
+Reset                                         The window closes with the slice, and the way
+                                              under test is undefined as after any reset in a
+                                              slice
+Migration                                     Its passes write only the spare array, so they
+                                              open no window. A pinned word that it carries is
+                                              served from the pin.
+============================================= ===============================================
+
+``ONL_STATUS`` bit 13 shows only pinned words, never a held word.
+
 Where the engine and other requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2343,6 +2401,8 @@ Case                                            Outcome
 =============================================== ===============================================
 Read of a pinned word                           Returns the pinned true word, also while its
                                                 row moves to a spare
+Read of a word between an engine write of it    Returns the held true word (see `Held word`_)
+and that write's read-back
 Write of a pinned word                          Stored in the array as any write, and the pinned
                                                 word takes the new value
 Write hit during a prediction pass              The run aborts and restarts, nothing to restore
