@@ -47,7 +47,7 @@ module cnm_online_port
   logic rcur_pol_r;
   logic abort_r;
   logic cancel_r;
-  logic [7:0] wait_r;
+  logic [7:0] wait_ahead_r;
   logic steal_r;
 
   logic for_us;
@@ -211,18 +211,19 @@ module cnm_online_port
   end
 
   // Starvation count: after waiting the interval the engine takes the next
-  // cycle, and never two in a row
+  // cycle, and never two in a row. The counter runs one ahead of the cycles
+  // waited, so that the compare with the interval takes no adder.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_r  <= '0;
+      wait_ahead_r <= 8'd1;
       steal_r <= 1'b0;
     end else begin
       steal_r <= 1'b0;
       if (!eng_pending || eng_go) begin
-        wait_r <= '0;
+        wait_ahead_r <= 8'd1;
       end else if (i_bp_ready) begin
-        wait_r <= wait_r + 1'b1;
-        if (!steal_r && (wait_r + 1'b1 >= i_cmd.starve)) begin
+        wait_ahead_r <= wait_ahead_r + 1'b1;
+        if (!steal_r && (wait_ahead_r >= i_cmd.starve)) begin
           steal_r <= 1'b1;
         end
       end
@@ -274,7 +275,7 @@ module cnm_online_port
   a_engine_waits_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     eng_pending && i_bp_ready && i_cmd.starve != 0 |->
-      wait_r <= i_cmd.starve || $changed(
+      wait_ahead_r - 8'd1 <= i_cmd.starve || $changed(
       i_cmd.starve
   ) || $past(
       $changed(i_cmd.starve)

@@ -128,6 +128,7 @@ module cnm_online_seq
   logic [DAT_BITS-1:0] val;
   logic [DAT_BITS-1:0] expect_rb;
   logic [HASH_W-1:0] hash_rdata;
+  logic [HASH_W-1:0] test_hash;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,6 +244,11 @@ module cnm_online_seq
   assign hash_we = (i_state == ONL_PRED) && (seq_r == SQ_PROC) && i_main_run && (elem_r == '0) &&
       (opi_r == '0);
   assign hash_ce = hash_we || (hash_check && (seq_r == SQ_DATA));
+
+  // The check folds the raw word and inverts the fold for an r~x, which
+  // keeps the pass state out of the XOR tree. Inverting a word inverts its
+  // hash because every hash bit takes an odd number of data bits.
+  assign test_hash = hash_fold(rd_q) ^ {HASH_W{op[0]}};
 
   cnm_ram_sp #(
       .DEPTH(DEPTH),
@@ -448,7 +454,7 @@ module cnm_online_seq
                 if (opi_r == '0) begin
                   hold_nxt = pin_here ? i_pin_data : (rd_q ^ {DAT_BITS{cur_pol_r}});
                 end
-                o_hash_fail = hash_check && hash_fold(val) != hash_rdata;
+                o_hash_fail = hash_check && test_hash != hash_rdata;
               end
             end
 
