@@ -547,21 +547,15 @@ detects is not detected.
   engine holds. A coupling or address-decoder fault that damages another
   word is found and repaired, but that word's data is lost, and the online
   port's read-after-write assertion is switched off in tests that inject
-  such faults. A second damaged word in one slice is not held.
+  such faults. A second damaged word in one slice is not held: the engine
+  holds one word between its write and the read-back, and none while a word
+  is pinned, so a read of a second word over a failing cell in that time
+  returns what its cells hold.
 - A reset ends an online slice at once without a restore, so words the
   slice had inverted stay inverted, and the specification declares the
   way's contents undefined. A word pinned after a failed read-back is
   written back into its own failing row when a RUN or RELOAD ends the
   slice, so it keeps its value only as far as its cells allow.
-- A functional read of a word in the cycles between the online engine's
-  write over a cell that cannot take the value and the read-back that pins
-  the word returns what the failing cells hold, not the last functional
-  write (`online_mig_pin_window`, a listed known test). Reads from the pin on
-  are served correctly, through a migration too. Serving the word from the
-  engine's held true word from its write until the read-back compares would
-  close the window. The window lies in the slice, not in the migration, by
-  a reading of the RTL, and shows only with a hard fault in the word being
-  tested. The test was not run on the sources before the spare arrays.
 - Of the migration's stops by an offline command, no field test meets a
   RUN, RELOAD or LBIST session in step 0, a RELOAD or LBIST session in step
   1 or an LBIST session in step 2 (`dv/coverage/known_gaps.tsv`). The online
