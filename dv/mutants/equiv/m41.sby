@@ -210,6 +210,7 @@ module miter
       gold.u_online.pin_addr_r == gate.u_online.pin_addr_r &&
       gold.u_online.pin_r == gate.u_online.pin_r &&
       gold.u_online.pin_valid_r == gate.u_online.pin_valid_r &&
+      gold.u_online.held_r == gate.u_online.held_r &&
       gold.u_online.repair_start_r == gate.u_online.repair_start_r &&
       gold.u_online.retest_addr_r == gate.u_online.retest_addr_r &&
       gold.u_online.run_r == gate.u_online.run_r &&
@@ -325,7 +326,7 @@ module miter
         gold.g_port[b].u_port.rcur_pol_r == gate.g_port[b].u_port.rcur_pol_r &&
         gold.g_port[b].u_port.abort_r == gate.g_port[b].u_port.abort_r &&
         gold.g_port[b].u_port.cancel_r == gate.g_port[b].u_port.cancel_r &&
-        gold.g_port[b].u_port.wait_r == gate.g_port[b].u_port.wait_r &&
+        gold.g_port[b].u_port.wait_ahead_r == gate.g_port[b].u_port.wait_ahead_r &&
         gold.g_port[b].u_port.steal_r == gate.g_port[b].u_port.steal_r &&
         gold.g_port[b].u_port.rd_pol_q == gate.g_port[b].u_port.rd_pol_q &&
         gold.g_port[b].u_port.rd_pin_q == gate.g_port[b].u_port.rd_pin_q;

@@ -72,7 +72,7 @@ module miter
       gold.high_pol_r == gate.high_pol_r && gold.cur_pol_r == gate.cur_pol_r &&
       gold.restoring_r == gate.restoring_r && gold.rptr_r == gate.rptr_r &&
       gold.rcur_pol_r == gate.rcur_pol_r && gold.abort_r == gate.abort_r &&
-      gold.cancel_r == gate.cancel_r && gold.wait_r == gate.wait_r &&
+      gold.cancel_r == gate.cancel_r && gold.wait_ahead_r == gate.wait_ahead_r &&
       gold.steal_r == gate.steal_r && gold.rd_pol_q == gate.rd_pol_q &&
       gold.rd_pin_q == gate.rd_pin_q;
 
