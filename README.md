@@ -222,13 +222,16 @@ lane while its final allocation uses the word.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
-| Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (in a `.ci/run` with NPROC=6, 950 s on its two job slots) |
+| Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 8 proved equivalent (m22, m25, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (51 killed and 5 proved in a `.ci/run` with NPROC=6, 950 s on its two job slots; m28, m41 and m43 with `MUTANT_ARGS='--only m28 --only m41 --only m43'`, 104 s on two job slots) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured to the end on this version (see Known issues) | `.ci/run` with NPROC=2 |
 
-The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
-of this version, which was stopped before its tests had ended (see Known
-issues). The power-on figures come from the tests of `make poweron` on this
-version's RTL, with the four spare arrays in the flow. In the population
+The snoop-latency figure and the killed planted bugs come from the 2-core
+`.ci/run` of this version, which was stopped before its tests had ended
+(see Known issues). The three planted bugs proved last were run alone on
+this version's RTL, after the held-word change of the online engine, and a
+whole `make mutants` was not run on it. Each of the eqy proofs passed again
+on this RTL before the held-word change. The power-on figures come from
+the tests of `make poweron` on this version's RTL, with the four spare arrays in the flow. In the population
 with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
