@@ -231,9 +231,9 @@ The snoop-latency figure and the killed planted bugs come from the 2-core
 this version's RTL, after the held-word change of the online engine, and a
 whole `make mutants` was not run on it. Each of the eqy proofs passed again
 on this RTL before the held-word change. The power-on figures come from
-the tests of `make poweron` on this version's RTL, with the four spare arrays in the flow. In the population
-with a dead macro in one data array of each pair, the power-on takes
-21,048 cycles more than with the stated population alone, and the four
+the tests of `make poweron` on this version's RTL, with the four spare
+arrays in the flow. In the population with a dead macro in one data array
+of each pair, the power-on takes 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
 changed). The whole-design coverage was not measured on this version. The
