@@ -222,15 +222,18 @@ lane while its final allocation uses the word.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
-| Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (in a `.ci/run` with NPROC=6, 950 s on its two job slots) |
+| Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 8 proved equivalent (m22, m25, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (51 killed and 5 proved in a `.ci/run` with NPROC=6, 950 s on its two job slots; m28, m41 and m43 with `MUTANT_ARGS='--only m28 --only m41 --only m43'`, 104 s on two job slots) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured to the end on this version (see Known issues) | `.ci/run` with NPROC=2 |
 
-The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
-of this version, which was stopped before its tests had ended (see Known
-issues). The power-on figures come from the tests of `make poweron` on this
-version's RTL, with the four spare arrays in the flow. In the population
-with a dead macro in one data array of each pair, the power-on takes
-21,048 cycles more than with the stated population alone, and the four
+The snoop-latency figure and the killed planted bugs come from the 2-core
+`.ci/run` of this version, which was stopped before its tests had ended
+(see Known issues). The three planted bugs proved last were run alone on
+this version's RTL, after the held-word change of the online engine, and a
+whole `make mutants` was not run on it. Each of the eqy proofs passed again
+on this RTL before the held-word change. The power-on figures come from
+the tests of `make poweron` on this version's RTL, with the four spare
+arrays in the flow. In the population with a dead macro in one data array
+of each pair, the power-on takes 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
 changed). The whole-design coverage was not measured on this version. The
@@ -563,21 +566,15 @@ detects is not detected.
   engine holds. A coupling or address-decoder fault that damages another
   word is found and repaired, but that word's data is lost, and the online
   port's read-after-write assertion is switched off in tests that inject
-  such faults. A second damaged word in one slice is not held.
+  such faults. A second damaged word in one slice is not held: the engine
+  holds one word between its write and the read-back, and none while a word
+  is pinned, so a read of a second word over a failing cell in that time
+  returns what its cells hold.
 - A reset ends an online slice at once without a restore, so words the
   slice had inverted stay inverted, and the specification declares the
   way's contents undefined. A word pinned after a failed read-back is
   written back into its own failing row when a RUN or RELOAD ends the
   slice, so it keeps its value only as far as its cells allow.
-- A functional read of a word in the cycles between the online engine's
-  write over a cell that cannot take the value and the read-back that pins
-  the word returns what the failing cells hold, not the last functional
-  write (`online_mig_pin_window`, a listed known test). Reads from the pin on
-  are served correctly, through a migration too. Serving the word from the
-  engine's held true word from its write until the read-back compares would
-  close the window. The window lies in the slice, not in the migration, by
-  a reading of the RTL, and shows only with a hard fault in the word being
-  tested. The test was not run on the sources before the spare arrays.
 - Of the migration's stops by an offline command, no field test meets a
   RUN, RELOAD or LBIST session in step 0, a RELOAD or LBIST session in step
   1 or an LBIST session in step 2 (`dv/coverage/known_gaps.tsv`). The online
