@@ -206,13 +206,13 @@ lane while its final allocation uses the word.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
-| Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (in a `.ci/run` with NPROC=6, 950 s on its two job slots) |
+| Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 7 proved equivalent (m16, m22, m25, m26, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (see Planted bugs) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured to the end on this version (see Known issues) | `.ci/run` with NPROC=2 |
 
-The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
-of this version, which was stopped before its tests had ended (see Known
-issues). The power-on figures come from the tests of `make poweron` on this
-version's RTL, with the four spare arrays in the flow. In the population
+The snoop-latency figure comes from the 2-core `.ci/run` of this version,
+which was stopped before its tests had ended (see Known issues). The
+power-on figures come from the tests of `make poweron` on this version's
+RTL, with the four spare arrays in the flow. In the population
 with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
@@ -258,6 +258,58 @@ before the analysis change and +46 ps after it, on a recorder path that did
 not change), so the slack figures are those of one run each.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
+
+### Planted bugs
+
+Each row of `dv/mutants/mutants.tsv` is a one-line fault that
+`make mutants` applies to a copy of `rtl/` and runs against the test named
+in the row. A survivor that no test can catch is proved equal to the
+design by the equivalence checker with the configurations in
+`dv/mutants/equiv`, and every run repeats the proofs. The figures in the
+results table come from one `make mutants` run of this version with
+`TEST_JOBS=1`, which took 2,443 s.
+
+Rows m31 to m33 were drawn when m05, m12 and m17 left the table, m34 to m36
+when m16, m26 and m29 left, and m60 in place of m53. Of these seven, only
+m16 and m53 had a reason to leave. The other five statements were still in
+the design, but the runner no longer found their old text. It looks for
+the text elsewhere in the file only when it occurs there exactly once, and
+the statements of m05, m12 and m17 now occur twice in their files, the loop
+bound of m26 was renamed when the RAM wrapper gained its stacked form, and
+m29's line was realigned. Such a row was reported as gone without failing
+the run, and it now fails it. These rows are back as extra rows with their
+original faults:
+
+| Row | Fault | Line now | Result |
+|---|---|---|---|
+| m05 | a dropped report stays remembered after its column proves must-repair | `rtl/cnm_fail_lanes.sv` 314 | killed by `ra_directed` |
+| m12 | first map step of the final allocation inverted | `rtl/cnm_ra_final.sv` 475 | killed by `ra_directed` |
+| m16 | one pass too many over the lanes of a rerun session | `rtl/cnm_sched.sv` 766 | proved equivalent |
+| m17 | unrepairable pulse reset to 1 | `rtl/cnm_ra_final.sv` 412 | killed by `ra_directed` |
+| m26 | one flat RAM tile too many | `rtl/cnm_ram_sp.sv` 39 | proved equivalent |
+| m29 | fuse-program command reset to 1 | `rtl/cnm_regs.sv` 527 | killed by `access_path` |
+
+m16's own line, a generate loop that built the first run's lane mask, went
+away with the scheduler's session order, where the walk sets a session's
+lanes one per cycle. We placed its fault on the loop that marks the lanes
+of a rerun session (their windows, in `ST_RERUN_PICK`), which is the one
+loop over the lanes that still does that job. As with the original, the
+extra pass reads past the lane masks and writes a lane that does not
+exist. Its proof took 171 s in that run and 277 s on its own on a busy
+machine, most of it in the overflow map, whose cone is too large for the
+SAT strategy and is proved by pdr instead.
+
+m26 is proved for the three flat shapes of the RAM wrapper (result file
+180 x 32, repair image 184 x 64, online hash 512 x 8). In the recorder's
+stacked 1,024 x 64 RAM the extra pass adds a 512 x 8 macro that drives the
+read data beside the stacked macros. Lint of the field build then fails
+on the second driver, and the recorder testbench does not build because
+its file list has no 512 x 8 model, so that instance is neither run nor
+proved.
+
+m53 stays out because it still does not build. With its condition
+inverted, the configuration check's `$fatal` elaborates in every legal
+configuration. Ids m48 and m49 were never given to a row.
 
 ### Layout
 
