@@ -518,6 +518,58 @@ package cnm_ref_online_pkg;
     end
   endfunction
 
+  // Stops by an offline command
+  // RUN, RELOAD and a logic BIST session stop a migration the same way. What
+  // counts is the step the engine is in during the cycle in which BUSY rises.
+
+  localparam int STATE_MIGRATE_IMAGE = 15;
+
+  // Step of a migration from the ONL_STATUS state it shows, -1 for a state
+  // that no migration shows. State 3 is the copy's lock wait.
+  function automatic int migration_step(input int state);
+    case (state)
+      STATE_MIGRATE_IMAGE: return MIG_STEP_IMAGE;
+      STATE_SPARE_TEST: return MIG_STEP_SPARE_TEST;
+      3, STATE_COPY: return MIG_STEP_COPY;
+      STATE_SWITCH: return MIG_STEP_SWITCH;
+      default: return -1;
+    endcase
+  endfunction
+
+  typedef struct {
+    onl_log_t entry;  // the one entry the migration writes
+    bit completes;  // the switch is done and the map word changes
+    bit spare_used;  // the spare test may have reached the spare's macros
+    bit locks;  // the copy's lock request may have risen
+  } mig_stop_t;
+
+  // A stop in steps 0 to 2 writes MIGRATE_STOPPED with the step as address
+  // and leaves the map word and both image entries as they were. From the
+  // switch on the migration completes first, and migration_done() then
+  // gives the map word.
+  function automatic mig_stop_t predict_stop(input int bank, input int way, input int step);
+    mig_stop_t out;
+    out.completes = step >= MIG_STEP_SWITCH;
+    out.entry.id = dat_id(bank, way);
+    if (out.completes) begin
+      out.entry.kind = LOG_KIND_MIGRATED;
+      out.entry.addr = 0;
+    end else begin
+      out.entry.kind = LOG_KIND_MIGRATE_STOPPED;
+      out.entry.addr = step;
+    end
+    out.spare_used = step >= MIG_STEP_SPARE_TEST;
+    out.locks = step >= MIG_STEP_COPY;
+    return out;
+  endfunction
+
+  // ONL_MIGRATE as read back: the running flag, the last step reached and
+  // the way and bank of the last command
+  function automatic logic [31:0] migrate_readback(input bit running, input int step,
+                                                   input int bank, input int way);
+    return 32'(running) | 32'(step) << 1 | 32'(way) << 4 | 32'(bank) << 8;
+  endfunction
+
   // Records FUSE_PROG appends for the candidate map words, after those of
   // the arrays
   function automatic int expected_map_records(output logic [31:0] recs[$]);
