@@ -1052,4 +1052,93 @@ class online_tests;
     read_way(5, 3);
   endtask
 
+  // Pin window
+  // Reads of one word are kept queued on the port, so the bank presents one
+  // in every cycle the engine leaves it. The engine's first write of the
+  // word and its next read of it (the read-back) are taken from the
+  // monitor, which reports an operation at the falling edge after it.
+  static bit window_stream = 1'b0;
+  static longint unsigned window_write = 0;
+  static longint unsigned window_readback = 0;
+  static int unsigned window_reads = 0;
+  static int unsigned reads_at_write = 0;
+  static int unsigned reads_at_readback = 0;
+
+  static task stream_reads(input int bank, input int way, input int row,
+                           input longint unsigned limit);
+    longint unsigned ops;
+    longint unsigned start;
+    bit found_write;
+    bit found_readback;
+    ops = u_h.u_mon.engine_ops;
+    start = u_h.cycle;
+    found_write = 1'b0;
+    found_readback = 1'b0;
+    window_reads = 0;
+    while (window_stream && u_h.cycle - start < limit) begin
+      @(posedge u_h.clk);
+      if (u_h.u_mon.engine_ops != ops) begin
+        ops = u_h.u_mon.engine_ops;
+        if (int'(u_h.u_mon.last_row) == row && u_h.u_mon.last_write && !found_write) begin
+          found_write = 1'b1;
+          window_write = u_h.cycle - 1;
+          reads_at_write = window_reads;
+        end else if (int'(u_h.u_mon.last_row) == row && !u_h.u_mon.last_write && found_write &&
+                     !found_readback) begin
+          found_readback = 1'b1;
+          window_readback = u_h.cycle - 1;
+          reads_at_readback = window_reads;
+        end
+      end
+      if (u_h.dat_req[bank].valid && u_h.dat_ready[bank] && !u_h.dat_req[bank].write &&
+          int'(u_h.dat_req[bank].way) == way && int'(u_h.dat_req[bank].addr) == row)
+        window_reads++;
+      if (found_readback && u_h.cycle > window_readback + 64) break;
+      while (u_h.u_cache.queued(PORT_DAT, bank) < 3) post_read(bank, way, row);
+    end
+    window_stream = 1'b0;
+  endtask
+
+  // A hard stuck-at in a word of a plain slice, with a functional read of
+  // that word in every cycle from the engine's write over the failing cell
+  // to the read-back that pins the word, each judged against the last write
+  static task test_pin_window();
+    int bank;
+    int way;
+    int id;
+    int row;
+    u_h.power_on(1'b0, "power-on");
+    current_alg = ALG_MATS_PLUS;
+    bank = 6;
+    way = 4;
+    row = 5;
+    id = dat_id(bank, way);
+    fill_way(bank, way);
+    add_stuck_at(id, row, 77);
+    u_h.reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_ONL_REPAIR | 32'(1) << IRQ_ONL_ERROR);
+    u_h.u_mon.watch(bank, way);
+    window_write = 0;
+    window_readback = 0;
+    window_stream = 1'b1;
+    fork
+      stream_reads(bank, way, row, 200_000);
+    join_none
+    fault_case(id, "stuck-at in the word under reads");
+    window_stream = 1'b0;
+    u_h.u_mon.unwatch();
+
+    if (window_write == 0 || window_readback == 0) begin
+      fail($sformatf("the engine's write and read-back of row %0d were not seen under the reads",
+                     row));
+      return;
+    end
+    note($sformatf("engine write of row %0d in cycle %0d, read-back in %0d, %0d reads between", row,
+                   window_write, window_readback, reads_at_readback - reads_at_write));
+    if (window_readback - window_write < 2)
+      fail("no cycle between the engine's write and its read-back");
+    else if (reads_at_readback - reads_at_write != window_readback - window_write - 1)
+      fail($sformatf("%0d reads in the %0d cycles between the write and the read-back",
+                     reads_at_readback - reads_at_write, window_readback - window_write - 1));
+  endtask
+
 endclass

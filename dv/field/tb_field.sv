@@ -401,6 +401,7 @@ module tb_field;
       "online_cx_inflight_write": online_tests::test_cx_inflight_write();
       "online_cx_snoop_march_b": online_tests::test_march_b(1'b1);
       "online_snoop_latency": online_tests::test_snoop_latency();
+      "online_pin_window": online_tests::test_pin_window();
       "field_repair_no_spare": repair_tests::test_no_spare();
       "field_fuse_vs_repair": repair_tests::test_fuse_vs_repair();
       "field_reload_mid_slice": repair_tests::test_reload_mid_slice();
