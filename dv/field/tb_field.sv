@@ -310,6 +310,7 @@ module tb_field;
   `include "release_tests.svh"
   `include "lbist_tests.svh"
   `include "migrate_tests.svh"
+  `include "migrate_stop_tests.svh"
   `include "spare_tests.svh"
 
   typedef enum int {
@@ -429,6 +430,8 @@ module tb_field;
       "online_mig_spare_bad": migrate_tests::test_spare_bad();
       "online_mig_readback": migrate_tests::test_readback();
       "online_mig_stop": migrate_tests::test_stop();
+      "online_mig_stop12": migrate_stop_tests::test_steps();
+      "online_mig_step_field": migrate_stop_tests::test_step_field();
       "online_mig_reset": migrate_tests::test_reset();
       "online_mig_fuse": migrate_tests::test_fuse();
       "online_mig_after": migrate_tests::test_after();
