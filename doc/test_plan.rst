@@ -403,6 +403,12 @@ field_reload_mid_slice   A RELOAD, then a RUN of one tag array, accepted in the 
                          pass of a March C- slice: ports up until the slice has ended,
                          no log entry, ``ONL_SLICES`` and ``ONL_INIT``, and the way
                          read back word by word
+online_pin_window        A stuck-at in row 5 of a MATS+ slice, with a read of that word
+                         kept on the port in every cycle the engine leaves it, from the
+                         prediction pass until after the read-back that pins the word:
+                         every read returns the last write. The test also checks that
+                         a read was taken in each cycle between the engine's write and
+                         its read-back
 online_snoop_latency     Snoops of the way under test and of another way, taken in
                          turn through one slice at ``ONL_STARVE`` 1 and one at 4, each
                          with a prediction pass, a write hit, its restore, the lock
@@ -496,6 +502,15 @@ online_mig_stop          A RUN in the spare test and in the copy and a RELOAD in
                          every word kept. A RUN taken one cycle before the lock
                          release, aimed from a reference migration, lets the switch
                          complete before the RUN runs
+online_mig_stop12        A RELOAD and a logic BIST session in the spare test and a
+                         session in the copy, each under traffic on every way of the
+                         bank: ``MIGRATE_STOPPED`` with the step, no lock request
+                         before the copy, the map word and both image entries
+                         unchanged, ``ONL_SLICES`` counting the migration, the lock
+                         released before cycle 0 of the session, the session's ports
+                         and result, then a migration of the same way that completes
+online_mig_step_field    ONL_MIGRATE [2:1] after a session stopped the migration in the
+                         spare test (1) and after a migration that switched (3)
 online_mig_reset         ``i_rst_n`` in the spare test, the copy and one cycle before
                          the release: no map after the power-on flow, no log entry,
                          the way reads 0
@@ -516,6 +531,18 @@ The switch itself is not visible at the ports, so ``online_mig_stop``,
 the lock release of a reference migration with no traffic and aim at one cycle
 before the release of a later one under the same conditions. The aim is
 checked against the release seen in that migration.
+
+No field test stops a migration in step 0. With the image free, a command
+written right after ONL_MIGRATE raises BUSY five cycles after the
+ONL_MIGRATE write's PREADY, when the engine is already in the spare test
+(its first spare operation follows one cycle later). The register bus takes
+a TAP access and an APB access one after the other, so writing ONL_MIGRATE
+through the TAP does not bring the command closer: BUSY rose either in the
+spare test or before the migration was taken, which then ran to its switch
+after the session. While fuse programming holds the image, step 0 lasts, but
+a RUN, RELOAD or session is refused then. The only cycles left are those
+right after FUSE_BUSY falls, while step 0 reads the map word, and no test
+aims at them yet.
 
 Cases of the design review
 --------------------------

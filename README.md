@@ -562,13 +562,16 @@ detects is not detected.
   close the window. The window lies in the slice, not in the migration, by
   a reading of the RTL, and shows only with a hard fault in the word being
   tested. The test was not run on the sources before the spare arrays.
-- Of the migration's stops by an offline command, no field test meets a
-  RUN, RELOAD or LBIST session in step 0, a RELOAD or LBIST session in step
-  1 or an LBIST session in step 2 (`dv/coverage/known_gaps.tsv`). The online
-  unit tests stop a migration in each step through the engine's stop and
-  reload inputs, which the scheduler drives the same way for RELOAD and
-  LBIST, and field tests stop it by RUN in steps 1 and 2 and by RELOAD in
-  step 2.
+- No field test stops a migration in step 0 (`dv/coverage/known_gaps.tsv`).
+  With the image free, step 0 is over before a second register write can
+  raise BUSY, from the APB or the TAP, and while fuse programming holds the
+  image the commands are refused. The online unit tests stop a migration in
+  step 0 through the engine's stop and reload inputs. Field tests stop it by
+  RUN, RELOAD and a logic BIST session in steps 1 and 2.
+- The step field of ONL_MIGRATE reads 0 after an offline command stopped the
+  migration in the spare test, where the register's rule gives the last step
+  reached (`online_mig_step_field`, a listed known test). It reads 3 after a
+  switch.
 - The bank-pair layout blocks use a wrapper in `pnr/` that repeats the
   core's wiring of a pair, because the core instantiates its bank ports and
   spare arrays apart. A pair module used by the core would serve both.
