@@ -23,6 +23,10 @@ field_FILES := rtl/field.f
 factory_AREA_TARGET := 0.025
 field_AREA_TARGET := 0.05
 
+# OpenROAD-flow-scripts with the ASAP7 platform files that synthesis and
+# layout read. CI starts from an empty environment, so a default is given.
+export FLOW_HOME ?= /opt/orfs/flow
+
 MACRO_DECLS := syn/cnm_macros.sv
 VLT_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
