@@ -119,6 +119,7 @@ make synth               # full-size synthesis of the factory build
 make synth BUILD=field   # the same for the field build
 make poweron             # power-on cycles at budget 16
 make repair-maps         # 10,000 seeded fault maps of the analysis
+make regress             # the CI tests and the runs of dv/*/regress.txt
 make online-all          # online pass over all 128 data arrays, before a release
 make snoop-latency       # cycles that online test adds to a snoop
 make model               # Murphi models of the way lock and online port (rumur)
@@ -130,27 +131,16 @@ make pnr-whole_field     # one layout run of the whole field build (outside CI)
 The commands of the team's synthesis, layout, simulation and equivalence
 tools, and which tool runs each step, are in [tools/](tools/README.rst).
 
-CI (`.ci/run`) runs `make ci`, which starts lint, elab, test, formal and
-mutants under one parallel make of NPROC jobs (every core unless NPROC is
-set), and coverage once the tests have ended. The test runner and every
-Verilator model build take their job slots from that make's jobserver, and
-each check leaves its log and exit status in `build/ci/`. The run ends with
-a line `N passed, N failed`, in which every target other than `test` counts
-as one check. A test is one line of a `dv/*/tests.txt` file
-(`<name> <file list> <top> <both|sim|verilator> [plusargs]`). It passes when
-the simulator exits 0 and prints `PASS <name>`. A line that starts with
-`#known` is a listed known issue: it runs and is reported but not counted.
-The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
-gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
-`dv/mutants/known.tsv`.
-
 Every test runs in Verilator, whose models are built once each with line
 and branch coverage of the RTL on, so the test runs also give the coverage
-data. The top-level tests of each build share one model (`tb_factory`,
-`tb_field`), with the tests as static tasks of classes. A test runs in the
-simulator as well where that adds a check: the unit tests, and a few
-top-level tests that reach every unit in a four-state run, as the comments
-in the test lists say.
+data. One model serves every test of a testbench, whatever its plusargs:
+the top-level tests of each build share `tb_factory` or `tb_field`, and the
+logic BIST unit tests choose the controller with the module's default reset
+settings by `+DEFAULTS`. Test steps that are called more than once are
+static tasks of classes, because Verilator copies a module's task into
+every call. A test runs in the simulator as well where that adds a check:
+the unit tests, and a few top-level tests that reach every unit in a
+four-state run, as the comments in the test lists say.
 
 The SRAM models in `dv/models/` are no looser than the platform's own
 models. Read data is unknown after a cycle in which the macro was not read
@@ -159,6 +149,105 @@ written. In Verilator it is a new pseudo-random word each time, so a unit
 that uses a macro's read data later than the cycle after the read fails in
 both simulators. The analysis keeps the register-file read enabled on the
 lane while its final allocation uses the word.
+
+## CI
+
+CI (`.ci/run`) runs `make ci`, which starts lint, elab, test, formal and
+mutants under one parallel make of NPROC jobs (every core unless NPROC is
+set), and coverage once the tests have ended. The test runner and every
+Verilator model build take their job slots from that make's jobserver. The
+runner calls each model's make itself, because Verilator's own build step
+runs make with `-j 1`. A model of less than 16 MB of C++ (every unit
+testbench) is compiled as one unit, and the two top-level models file by
+file. Each check leaves its log and exit status in `build/ci/`, and the run
+prints the minutes of every check and of the whole run before its closing
+line `N passed, N failed`, in which every target other than `test` counts
+as one check.
+
+A test is one line of a `dv/*/tests.txt` file
+(`<name> <file list> <top> <both|sim|verilator> [plusargs]`). It passes when
+the simulator exits 0 and prints `PASS <name>`. A line that starts with
+`#known` is a listed known issue: it runs and is reported but not counted.
+The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
+gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
+`dv/mutants/known.tsv`. `make regress` runs the lists of CI together with
+the lines of `dv/*/regress.txt`, which have the same form. A test may sit
+in both with other simulators on each line, as `field_offline` does.
+
+### Runs outside CI
+
+| Run | Make target | Why | What CI keeps |
+|---|---|---|---|
+| `vinfra_faults_4state` | `make regress` | about 10 minutes in the simulator | the same checks in Verilator (`vinfra_faults`) |
+| `field_offline` in the simulator | `make regress` | about 7 minutes | the test in Verilator, and four-state runs of every unit in `top_main_short`, `online_respare` and `field_rec_basic` |
+| `online_march_b` | `make regress` | about 5 minutes | R1 in `online_unit_marchb_hits_a`, `online_unit_marchb_hits_b` and `online_cx_snoop_march_b` |
+| `online_clean_all` | `make online-all` | a slice on each of the 128 data arrays | `online_clean_banks`, one array per bank |
+| stuck-at fault grading | `make lbist-faults` | about 11 minutes on three processes | the sample `lbist_faults_sample` |
+| Murphi models | `make model` | kept outside CI by the requirements | |
+| synthesis, layout, equivalence, gate level | `make synth`, `make pnr equivalence gls` | release sign-off | `make elab` |
+
+`make poweron`, `make repair-maps` and `make snoop-latency` run tests that
+are also in CI, on their own, to print their figures. The three runs of
+`make regress` passed on this version. Merged into the coverage of the CI
+run below, the Verilator run of `online_march_b` changes no line or branch
+figure and leaves every cover point hit, as it was without it.
+
+### CI time
+
+One `.ci/run` from a clean clone of this version, on two cores of a host
+that other jobs shared (load average 10 to 16 on its 8 cores), took these
+minutes:
+
+```
+git clone <this repository> /tmp/ci2core && cd /tmp/ci2core
+env -i PATH=$PATH HOME=$(mktemp -d) CI=true NPROC=2 taskset -c 6,7 bash .ci/run
+```
+
+| lint | elab | formal | mutants | test | coverage | whole run |
+|---|---|---|---|---|---|---|
+| 0.9 | 0.1 | 4.7 | 17.4 | 97.2 | 0.1 | 97.4 |
+
+The checks run side by side, so the whole run is about as long as `test`.
+It ended `332 passed, 1 failed`: `lbist_faults_sample` could not synthesize
+without `FLOW_HOME`, which the Makefile now defaults, and the test then
+passed under the same empty environment in 68 s. The run is bound by
+compute, not by its order of jobs: the jobs of `test` took 9,984 s on the
+two slots (3,115 s of model builds, 6,868 s of runs), and the runs of the
+two top-level models in Verilator alone 5,322 s. Runs that the previous
+table also timed took 1.55 times as long on the shared host, so an
+unshared two-core machine would need about 63 minutes. The first 21
+minutes go to the field model's build on one slot while the planted-bug
+run holds the other with two processes.
+
+Where the build time went, measured with the Makefile's build command on
+two cores (`taskset -c 2,3`), in CPU seconds where the host was shared:
+
+| Model | Before | After |
+|---|---|---|
+| `tb_field` | 892 s: front end 57 s, then 185 files (96 MB) compiled one at a time | every compile slot of the jobserver |
+| `tb_factory` | 550 s: front end 52 s, RTL 183 s, test classes 149 s, macro models 85 s, cold code 76 s, precompiled headers 23 s | every compile slot of the jobserver |
+| `tb_cnm_lbist`, `tb_cnm_lbist_defaults` | 484 s each, a 12 MB file with the tests inlined into one 160,000-line coroutine | one model of 2.4 MB, 25 s |
+| `cnm_ra_tb` | 235 s, a 108,000-line coroutine | 3.9 MB, 38 s |
+| `tb_bank_port`, `tb_bank_port_load` | 105 s each, 19 MB | 7 MB, 45 s each |
+
+Verilator's `--build` runs make with `-j 1`, so every model used to
+compile one file at a time. Verilator also copies a module's task or
+function into every call, so tests that call a session or check task dozens
+of times gave coroutines of 100,000 lines and more. Every file loads a
+precompiled header of about 100 MB (0.9 s), which is why one unit saves 8%
+(`tb_cnm_online_bank`, 14 MB) to 49% (`tb_bank_port`) on the unit
+testbenches. `-O0` compiles a file of RTL in a quarter of the time of
+`-O1` (3.9 s against 15 s, `-O2` 33 s), but runs 5 times slower
+(`ra_random` 125 s against 26 s), so every model keeps `-O1`.
+`--output-split-cfuncs 2000` saved 7% of the factory build and cost 4 to
+11% of its run time, and `--output-split` of 5,000 or 500,000 cost 13% and
+100% more on the bank port, so both stay at Verilator's default. The
+compiler cache starts empty in CI and is hit only by the Verilator runtime,
+once per model after the first. Coverage counters sit in rtl/ and the cover
+modules only (`dv/coverage/rtl_only.vlt`), and the cache controller model
+gives one function of 10,000 lines (4 s). The top-level runs spend their
+time in the RTL: in `field_regs`, the bank ports' combinational logic in
+Verilator's active region takes 21% and the macro models 7%.
 
 ## Measured results
 
@@ -169,33 +258,24 @@ lane while its final allocation uses the word.
 | Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +141 ps factory, +46 ps field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,718 ps factory, +5,705 ps field | `make synth`, `make synth BUILD=field` |
-| Power-on at budget 16, stated population | at most 150,000 cycles | 94,822 cycles | `make poweron` |
-| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,302 cycles | `make poweron` |
-| Power-on at budget 16, stated population, with the logic BIST strap | none (reported beside the limit) | 95,594 cycles, the session passing | `make poweron` (`top_poweron_cycles_lbist`) |
+| Power-on at budget 16, stated population | at most 150,000 cycles | 94,822 cycles | `make poweron` (`top_poweron_cycles`, also in `make test`) |
+| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 100,302 cycles | `make poweron` (`top_poweron_cycles_column`, also in `make test`) |
+| Power-on at budget 16, stated population, with the logic BIST strap | none (reported beside the limit) | 95,594 cycles, the session passing | `make poweron` (`top_poweron_cycles_lbist`, also in `make test`) |
 | Logic BIST stuck-at coverage of the controller model at 256 patterns, over the faults not proved untestable | at least 95% | 97.00% (84.46% over all 12,568 faults, 96.29% without control points) | `make lbist-faults` |
-| Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
+| Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` (`ra_random_full`, also in `make test`) |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
-| Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | not measured for the whole design on this version (see below); `cnm_lbist`, `cnm_tp_ctrl` and `cnm_tp_obs` 100% from the logic BIST unit and model tests alone | `make coverage` |
-| Branch coverage of the RTL, both builds | at least 90% | not measured for the whole design on this version; `cnm_lbist`, `cnm_tp_ctrl` and `cnm_tp_obs` 100% from the same tests | `make coverage` |
+| Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator, also in `make test`) |
+| Line coverage of the RTL, both builds | at least 90% | 99.3% (3,903 of 3,930), every module at least 96.7% (`cnm_online`) | `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,632 of 1,666), every module at least 93.4% (`cnm_ra`), and all 49 cover points hit | `make coverage` |
 | Planted bugs (51 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 43 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` |
-| CI time on 2 cores | at most 75 minutes | not measured to the end: stopped after 74 minutes with 94 of 331 test runs ended (missed, see Known issues) | `.ci/run` with NPROC=2 |
+| CI time on 2 cores | at most 75 minutes | 97.4 minutes on a shared host, about 63 on an unshared one (missed, see CI time) | `.ci/run` with NPROC=2 |
 
-The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
-of this version, which was stopped before its tests had ended (see Known
-issues). The power-on figures come from the tests of `make poweron` on this
-version's RTL and the stricter SRAM models: the two without the logic BIST
-strap were run after the scheduler's logic BIST flow and the analysis
-change, and the one with it on the final sources. The aliasing figures are
-version 1.0's and were not measured again (the signature unit has not
-changed). The whole-design coverage was not measured on this version. The
-logic BIST figures of the coverage rows come from `make test` and
-`make coverage` of the `dv/lbist` and `dv/ccmodel` tests alone, which is a
-lower bound of the merged figure, with every logic BIST cover point of the
-controller hit; the scheduler's three logic BIST cover points are reached
-only by tests outside that set and were not counted. The repair-map figure
-was measured after this version's change to the analysis, on the stricter
-models.
+The power-on, repair-map, aliasing, snoop-latency, coverage and planted-bug
+figures come from the 2-core `.ci/run` of this version described under CI
+time, from its `make test`, `make coverage` and `make mutants`. The
+aliasing figures are the simulator's run of `tb_cnm_signature`, and its
+Verilator run gives 6.17% and 0.374%. `make poweron`, `make repair-maps`
+and `make snoop-latency` run the same tests on their own.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
@@ -499,19 +579,18 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- CI is over its time on two cores. A `.ci/run` from a clean clone with an
-  empty HOME and NPROC=2, pinned to two cores, was stopped after 74 minutes
-  with its tests unfinished. By then lint, elab, formal (10 proofs) and
-  mutants (51 rows, 817 s) had passed, and 94 of the 331 test runs had
-  ended: 93 passed and `lbist_ports` failed, because its count of judged
-  cycles still included cycle 0 after the controller model's read-data
-  window was narrowed to the specification's. The test was corrected after
-  that run started and passes, with every other logic BIST test, on the
-  final sources (run apart, not in a full CI run). The top-level models now
-  build in 562 s (factory) and 1,018 s (field) on two cores instead of 223 s
-  and 793 s, because both hold the cache controller model, and each of the
-  two logic BIST unit testbenches takes about 455 s to compile. The 8-core
-  time was not measured.
+- CI is over its time on two cores. The `.ci/run` of this version from a
+  clean clone took 97.4 minutes on two cores of a shared host, about 63
+  minutes' worth on an unshared one (see CI time), against an aim of 45.
+  More than half of its compute is the 82 runs of the two top-level models
+  in Verilator, of 30 to 350 s each, whose time goes into the RTL itself,
+  among it the bank ports' combinational logic, which Verilator evaluates
+  in its active region on every clock edge. The unit testbenches
+  `tb_access`, `tb_cnm_online_bank`, `cnm_vinfra_models_tb` and both
+  recorder testbenches still copy their test tasks into every call and
+  take 60 to 200 s each to build, and the largest functions of the field
+  model are test code (`field_tests::test_offline`, 49,000 lines, and the
+  harness's reference-model process, 42,000 lines).
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
