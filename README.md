@@ -148,34 +148,16 @@ make pnr-whole_field     # one layout run of the whole field build (outside CI)
 The commands of the team's synthesis, layout, simulation and equivalence
 tools, and which tool runs each step, are in [tools/](tools/README.rst).
 
-Three long runs are left to `make regress`, each with its reason in its
-`dv/*/regress.txt` line: the four-state run of `vinfra_faults` (about 10
-minutes, the same checks run in Verilator in CI), the four-state run of
-`field_offline` (about 7 minutes, the test runs in Verilator in CI) and
-`online_march_b` (about 5 minutes, CI keeps the March B write-hit cases of
-the online unit tests and `online_cx_snoop_march_b`).
-
-CI (`.ci/run`) runs `make ci`, which starts lint, elab, test, formal and
-mutants under one parallel make of NPROC jobs (every core unless NPROC is
-set), and coverage once the tests have ended. The test runner and every
-Verilator model build take their job slots from that make's jobserver, and
-each check leaves its log and exit status in `build/ci/`. The run ends with
-a line `N passed, N failed`, in which every target other than `test` counts
-as one check. A test is one line of a `dv/*/tests.txt` file
-(`<name> <file list> <top> <both|sim|verilator> [plusargs]`). It passes when
-the simulator exits 0 and prints `PASS <name>`. A line that starts with
-`#known` is a listed known issue: it runs and is reported but not counted.
-The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
-gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
-`dv/mutants/known.tsv`.
-
 Every test runs in Verilator, whose models are built once each with line
 and branch coverage of the RTL on, so the test runs also give the coverage
-data. The top-level tests of each build share one model (`tb_factory`,
-`tb_field`), with the tests as static tasks of classes. A test runs in the
-simulator as well where that adds a check: the unit tests, and a few
-top-level tests that reach every unit in a four-state run, as the comments
-in the test lists say.
+data. One model serves every test of a testbench, whatever its plusargs:
+the top-level tests of each build share `tb_factory` or `tb_field`, and the
+logic BIST unit tests choose the controller with the module's default reset
+settings by `+DEFAULTS`. Test steps that are called more than once are
+static tasks of classes, because Verilator copies a module's task into
+every call. A test runs in the simulator as well where that adds a check:
+the unit tests, and a few top-level tests that reach every unit in a
+four-state run, as the comments in the test lists say.
 
 The SRAM models in `dv/models/` are no looser than the platform's own
 models. Read data is unknown after a cycle in which the macro was not read
@@ -184,6 +166,105 @@ written. In Verilator it is a new pseudo-random word each time, so a unit
 that uses a macro's read data later than the cycle after the read fails in
 both simulators. The analysis keeps the register-file read enabled on the
 lane while its final allocation uses the word.
+
+## CI
+
+CI (`.ci/run`) runs `make ci`, which starts lint, elab, test, formal and
+mutants under one parallel make of NPROC jobs (every core unless NPROC is
+set), and coverage once the tests have ended. The test runner and every
+Verilator model build take their job slots from that make's jobserver. The
+runner calls each model's make itself, because Verilator's own build step
+runs make with `-j 1`. A model of less than 16 MB of C++ (every unit
+testbench) is compiled as one unit, and the two top-level models file by
+file. Each check leaves its log and exit status in `build/ci/`, and the run
+prints the minutes of every check and of the whole run before its closing
+line `N passed, N failed`, in which every target other than `test` counts
+as one check.
+
+A test is one line of a `dv/*/tests.txt` file
+(`<name> <file list> <top> <both|sim|verilator> [plusargs]`). It passes when
+the simulator exits 0 and prints `PASS <name>`. A line that starts with
+`#known` is a listed known issue: it runs and is reported but not counted.
+The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
+gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
+`dv/mutants/known.tsv`. `make regress` runs the lists of CI together with
+the lines of `dv/*/regress.txt`, which have the same form. A test may sit
+in both with other simulators on each line, as `field_offline` does.
+
+### Runs outside CI
+
+| Run | Make target | Why | What CI keeps |
+|---|---|---|---|
+| `vinfra_faults_4state` | `make regress` | about 10 minutes in the simulator | the same checks in Verilator (`vinfra_faults`) |
+| `field_offline` in the simulator | `make regress` | about 7 minutes | the test in Verilator, and four-state runs of every unit in `top_main_short`, `online_respare` and `field_rec_basic` |
+| `online_march_b` | `make regress` | about 5 minutes | R1 in `online_unit_marchb_hits_a`, `online_unit_marchb_hits_b` and `online_cx_snoop_march_b` |
+| `online_clean_all` | `make online-all` | a slice on each of the 128 data arrays | `online_clean_banks`, one array per bank |
+| stuck-at fault grading | `make lbist-faults` | about 11 minutes on three processes | the sample `lbist_faults_sample` |
+| Murphi models | `make model` | kept outside CI by the requirements | |
+| synthesis, layout, equivalence, gate level | `make synth`, `make pnr equivalence gls` | release sign-off | `make elab` |
+
+`make poweron`, `make repair-maps` and `make snoop-latency` run tests that
+are also in CI, on their own, to print their figures. The three runs of
+`make regress` passed on this version. Merged into the coverage of the CI
+run below, the Verilator run of `online_march_b` changes no line or branch
+figure and leaves every cover point hit, as it was without it.
+
+### CI time
+
+One `.ci/run` from a clean clone of this version, on two cores of a host
+that other jobs shared (load average 10 to 16 on its 8 cores), took these
+minutes:
+
+```
+git clone <this repository> /tmp/ci2core && cd /tmp/ci2core
+env -i PATH=$PATH HOME=$(mktemp -d) CI=true NPROC=2 taskset -c 6,7 bash .ci/run
+```
+
+| lint | elab | formal | mutants | test | coverage | whole run |
+|---|---|---|---|---|---|---|
+| 0.9 | 0.1 | 4.7 | 17.4 | 97.2 | 0.1 | 97.4 |
+
+The checks run side by side, so the whole run is about as long as `test`.
+It ended `332 passed, 1 failed`: `lbist_faults_sample` could not synthesize
+without `FLOW_HOME`, which the Makefile now defaults, and the test then
+passed under the same empty environment in 68 s. The run is bound by
+compute, not by its order of jobs: the jobs of `test` took 9,984 s on the
+two slots (3,115 s of model builds, 6,868 s of runs), and the runs of the
+two top-level models in Verilator alone 5,322 s. Runs that the previous
+table also timed took 1.55 times as long on the shared host, so an
+unshared two-core machine would need about 63 minutes. The first 21
+minutes go to the field model's build on one slot while the planted-bug
+run holds the other with two processes.
+
+Where the build time went, measured with the Makefile's build command on
+two cores (`taskset -c 2,3`), in CPU seconds where the host was shared:
+
+| Model | Before | After |
+|---|---|---|
+| `tb_field` | 892 s: front end 57 s, then 185 files (96 MB) compiled one at a time | every compile slot of the jobserver |
+| `tb_factory` | 550 s: front end 52 s, RTL 183 s, test classes 149 s, macro models 85 s, cold code 76 s, precompiled headers 23 s | every compile slot of the jobserver |
+| `tb_cnm_lbist`, `tb_cnm_lbist_defaults` | 484 s each, a 12 MB file with the tests inlined into one 160,000-line coroutine | one model of 2.4 MB, 25 s |
+| `cnm_ra_tb` | 235 s, a 108,000-line coroutine | 3.9 MB, 38 s |
+| `tb_bank_port`, `tb_bank_port_load` | 105 s each, 19 MB | 7 MB, 45 s each |
+
+Verilator's `--build` runs make with `-j 1`, so every model used to
+compile one file at a time. Verilator also copies a module's task or
+function into every call, so tests that call a session or check task dozens
+of times gave coroutines of 100,000 lines and more. Every file loads a
+precompiled header of about 100 MB (0.9 s), which is why one unit saves 8%
+(`tb_cnm_online_bank`, 14 MB) to 49% (`tb_bank_port`) on the unit
+testbenches. `-O0` compiles a file of RTL in a quarter of the time of
+`-O1` (3.9 s against 15 s, `-O2` 33 s), but runs 5 times slower
+(`ra_random` 125 s against 26 s), so every model keeps `-O1`.
+`--output-split-cfuncs 2000` saved 7% of the factory build and cost 4 to
+11% of its run time, and `--output-split` of 5,000 or 500,000 cost 13% and
+100% more on the bank port, so both stay at Verilator's default. The
+compiler cache starts empty in CI and is hit only by the Verilator runtime,
+once per model after the first. Coverage counters sit in rtl/ and the cover
+modules only (`dv/coverage/rtl_only.vlt`), and the cache controller model
+gives one function of 10,000 lines (4 s). The top-level runs spend their
+time in the RTL: in `field_regs`, the bank ports' combinational logic in
+Verilator's active region takes 21% and the macro models 7%.
 
 ## Measured results
 
