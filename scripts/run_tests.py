@@ -145,6 +145,25 @@ def random_state_scope(root, test):
     return test.top
 
 
+# Process groups of the running builds and tests
+active_groups = set()
+active_lock = threading.Lock()
+
+
+def stop_all(signum, frame):
+    """Ends every running build and test, then the runner.
+
+    Each runs in a session of its own, so a signal to the runner's group
+    would not reach them."""
+    with active_lock:
+        for group in active_groups:
+            try:
+                os.killpg(group, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+    os._exit(128 + signum)
+
+
 def run_command(command, cwd, log_path, timeout, env=None):
     """Runs a shell command into a log. Returns (exit code, timed out, seconds)."""
     start = time.time()
@@ -154,6 +173,8 @@ def run_command(command, cwd, log_path, timeout, env=None):
         process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log,
                                    stderr=subprocess.STDOUT,
                                    start_new_session=True, env=env)
+        with active_lock:
+            active_groups.add(process.pid)
         try:
             code = process.wait(timeout=timeout)
             timed_out = False
@@ -162,6 +183,9 @@ def run_command(command, cwd, log_path, timeout, env=None):
             process.wait()
             code = None
             timed_out = True
+        finally:
+            with active_lock:
+                active_groups.discard(process.pid)
     return code, timed_out, time.time() - start
 
 
@@ -413,6 +437,8 @@ def main():
                         help="source compiled into every test, such as a bind file")
     parser.add_argument("--times", help="times of an earlier run, for the order of jobs")
     args = parser.parse_args()
+    for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(number, stop_all)
 
     runner = Runner(args)
     tests, errors = parse_tests(runner.root, args.tests)
