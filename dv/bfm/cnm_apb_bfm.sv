@@ -77,60 +77,69 @@ module cnm_apb_bfm
     return (limit == 0) ? 0 : rng % limit;
   endfunction
 
-  // Transfer at a byte address
+  // Transfer at a byte address. The body sits in a class, because a module
+  // task is copied into every call by Verilator, and a class method is not.
+  class apb_calls;
+    static task transfer(input bit write, input logic [APB_ADDR_W-1:0] paddr,
+                         input logic [31:0] wdata, input logic [3:0] strb,
+                         input logic [2:0] prot, output apb_txn_t txn);
+      int unsigned gap;
+      txn.write = write;
+      txn.paddr = paddr;
+      txn.wdata = wdata;
+      txn.strb = write ? strb : 4'b0000;
+      txn.prot = prot;
+      txn.rdata = 'x;
+      txn.err = 1'bx;
+      txn.waits = 0;
+      txn.reset_seen = 1'b0;
+      txn.timed_out = 1'b0;
+
+      gap = gap_min + below(gap_random + 1);
+      repeat (gap) @(posedge i_clk);
+
+      // Setup phase
+      @(negedge i_clk);
+      active = 1'b1;
+      o_apb.psel = 1'b1;
+      o_apb.penable = 1'b0;
+      o_apb.pwrite = write;
+      o_apb.paddr = paddr;
+      o_apb.pprot = prot;
+      o_apb.pstrb = txn.strb;
+      o_apb.pwdata = write ? wdata : 32'h0;
+      @(posedge i_clk);
+      txn.start_cycle = cycle;
+      if (!i_rst_n) txn.reset_seen = 1'b1;
+
+      // Access phase until pready
+      @(negedge i_clk);
+      o_apb.penable = 1'b1;
+      forever begin
+        @(posedge i_clk);
+        if (!i_rst_n) txn.reset_seen = 1'b1;
+        if (i_apb.pready === 1'b1) break;
+        txn.waits++;
+        if (txn.waits >= max_wait) begin
+          txn.timed_out = 1'b1;
+          fail($sformatf("no pready within %0d cycles at 0x%04h", max_wait, paddr));
+          break;
+        end
+      end
+      txn.end_cycle = cycle;
+      if (!txn.timed_out) begin
+        txn.err   = i_apb.pslverr;
+        txn.rdata = i_apb.prdata;
+      end
+      active = 1'b0;
+      if (log_enable) log.push_back(txn);
+    endtask
+  endclass
+
   task automatic transfer(input bit write, input logic [APB_ADDR_W-1:0] paddr,
                           input logic [31:0] wdata, input logic [3:0] strb, input logic [2:0] prot,
                           output apb_txn_t txn);
-    int unsigned gap;
-    txn.write = write;
-    txn.paddr = paddr;
-    txn.wdata = wdata;
-    txn.strb = write ? strb : 4'b0000;
-    txn.prot = prot;
-    txn.rdata = 'x;
-    txn.err = 1'bx;
-    txn.waits = 0;
-    txn.reset_seen = 1'b0;
-    txn.timed_out = 1'b0;
-
-    gap = gap_min + below(gap_random + 1);
-    repeat (gap) @(posedge i_clk);
-
-    // Setup phase
-    @(negedge i_clk);
-    active = 1'b1;
-    o_apb.psel = 1'b1;
-    o_apb.penable = 1'b0;
-    o_apb.pwrite = write;
-    o_apb.paddr = paddr;
-    o_apb.pprot = prot;
-    o_apb.pstrb = txn.strb;
-    o_apb.pwdata = write ? wdata : 32'h0;
-    @(posedge i_clk);
-    txn.start_cycle = cycle;
-    if (!i_rst_n) txn.reset_seen = 1'b1;
-
-    // Access phase until pready
-    @(negedge i_clk);
-    o_apb.penable = 1'b1;
-    forever begin
-      @(posedge i_clk);
-      if (!i_rst_n) txn.reset_seen = 1'b1;
-      if (i_apb.pready === 1'b1) break;
-      txn.waits++;
-      if (txn.waits >= max_wait) begin
-        txn.timed_out = 1'b1;
-        fail($sformatf("no pready within %0d cycles at 0x%04h", max_wait, paddr));
-        break;
-      end
-    end
-    txn.end_cycle = cycle;
-    if (!txn.timed_out) begin
-      txn.err   = i_apb.pslverr;
-      txn.rdata = i_apb.prdata;
-    end
-    active = 1'b0;
-    if (log_enable) log.push_back(txn);
+    apb_calls::transfer(write, paddr, wdata, strb, prot, txn);
   endtask
 
   // Register accesses at word addresses

@@ -325,39 +325,6 @@ module cnm_cache_bfm
 
   // Posting and waiting
 
-  function automatic txn_t new_txn(input port_e port, input int unsigned bank, input bit write,
-                                   input int unsigned target, input int unsigned addr,
-                                   input logic [DAT_BITS-1:0] wdata);
-    txn_t txn;
-    txn.serial = next_serial++;
-    txn.port = port;
-    txn.bank = bank;
-    txn.write = write;
-    txn.target = target;
-    txn.strobe = '0;
-    txn.raw_strobe = 1'b0;
-    txn.addr = addr;
-    txn.wdata = wdata;
-    foreach (txn.rdata[i]) txn.rdata[i] = 'x;
-    txn.post_cycle = cycle;
-    txn.accept_cycle = 0;
-    txn.reset_hit = 1'b0;
-    txn.ghost = 1'b0;
-    txn.snoop = 1'b0;
-    txn.gap = 1'b0;
-    return txn;
-  endfunction
-
-  // Queues a request behind the earlier ones of its port and returns its
-  // serial number
-  function automatic int unsigned post(input txn_t txn, input bit wait_for = 1'b0);
-    if (wait_for) awaited[txn.serial] = 1'b1;
-    if (txn.snoop) snoops_waiting[txn.bank]++;
-    waiting[txn.port][txn.bank].push_back(txn);
-    outstanding++;
-    return txn.serial;
-  endfunction
-
   task automatic wait_serial(input int unsigned serial, output txn_t txn);
     while (!finished.exists(serial)) @(completion);
     txn = finished[serial];
@@ -495,6 +462,118 @@ module cnm_cache_bfm
     return word;
   endfunction
 
+  // The calls that tests make most keep their bodies in a class. A module
+  // task or function is copied into every call by Verilator, which compiles
+  // a class method once.
+  class cache_calls;
+    static function txn_t new_txn(input port_e port, input int unsigned bank, input bit write,
+                                  input int unsigned target, input int unsigned addr,
+                                  input logic [DAT_BITS-1:0] wdata);
+      txn_t txn;
+      txn.serial = next_serial++;
+      txn.port = port;
+      txn.bank = bank;
+      txn.write = write;
+      txn.target = target;
+      txn.strobe = '0;
+      txn.raw_strobe = 1'b0;
+      txn.addr = addr;
+      txn.wdata = wdata;
+      foreach (txn.rdata[i]) txn.rdata[i] = 'x;
+      txn.post_cycle = cycle;
+      txn.accept_cycle = 0;
+      txn.reset_hit = 1'b0;
+      txn.ghost = 1'b0;
+      txn.snoop = 1'b0;
+      txn.gap = 1'b0;
+      return txn;
+    endfunction
+
+    static function int unsigned post(input txn_t txn, input bit wait_for = 1'b0);
+      if (wait_for) awaited[txn.serial] = 1'b1;
+      if (txn.snoop) snoops_waiting[txn.bank]++;
+      waiting[txn.port][txn.bank].push_back(txn);
+      outstanding++;
+      return txn.serial;
+    endfunction
+
+    static task random_traffic(
+        input int unsigned seed, input int unsigned count, input logic [NUM_BANKS-1:0] bank_mask = '1,
+        input int unsigned span = DAT_ROWS, input int unsigned ways = NUM_WAYS);
+      int unsigned bank;
+      int unsigned way;
+      int unsigned addr;
+      int unsigned rows;
+      int unsigned sets;
+      rng = seed * 32'h9E37_79B9 + 32'h632B_E5AB;
+      if (rng == 0) rng = 1;
+      if (bank_mask == '0) return;
+      rows = (span < 4) ? 4 : (span > DAT_ROWS) ? DAT_ROWS : span;
+      sets = (rows > TAG_ROWS) ? TAG_ROWS : rows;
+      if (ways == 0 || ways > NUM_WAYS) ways = NUM_WAYS;
+      for (int n = 0; n < count; n++) begin
+        do bank = rng_below(NUM_BANKS); while (!bank_mask[bank]);
+        way = rng_below(ways);
+        case (rng_below(
+            8
+        ))
+          0: begin
+            addr = rng_below(rows) & ~3;
+            for (int w = 0; w < 4; w++)
+            void'(post(new_txn(PORT_DAT, bank, 1'b1, way, addr + w, rng_word())));
+          end
+          1, 2: void'(post(new_txn(PORT_DAT, bank, 1'b1, way, rng_below(rows), rng_word())));
+          3, 4: void'(post(new_txn(PORT_DAT, bank, 1'b0, way, rng_below(rows), '0)));
+          5:
+          void'(post(
+              new_txn(
+                  PORT_TAG,
+                  bank,
+                  1'(rng_below(
+                      2
+                  )),
+                  rng_below(
+                      TAGS_PER_BANK
+                  ),
+                  rng_below(
+                      sets
+                  ),
+                  rng_word())
+          ));
+          default:
+          void'(post(
+              new_txn(
+                  PORT_SF,
+                  bank,
+                  1'(rng_below(
+                      2
+                  )),
+                  rng_below(
+                      SFS_PER_BANK
+                  ),
+                  rng_below(
+                      sets
+                  ),
+                  rng_word())
+          ));
+        endcase
+      end
+      wait_idle();
+    endtask
+  endclass
+
+  function automatic txn_t new_txn(input port_e port, input int unsigned bank, input bit write,
+                                   input int unsigned target, input int unsigned addr,
+                                   input logic [DAT_BITS-1:0] wdata);
+    return cache_calls::new_txn(port, bank, write, target, addr, wdata);
+  endfunction
+
+  // Queues a request behind the earlier ones of its port and returns its
+  // serial number
+  function automatic int unsigned post(input txn_t txn, input bit wait_for = 1'b0);
+    return cache_calls::post(txn, wait_for);
+  endfunction
+
   // `count` requests spread over the banks in bank_mask and all three ports,
   // about half writes and an eighth of them as four-word fills, from a seed
   // that gives the same stream in every simulator. Addresses fall in the
@@ -503,65 +582,7 @@ module cnm_cache_bfm
   task automatic random_traffic(
       input int unsigned seed, input int unsigned count, input logic [NUM_BANKS-1:0] bank_mask = '1,
       input int unsigned span = DAT_ROWS, input int unsigned ways = NUM_WAYS);
-    int unsigned bank;
-    int unsigned way;
-    int unsigned addr;
-    int unsigned rows;
-    int unsigned sets;
-    rng = seed * 32'h9E37_79B9 + 32'h632B_E5AB;
-    if (rng == 0) rng = 1;
-    if (bank_mask == '0) return;
-    rows = (span < 4) ? 4 : (span > DAT_ROWS) ? DAT_ROWS : span;
-    sets = (rows > TAG_ROWS) ? TAG_ROWS : rows;
-    if (ways == 0 || ways > NUM_WAYS) ways = NUM_WAYS;
-    for (int n = 0; n < count; n++) begin
-      do bank = rng_below(NUM_BANKS); while (!bank_mask[bank]);
-      way = rng_below(ways);
-      case (rng_below(
-          8
-      ))
-        0: begin
-          addr = rng_below(rows) & ~3;
-          for (int w = 0; w < 4; w++)
-          void'(post(new_txn(PORT_DAT, bank, 1'b1, way, addr + w, rng_word())));
-        end
-        1, 2: void'(post(new_txn(PORT_DAT, bank, 1'b1, way, rng_below(rows), rng_word())));
-        3, 4: void'(post(new_txn(PORT_DAT, bank, 1'b0, way, rng_below(rows), '0)));
-        5:
-        void'(post(
-            new_txn(
-                PORT_TAG,
-                bank,
-                1'(rng_below(
-                    2
-                )),
-                rng_below(
-                    TAGS_PER_BANK
-                ),
-                rng_below(
-                    sets
-                ),
-                rng_word())
-        ));
-        default:
-        void'(post(
-            new_txn(
-                PORT_SF,
-                bank,
-                1'(rng_below(
-                    2
-                )),
-                rng_below(
-                    SFS_PER_BANK
-                ),
-                rng_below(
-                    sets
-                ),
-                rng_word())
-        ));
-      endcase
-    end
-    wait_idle();
+    cache_calls::random_traffic(seed, count, bank_mask, span, ways);
   endtask
 
   // Reset probes

@@ -293,6 +293,7 @@ package cnm_fault_pkg;
   endfunction
 
   function automatic string plain_fault_string(input fault_t f);
+    /*verilator no_inline_task*/
     case (f.kind)
       FLT_STUCK_AT:
         if (f.whole_column) return $sformatf("SA%0d column %0d", f.value, f.col);
@@ -322,10 +323,12 @@ package cnm_fault_pkg;
 
   function automatic bit cell_ok(input int unsigned id, input int unsigned row,
                                  input int unsigned col);
+    /*verilator no_inline_task*/
     return row < rows_of(id) && col < bits_of(id);
   endfunction
 
   function automatic fault_t new_fault(input fault_kind_e kind);
+    /*verilator no_inline_task*/
     fault_t f;
     f.kind = kind;
     f.row = 0;

@@ -178,6 +178,7 @@ package cnm_ref_lbist_pkg;
   endfunction
 
   function automatic bit [31:0] misr_step(input bit [31:0] state, input bit [31:0] y);
+    /*verilator no_inline_task*/
     return {state[30:0], ^(state & POLY)} ^ y;
   endfunction
 

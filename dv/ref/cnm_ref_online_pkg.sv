@@ -43,6 +43,7 @@ package cnm_ref_online_pkg;
   } slice_elem_t;
 
   function automatic int slice_elements(input int alg, output slice_elem_t elems[MAX_ELEMS]);
+    /*verilator no_inline_task*/
     march_elem_t table_elems[MAX_ELEMS];
     march_elem_t rom[MAX_ELEMS];
     int count;
@@ -74,6 +75,7 @@ package cnm_ref_online_pkg;
 
   // Physical row of a logical row under a repair image entry
   function automatic int phys_row(input img_entry_t entry, input int row);
+    /*verilator no_inline_task*/
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
       if (entry.spare[s].valid && !entry.retired[s] && int'(entry.spare[s].row) == row)
         return DAT_ROWS + s;
@@ -102,6 +104,7 @@ package cnm_ref_online_pkg;
                                        input img_entry_t entry, input int alg, input int only,
                                        output read_err_t errors[$], input bit pin_valid = 1'b0,
                                        input logic [DAT_BITS-1:0] pin_data = '0);
+    /*verilator no_inline_task*/
     slice_elem_t elems[MAX_ELEMS];
     int count;
     int row;

@@ -31,6 +31,7 @@ package cnm_ref_pkg;
   // k+4, k+8 and k+12, tag array k and snoop-filter array k of the bank.
   // Spare array p sits on slot 0 of bank 2p, lane 8p.
   function automatic int kind_of(input int id);
+    /*verilator no_inline_task*/
     if (id < TAG_ID_BASE) return ARR_DAT;
     if (id < SF_ID_BASE) return ARR_TAG;
     if (id < SPARE_ID_BASE) return ARR_SF;
@@ -101,6 +102,7 @@ package cnm_ref_pkg;
 
   // Pair of a data array or of a spare array, and the spare of a pair
   function automatic int pair_of(input int id);
+    /*verilator no_inline_task*/
     if (kind_of(id) == ARR_SPARE) return id - SPARE_ID_BASE;
     return (id / NUM_WAYS) / 2;
   endfunction
@@ -319,6 +321,7 @@ package cnm_ref_pkg;
   // set for every term x^k of the polynomial.
   function automatic logic [31:0] misr_step(input int n, input logic [31:0] taps,
                                             input logic [31:0] q, input logic [31:0] y);
+    /*verilator no_inline_task*/
     logic [31:0] next;
     logic feedback;
     feedback = y[0];
@@ -331,6 +334,7 @@ package cnm_ref_pkg;
 
   // Check bits of a fuse record, crc[i-1] holding stage qi
   function automatic logic [7:0] fuse_crc(input logic [31:0] rec);
+    /*verilator no_inline_task*/
     logic [31:0] q;
     logic [31:0] taps;
     taps = 32'h0000_0083;  // x^8 + x^2 + x
@@ -356,6 +360,7 @@ package cnm_ref_pkg;
   // Fuse records
   function automatic logic [31:0] fuse_record(input int kind, input int id, input int spare,
                                               input int addr);
+    /*verilator no_inline_task*/
     logic [31:0] rec;
     rec = '0;
     rec[30:29] = 2'(kind);
@@ -567,6 +572,7 @@ package cnm_ref_pkg;
                                       input march_op_e op1 = OP_R0, input march_op_e op2 = OP_R0,
                                       input march_op_e op3 = OP_R0, input march_op_e op4 = OP_R0,
                                       input march_op_e op5 = OP_R0);
+    /*verilator no_inline_task*/
     march_elem_t e;
     e = '0;
     e.num_ops = 3'(num_ops);
@@ -583,6 +589,7 @@ package cnm_ref_pkg;
   // Element list of a ROM algorithm, or the table for code 7
   function automatic int algorithm(input int code, input march_elem_t table_elems[MAX_ELEMS],
                                    input int table_len, output march_elem_t elems[MAX_ELEMS]);
+    /*verilator no_inline_task*/
     for (int e = 0; e < MAX_ELEMS; e++) elems[e] = '0;
     case (code)
       ALG_MATS_PLUS: begin
@@ -1420,6 +1427,7 @@ package cnm_ref_pkg;
   bit func_default_known[NUM_ALL_ARRAYS];
 
   function automatic int func_key(input int id, input int row);
+    /*verilator no_inline_task*/
     return id * 1024 + row;
   endfunction
 
