@@ -153,11 +153,15 @@ and branch coverage of the RTL on, so the test runs also give the coverage
 data. One model serves every test of a testbench, whatever its plusargs:
 the top-level tests of each build share `tb_factory` or `tb_field`, and the
 logic BIST unit tests choose the controller with the module's default reset
-settings by `+DEFAULTS`. Test steps that are called more than once are
-static tasks of classes, because Verilator copies a module's task into
-every call. A test runs in the simulator as well where that adds a check:
-the unit tests, and a few top-level tests that reach every unit in a
-four-state run, as the comments in the test lists say.
+settings by `+DEFAULTS`. Verilator copies a module's task or function into
+every call, so test steps that are called more than once are static tasks
+of classes. The APB and cache controller models keep the bodies of their
+most used calls (`transfer`, `new_txn`, `post`, `random_traffic`) in a
+class behind same-named module tasks, and the reference model's pure
+functions that tests call most carry Verilator's `no_inline_task`
+comment. A test runs in the simulator as well where that adds a check: the
+unit tests, and a few top-level tests with a four-state run, as the
+comments in the test lists say.
 
 The SRAM models in `dv/models/` are no looser than the platform's own
 models. Read data is unknown after a cycle in which the macro was not read
@@ -176,7 +180,9 @@ Verilator model build take their job slots from that make's jobserver. The
 runner calls each model's make itself, because Verilator's own build step
 runs make with `-j 1`. A model of less than 16 MB of C++ (every unit
 testbench) is compiled as one unit, and the two top-level models file by
-file. Each check leaves its log and exit status in `build/ci/`, and the run
+file. Each build and test runs in a session of its own, and a stop signal
+to the runner ends them with it. Each check leaves its log and exit status
+in `build/ci/`, and the run
 prints the minutes of every check and of the whole run before its closing
 line `N passed, N failed`, in which every target other than `test` counts
 as one check.
@@ -196,45 +202,54 @@ in both with other simulators on each line, as `field_offline` does.
 | Run | Make target | Why | What CI keeps |
 |---|---|---|---|
 | `vinfra_faults_4state` | `make regress` | about 10 minutes in the simulator | the same checks in Verilator (`vinfra_faults`) |
-| `field_offline` in the simulator | `make regress` | about 7 minutes | the test in Verilator, and four-state runs of every unit in `top_main_short`, `online_respare` and `field_rec_basic` |
+| `top_main_short` in the simulator | `make regress` | about 5 minutes | the test in Verilator, the four-state power-on with BIST and traffic of `lbist_4state`, and the unit tests in four states |
+| `online_respare` in the simulator | `make regress` | about 3 minutes | the test in Verilator, and the online engine and way lock unit tests in four states |
+| `field_offline` in the simulator | `make regress` | about 7 minutes | the test in Verilator, and `field_rec_basic` in four states |
 | `online_march_b` | `make regress` | about 5 minutes | R1 in `online_unit_marchb_hits_a`, `online_unit_marchb_hits_b` and `online_cx_snoop_march_b` |
 | `online_clean_all` | `make online-all` | a slice on each of the 128 data arrays | `online_clean_banks`, one array per bank |
 | stuck-at fault grading | `make lbist-faults` | about 11 minutes on three processes | the sample `lbist_faults_sample` |
 | Murphi models | `make model` | kept outside CI by the requirements | |
 | synthesis, layout, equivalence, gate level | `make synth`, `make pnr equivalence gls` | release sign-off | `make elab` |
 
-`make poweron`, `make repair-maps` and `make snoop-latency` run tests that
-are also in CI, on their own, to print their figures. The three runs of
-`make regress` passed on this version. Merged into the coverage of the CI
-run below, the Verilator run of `online_march_b` changes no line or branch
-figure and leaves every cover point hit, as it was without it.
+The simulator counts no coverage, so the four-state runs add checks but
+no coverage figure. The two that left CI last were the longest of its
+simulator runs (263 s and 153 s in the timing table). `make poweron`,
+`make repair-maps` and `make snoop-latency` run tests that are also in CI,
+on their own, to print their figures. Merged into the coverage of a CI run,
+the Verilator run of `online_march_b` changed no line or branch figure and
+left every cover point hit.
 
 ### CI time
 
-One `.ci/run` from a clean clone of this version, on two cores of a host
-that other jobs shared (load average 10 to 16 on its 8 cores), took these
-minutes:
+CI must finish within 60 minutes on two cores, and its own limit is 120.
+The time is measured from a clean clone with an empty HOME, on two pinned
+cores and on every core of the machine:
 
 ```
 git clone <this repository> /tmp/ci2core && cd /tmp/ci2core
 env -i PATH=$PATH HOME=$(mktemp -d) CI=true NPROC=2 taskset -c 6,7 bash .ci/run
+env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run
 ```
 
-| lint | elab | formal | mutants | test | coverage | whole run |
-|---|---|---|---|---|---|---|
-| 0.9 | 0.1 | 4.7 | 17.4 | 97.2 | 0.1 | 97.4 |
+The run prints a line `CI minutes:` with the minutes of each check and of
+the whole run. The checks run side by side, so the whole run is about as
+long as `test`. Neither figure has been measured on this version yet.
 
-The checks run side by side, so the whole run is about as long as `test`.
-It ended `332 passed, 1 failed`: `lbist_faults_sample` could not synthesize
-without `FLOW_HOME`, which the Makefile now defaults, and the test then
-passed under the same empty environment in 68 s. The run is bound by
-compute, not by its order of jobs: the jobs of `test` took 9,984 s on the
-two slots (3,115 s of model builds, 6,868 s of runs), and the runs of the
-two top-level models in Verilator alone 5,322 s. Runs that the previous
-table also timed took 1.55 times as long on the shared host, so an
-unshared two-core machine would need about 63 minutes. The first 21
-minutes go to the field model's build on one slot while the planted-bug
-run holds the other with two processes.
+Before the spare arrays, one such run on two cores of a host that other
+jobs shared (load average 10 to 16 on its 8 cores) took 97.4 minutes
+(lint 0.9, elab 0.1, formal 4.7, mutants 17.4, test 97.2, coverage 0.1).
+That run was bound by compute, not by its order of jobs. The jobs of
+`test` took 9,984 s on the two slots (3,115 s of model builds, 6,868 s of
+runs), and the runs of the two top-level models in Verilator alone
+5,322 s. The spare arrays then added about 25 top-level tests and made
+`read_write_bank` a proof of 6 to 7 minutes on one core. For the lists of
+CI, the timing table `dv/test_times.tsv` now sums to about 13,000 s of one
+core (3,800 s of model builds, 9,200 s of runs), most of it timed on shared
+hosts. Two cores give 7,200 s in 60 minutes, of which the planted bugs and
+the proofs took about 2,700 s in the run above, so the tests must lose well
+over half of their compute before a two-core run can finish in time. The
+runner starts the job that heads the longest chain of work first (a model
+build counts with its longest test), with the times of that table.
 
 Where the build time went, measured with the Makefile's build command on
 two cores (`taskset -c 2,3`), in CPU seconds where the host was shared:
@@ -266,6 +281,24 @@ gives one function of 10,000 lines (4 s). The top-level runs spend their
 time in the RTL: in `field_regs`, the bank ports' combinational logic in
 Verilator's active region takes 21% and the macro models 7%.
 
+The calls of the bus models and the reference model's functions were
+inlined the same way into every test step of the top-level models. Each
+fault population, fuse CRC or APB transfer that a test called gave another
+copy, and `test_offline` of the field tests was a coroutine of 56,600
+lines. With those calls out of line, Verilator's front end gives these
+sizes:
+
+| Model | C++ | Test classes | Largest test function |
+|---|---|---|---|
+| `tb_field` | 128.0 MB before, 106.5 MB after | 37.8 MB before, 17.3 MB after | 56,600 lines before, 19,850 after |
+| `tb_factory` | 103.7 MB before, 89.3 MB after | 26.8 MB before, 13.4 MB after | 51,762 lines before, 20,970 after |
+
+Compiled one file at a time at `-O1` without the precompiled header, the
+test classes of `tb_factory` took 406 s of CPU before and 350 s after (14%
+less), so the gain is far smaller than the size suggests. The whole
+`tb_field` build took 1,221 s on one core of a host with a load average of
+about 14 on its 8 cores, a figure not comparable with the ones above.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -288,7 +321,7 @@ Verilator's active region takes 21% and the macro models 7%.
 | Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Planted bugs (59 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 51 killed, 5 proved equivalent (m22, m25, m30, m45, m59), 2 waived (m28, m43), 1 survives (m41, listed) | `make mutants` (in a `.ci/run` with NPROC=6, 950 s on its two job slots) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured to the end on this version (see Known issues) | `.ci/run` with NPROC=2 |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured on this version (see CI time) | `.ci/run` with NPROC=2 |
 
 The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
 of this version, which was stopped before its tests had ended (see Known
@@ -726,20 +759,14 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- The two-core CI time of this version was not measured to the end. A
-  `.ci/run` of the integrated sources from a clean clone with an empty HOME
-  and NPROC=2, pinned to two cores, was lost when its make was ended
-  together with another run that shared its process group. A run of the
-  CI changes alone, before the spare arrays, on two pinned cores of a
-  machine whose other six cores ran other builds and tests, had ended 127
-  of its jobs after 67 minutes, so the 60 minutes are missed or at least not
-  shown. The CI changes of this version: one logic BIST unit model instead
-  of two, the tests of the analysis, bank port and logic BIST testbenches as
-  static class methods (Verilator builds each once instead of inlining it
-  at every call), the runner calling each model's make itself so that its
-  compile jobs take slots from the jobserver, small models compiled as one
-  unit, and `make regress` for the long runs. The spare arrays added about
-  25 top-level tests and made `read_write_bank` a proof of about 6 minutes.
+- CI is not shown to finish within 60 minutes on two cores. The last
+  two-core run that ended, before the spare arrays, took 97.4 minutes on a
+  shared host (see CI time), and this version has more tests. The cuts of
+  this version (one logic BIST unit model, test steps and model calls as
+  class methods, compile jobs from the jobserver, small models as one unit,
+  and the long runs of `make regress`) leave most of the compute in the
+  runs of the two top-level models in Verilator, whose time goes into the
+  RTL itself.
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
