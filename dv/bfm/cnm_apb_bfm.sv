@@ -79,6 +79,8 @@ module cnm_apb_bfm
 
   // Transfer at a byte address. The body sits in a class, because a module
   // task is copied into every call by Verilator, and a class method is not.
+  // The log is written here, because the simulator's random start state
+  // refuses a queue that a class method writes.
   class apb_calls;
     static task transfer(input bit write, input logic [APB_ADDR_W-1:0] paddr,
                          input logic [31:0] wdata, input logic [3:0] strb,
@@ -132,7 +134,6 @@ module cnm_apb_bfm
         txn.rdata = i_apb.prdata;
       end
       active = 1'b0;
-      if (log_enable) log.push_back(txn);
     endtask
   endclass
 
@@ -140,6 +141,7 @@ module cnm_apb_bfm
                           input logic [31:0] wdata, input logic [3:0] strb, input logic [2:0] prot,
                           output apb_txn_t txn);
     apb_calls::transfer(write, paddr, wdata, strb, prot, txn);
+    if (log_enable) log.push_back(txn);
   endtask
 
   // Register accesses at word addresses

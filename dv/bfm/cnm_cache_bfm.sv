@@ -464,7 +464,9 @@ module cnm_cache_bfm
 
   // The calls that tests make most keep their bodies in a class. A module
   // task or function is copied into every call by Verilator, which compiles
-  // a class method once.
+  // a class method once. Queues stay written by module functions only,
+  // because the simulator's random start state refuses a queue that a class
+  // method writes.
   class cache_calls;
     static function txn_t new_txn(input port_e port, input int unsigned bank, input bit write,
                                   input int unsigned target, input int unsigned addr,
@@ -487,14 +489,6 @@ module cnm_cache_bfm
       txn.snoop = 1'b0;
       txn.gap = 1'b0;
       return txn;
-    endfunction
-
-    static function int unsigned post(input txn_t txn, input bit wait_for = 1'b0);
-      if (wait_for) awaited[txn.serial] = 1'b1;
-      if (txn.snoop) snoops_waiting[txn.bank]++;
-      waiting[txn.port][txn.bank].push_back(txn);
-      outstanding++;
-      return txn.serial;
     endfunction
 
     static task random_traffic(
@@ -571,7 +565,11 @@ module cnm_cache_bfm
   // Queues a request behind the earlier ones of its port and returns its
   // serial number
   function automatic int unsigned post(input txn_t txn, input bit wait_for = 1'b0);
-    return cache_calls::post(txn, wait_for);
+    if (wait_for) awaited[txn.serial] = 1'b1;
+    if (txn.snoop) snoops_waiting[txn.bank]++;
+    waiting[txn.port][txn.bank].push_back(txn);
+    outstanding++;
+    return txn.serial;
   endfunction
 
   // `count` requests spread over the banks in bank_mask and all three ports,
