@@ -156,8 +156,8 @@ logic BIST unit tests choose the controller with the module's default reset
 settings by `+DEFAULTS`. Verilator copies a module's task or function into
 every call, so test steps that are called more than once are static tasks
 of classes. The APB and cache controller models keep the bodies of their
-most used calls (`transfer`, `new_txn`, `post`, `random_traffic`) in a
-class behind same-named module tasks, and the reference model's pure
+most used calls (`transfer`, `new_txn`, `random_traffic`) in a class
+behind same-named module tasks, and the reference model's pure
 functions that tests call most carry Verilator's `no_inline_task`
 comment. A test runs in the simulator as well where that adds a check: the
 unit tests, and a few top-level tests with a four-state run, as the
