@@ -355,7 +355,10 @@ module cnm_online
       repair_start_r <= 1'b0;
       migrating_r <= 1'b0;
       closing_r <= 1'b0;
-      mig_step_r <= '0;
+      // The last migration's step stays readable through an offline session
+      if (!i_rst_n) begin
+        mig_step_r <= '0;
+      end
       pcmd_r <= port_cmd(i_rst_n ? PCMD_END : PCMD_NONE, '0, 1'b0, 1'b0, 1'b0);
       op_r.valid <= 1'b0;
       log_valid_r <= 1'b0;
