@@ -2,6 +2,7 @@
 # Words: top, file list, constraints, output folder, threads, effort
 
 lassign $argv top filelist sdc out threads effort
+set near_slack 400
 file mkdir $out
 
 # Libraries: standard cells first, since the first library sets the units
@@ -72,6 +73,12 @@ foreach clock {clk tck} {
     -format end >> $out/endpoints_$clock.txt
 }
 
+# Endpoints near the clock, for the worst path of each unit in the summary
+foreach clock {clk tck} {
+  report_checks -to [get_clocks $clock] -slack_max $near_slack -group_path_count 1000000 \
+    -format end > $out/near_$clock.txt
+}
+
 # Tables for the summary script
 proc lines_of {path} {
   set handle [open $path]
@@ -105,6 +112,17 @@ foreach clock {clk tck} {
     }
     if {[llength $to] > 0} {
       report_checks -to $to >> $out/paths_$clock.txt
+    }
+  }
+}
+close $table
+
+set table [open $out/near_endpoints.tsv w]
+puts $table "near\t$near_slack"
+foreach clock {clk tck} {
+  foreach line [lines_of $out/near_$clock.txt] {
+    if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
+      puts $table "$clock\t$start\t$end\t$slack"
     }
   }
 }
