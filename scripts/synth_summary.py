@@ -245,6 +245,29 @@ def main():
         for (start, end), (count, slack, example) in ranked[:12]:
             out.append(f"    {slack:9.0f}  {count:4}x  {example[0]}  ->  {example[1]}")
 
+    # Worst clk endpoint of each unit, from the endpoints near the clock
+    near = read_tsv(os.path.join(folder, "near_endpoints.tsv"))
+    if near:
+        bound = float(near[0][1])
+        out.append("")
+        out.append(f"Worst clk endpoint by unit (ideal clocks, endpoints within {bound:.0f} ps)")
+        by_unit = {}
+        for clock, start, end, slack in near[1:]:
+            if clock != "clk":
+                continue
+            unit = unit_of(end.rsplit("/", 1)[0])[0] if "/" in end else "output ports"
+            slack = float(slack)
+            if unit not in by_unit or slack < by_unit[unit][0]:
+                by_unit[unit] = (slack, start, end)
+        for unit in UNIT_ORDER + ["output ports"]:
+            if unit in by_unit:
+                slack, start, end = by_unit[unit]
+                out.append(f"  {unit:24} {slack:7.0f}  {start}  ->  {end}")
+            elif unit_area.get(unit, 0.0) or unit == "output ports":
+                out.append(f"  {unit:24} {'> ' + format(bound, '.0f'):>7}")
+    else:
+        missing.append("endpoints by unit")
+
     out.append("")
     out.append("Latest paths by the layout estimate (buffers and clock tree included)")
     if estimate:
