@@ -40,14 +40,20 @@ module cnm_fail_lanes
     fail_rpt_t rpt;
   } entry_t;
 
-  // Session type, registered because it is set long before the first report
-  arr_type_e type_r;
+  // Spare I/O column and first spare row of the session type. They are
+  // decoded before the register, because the decode fanned out to every lane
+  // ahead of the filters and the queue count. The type is set long before
+  // the first report.
+  logic [COL_W-1:0] spio_r;
+  logic [PHYS_ADDR_W-1:0] base_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      type_r <= ARR_DAT;
+      spio_r <= spio_col(ARR_DAT);
+      base_r <= spare_base(ARR_DAT);
     end else begin
-      type_r <= i_type;
+      spio_r <= spio_col(i_type);
+      base_r <= spare_base(i_type);
     end
   end
 
@@ -97,8 +103,8 @@ module cnm_fail_lanes
 
   assign rpt_row = dly_row_r[DELAY-1];
   assign rpt_elem_start = dly_start_r[DELAY-1];
-  assign spio = spio_col(type_r);
-  assign base = spare_base(type_r);
+  assign spio = spio_r;
+  assign base = base_r;
 
   // Address of the previous compared read. An element visits each address
   // once, with all its operations in a row, so the lanes keep one bit each
@@ -160,19 +166,27 @@ module cnm_fail_lanes
   end
 
   // Round-robin: lowest pending lane above the last pick, else the lowest.
-  // The lowest set bit is isolated with x & ~(x - 1), which synthesis builds
-  // as a fast adder, and the same difference gives the mask for the next
-  // pick, because a priority loop over the lanes was the critical path.
+  // The lowest set bit is isolated with x & ~(x - 1), and the same
+  // difference gives the mask for the next pick. Both candidates are built
+  // side by side and chosen at the end, so the wide OR that decides between
+  // them is off the borrow chains. The mask holds only lanes above the
+  // granted one, so the masked candidate can use the requests, which do not
+  // wait for the grant.
   always_comb begin
     logic [NUM_LANES-1:0] masked;
-    logic [NUM_LANES-1:0] pick_from;
-    logic [NUM_LANES-1:0] below;
-    masked = pending & rr_mask_r;
-    pick_from = (masked != '0) ? masked : pending;
-    below = pick_from - 1'b1;
-    pick = pick_from & ~below;
+    logic [NUM_LANES-1:0] masked_below;
+    logic [NUM_LANES-1:0] wrap_below;
+    masked = request & rr_mask_r;
+    masked_below = masked - 1'b1;
+    wrap_below = pending - 1'b1;
+    if (masked != '0) begin
+      pick = masked & ~masked_below;
+      rr_mask_nxt = ~(masked ^ masked_below);
+    end else begin
+      pick = pending & ~wrap_below;
+      rr_mask_nxt = ~(pending ^ wrap_below);
+    end
     pick_any = |pending;
-    rr_mask_nxt = ~(pick_from ^ below);
   end
 
   // The picked lane pops in the next cycle
@@ -461,6 +475,8 @@ module cnm_fail_lanes
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pick[l] |-> pending[l]);
   end
 
+  a_grant_below_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_r & rr_mask_r) == '0);
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r));
   a_pick_onehot :
