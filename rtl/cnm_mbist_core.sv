@@ -1,7 +1,7 @@
-// Core of both builds: access path, scheduler, March engine, bank ports with
-// their collars and arrays, fail capture, redundancy analysis, repair image,
-// serial repair chain, fuse controller and the logic BIST controller of the
-// cache controller. BUILD selects the field-only units, and the LBIST
+// Core of both builds: access path, scheduler, March engine, the four bank
+// pairs with their arrays and shared spare arrays, fail capture, redundancy
+// analysis, repair image, serial repair chain, fuse controller and the logic
+// BIST controller of the cache controller. BUILD selects the field-only units, and the LBIST
 // parameters set the power-on settings of the logic BIST.
 module cnm_mbist_core
   import cnm_pkg::*;
@@ -485,126 +485,52 @@ module cnm_mbist_core
     .o_done       (march_done)
   );
 
-  // Bank ports, collars and arrays. In the field build the data request path
-  // passes the bank's online port on its way to the bank port.
-  dat_req_t   [NUM_BANKS-1:0] bp_dat_req;
-  logic       [NUM_BANKS-1:0] bp_dat_ready;
-  dat_rdata_t [NUM_BANKS-1:0] bp_dat_rdata;
+  // Bank pairs, each with its two bank ports, their collars and arrays, the
+  // shared spare array between them and, in the field build, the online
+  // ports on the data request path
   entry_load_t entry_load;
-
-  // Shared spare arrays, one per bank pair, and their links to the two banks
+  cnm_online_pkg::onl_cmd_t onl_cmd;
+  cnm_online_pkg::onl_rsp_t [NUM_BANKS-1:0] onl_rsp;
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
-  logic [NUM_BANKS-1:0] bp_dat_spare;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
-  col_entry_t [NUM_SPARE_ARRAYS-1:0] spare_col;
-  logic [NUM_SPARE_ARRAYS-1:0] spare_active;
-  logic [NUM_BANKS-1:0][DAT_PHYS_BITS-1:0] spare_rdata;
-  logic [NUM_BANKS-1:0] bp_spare_ce;
-  logic [NUM_BANKS-1:0] bp_spare_we;
-  logic [NUM_BANKS-1:0][PHYS_ADDR_W-1:0] bp_spare_row;
-  logic [NUM_BANKS-1:0][DAT_PHYS_BITS-1:0] bp_spare_wdata;
-  logic [NUM_BANKS-1:0] bp_test_mode;
-  logic [NUM_BANKS-1:0] bp_spare_test_ce;
-  logic [NUM_BANKS-1:0] bp_spare_test_we;
-  logic [NUM_BANKS-1:0] bp_spare_act_set;
-  logic [NUM_BANKS-1:0] bp_spare_load;
-  logic [NUM_BANKS-1:0][NUM_SPARE_ROWS-1:0] bp_load_hit;
-  logic [NUM_BANKS-1:0][NUM_SPARE_ROWS-1:0] bp_load_set;
-  logic [NUM_BANKS-1:0][ROW_W-1:0] bp_load_row;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    cnm_bank_port #(
-      .BANK       (b),
-      .ENTRY_LOAD (FIELD)
-    ) u_bank_port (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_func_en     (func_en),
-      .i_dat_req     (bp_dat_req[b]),
-      .o_dat_ready   (bp_dat_ready[b]),
-      .o_dat_rdata   (bp_dat_rdata[b]),
-      .i_tag_req     (i_tag_req[b]),
-      .o_tag_ready   (o_tag_ready[b]),
-      .o_tag_rdata   (o_tag_rdata[b]),
-      .i_sf_req      (i_sf_req[b]),
-      .o_sf_ready    (o_sf_ready[b]),
-      .o_sf_rdata    (o_sf_rdata[b]),
-      .o_port_err    (port_err[b]),
-      .i_type        (sess_type),
-      .i_act         (act),
-      .i_op          (test_op),
-      .o_rpt         (bank_rpt[b]),
-      .i_chain_shift (chain_shift),
-      .i_chain_dat   (chain_dat_in[b]),
-      .o_chain_dat   (chain_dat_out[b]),
-      .i_chain_tag   (chain_tag_in[b]),
-      .o_chain_tag   (chain_tag_out[b]),
-      .i_chain_sf    (chain_sf_in[b]),
-      .o_chain_sf    (chain_sf_out[b]),
-      .i_entry_load  (entry_load),
-      .i_dat_spare     (bp_dat_spare[b]),
-      .i_spare_map     (spare_map[b/2]),
-      .i_spare_spare   (spare_entries[b/2]),
-      .i_spare_col     (spare_col[b/2]),
-      .i_spare_rdata   (spare_rdata[b]),
-      .o_spare_func_ce (bp_spare_ce[b]),
-      .o_spare_func_we (bp_spare_we[b]),
-      .o_spare_row     (bp_spare_row[b]),
-      .o_spare_wdata   (bp_spare_wdata[b]),
-      .o_test_mode     (bp_test_mode[b]),
-      .o_spare_test_ce (bp_spare_test_ce[b]),
-      .o_spare_test_we (bp_spare_test_we[b]),
-      .o_spare_act_set (bp_spare_act_set[b]),
-      .i_spare_active  (spare_active[b/2]),
-      .o_spare_load    (bp_spare_load[b]),
-      .o_load_hit      (bp_load_hit[b]),
-      .o_load_set      (bp_load_set[b]),
-      .o_load_row      (bp_load_row[b])
+  for (genvar p = 0; p < NUM_SPARE_ARRAYS; p++) begin : g_pair
+    cnm_bank_pair #(
+      .PAIR  (p),
+      .FIELD (FIELD)
+    ) u_pair (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_func_en       (func_en),
+      .i_dat_req       (i_dat_req[2*p+:2]),
+      .o_dat_ready     (o_dat_ready[2*p+:2]),
+      .o_dat_rdata     (o_dat_rdata[2*p+:2]),
+      .i_tag_req       (i_tag_req[2*p+:2]),
+      .o_tag_ready     (o_tag_ready[2*p+:2]),
+      .o_tag_rdata     (o_tag_rdata[2*p+:2]),
+      .i_sf_req        (i_sf_req[2*p+:2]),
+      .o_sf_ready      (o_sf_ready[2*p+:2]),
+      .o_sf_rdata      (o_sf_rdata[2*p+:2]),
+      .o_port_err      (port_err[2*p+:2]),
+      .i_type          (sess_type),
+      .i_act           (act),
+      .i_op            (test_op),
+      .o_rpt           (bank_rpt[2*p+:2]),
+      .i_chain_shift   (chain_shift),
+      .i_chain_dat     (chain_dat_in[2*p+:2]),
+      .o_chain_dat     (chain_dat_out[2*p+:2]),
+      .i_chain_tag     (chain_tag_in[2*p+:2]),
+      .o_chain_tag     (chain_tag_out[2*p+:2]),
+      .i_chain_sf      (chain_sf_in[2*p+:2]),
+      .o_chain_sf      (chain_sf_out[2*p+:2]),
+      .i_chain_spare   (chain_spare_in[p]),
+      .o_chain_spare   (chain_spare_out[p]),
+      .i_entry_load    (entry_load),
+      .i_onl_cmd       (onl_cmd),
+      .o_onl_rsp       (onl_rsp[2*p+:2]),
+      .o_spare_map     (spare_map[p]),
+      .o_spare_entries (spare_entries[p])
     );
-  end
-
-  // Spare array p sits between banks 2p and 2p + 1 and is tested through 2p
-  for (genvar p = 0; p < NUM_SPARE_ARRAYS; p++) begin : g_spare
-    cnm_spare_array #(
-      .PAIR       (p),
-      .ENTRY_LOAD (FIELD)
-    ) u_spare (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_func_ce     (bp_spare_ce[2*p+:2]),
-      .i_func_we     (bp_spare_we[2*p+:2]),
-      .i_row         (bp_spare_row[2*p+:2]),
-      .i_wdata       (bp_spare_wdata[2*p+:2]),
-      .i_test_mode   (bp_test_mode[2*p]),
-      .i_test_ce     (bp_spare_test_ce[2*p]),
-      .i_test_we     (bp_spare_test_we[2*p]),
-      .i_act_clear   (act.clear),
-      .i_act_set     (bp_spare_act_set[2*p]),
-      .o_act         (spare_active[p]),
-      .o_rdata       (spare_rdata[2*p+:2]),
-      .o_spare       (spare_entries[p]),
-      .o_col         (spare_col[p]),
-      .o_map         (spare_map[p]),
-      .i_chain_shift (chain_shift),
-      .i_chain_si    (chain_spare_in[p]),
-      .o_chain_so    (chain_spare_out[p]),
-      .i_load        (bp_spare_load[2*p+:2]),
-      .i_load_hit    (bp_load_hit[2*p+:2]),
-      .i_load_set    (bp_load_set[2*p+:2]),
-      .i_load_row    (bp_load_row[2*p+:2]),
-      .i_entry_load  (entry_load)
-    );
-  end
-
-  // The test side of the spare requests comes from the home bank only
-  logic unused_spare_links;
-
-  always_comb begin
-    unused_spare_links = 1'b0;
-    for (int b = 1; b < NUM_BANKS; b += 2) begin
-      unused_spare_links ^= ^{bp_test_mode[b], bp_spare_test_ce[b], bp_spare_test_we[b],
-                              bp_spare_act_set[b]};
-    end
   end
 
   // Chain order: data segments of banks 0 to 7, tag segments, snoop-filter
@@ -747,8 +673,6 @@ module cnm_mbist_core
 
   // Online engine with the online port of each bank, and the recorder
   if (FIELD) begin : g_field
-    cnm_online_pkg::onl_cmd_t onl_cmd;
-    cnm_online_pkg::onl_rsp_t [NUM_BANKS-1:0] onl_rsp;
     logic [NUM_BANKS-1:0] lock_gnt;
     coh_evt_t [NUM_BANKS-1:0] coh_evt;
 
@@ -787,24 +711,6 @@ module cnm_mbist_core
       .o_irq_error    (onl_irq_error)
     );
 
-    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_port
-      cnm_online_port #(
-        .BANK (b)
-      ) u_online_port (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_dat_req   (i_dat_req[b]),
-        .o_dat_ready (o_dat_ready[b]),
-        .o_dat_rdata (o_dat_rdata[b]),
-        .o_bp_req    (bp_dat_req[b]),
-        .o_bp_spare  (bp_dat_spare[b]),
-        .i_bp_ready  (bp_dat_ready[b]),
-        .i_bp_rdata  (bp_dat_rdata[b]),
-        .i_cmd       (onl_cmd),
-        .o_rsp       (onl_rsp[b])
-      );
-    end
-
     cnm_recorder u_recorder (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -818,11 +724,9 @@ module cnm_mbist_core
     logic unused_field_in;
 
     assign unused_field_in = ^{i_lock_gnt, i_coh_evt, onl_reg_req, rec_reg_req, onl_img_rsp,
-                               onl_stop, onl_hold, sched_reload};
-    assign bp_dat_req      = i_dat_req;
-    assign bp_dat_spare    = '0;
-    assign o_dat_ready     = bp_dat_ready;
-    assign o_dat_rdata     = bp_dat_rdata;
+                               onl_stop, onl_hold, sched_reload, onl_rsp, spare_map,
+                               spare_entries};
+    assign onl_cmd         = '0;
     assign entry_load      = '0;
     assign onl_img_req     = '0;
     assign onl_reg_rsp     = '0;
@@ -850,6 +754,13 @@ module cnm_mbist_core
   assign o_func_ready = func_ready_q & func_en & i_rst_n;
 
 `ifndef SYNTHESIS
+  // Ready of each bank port, behind its online port in the field build
+  logic [NUM_BANKS-1:0] bank_dat_ready;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_dat_ready
+    assign bank_dat_ready[b] = g_pair[b/2].u_pair.bp_dat_ready[b%2];
+  end
+
   // Assertions
   a_alloc_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -875,7 +786,7 @@ module cnm_mbist_core
 
   a_lbist_test_mode_ports_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cc_test_mode |-> !func_en && bp_dat_ready == '0 && o_dat_ready == '0 &&
+    o_cc_test_mode |-> !func_en && bank_dat_ready == '0 && o_dat_ready == '0 &&
                        o_tag_ready == '0 && o_sf_ready == '0)
   else $error("a bank port is ready while the cache controller is in test mode");
 `endif

@@ -22,6 +22,8 @@ rtl/cnm_strobe_port.sv
 rtl/cnm_compare_slot.sv
 rtl/cnm_bank_port.sv
 rtl/cnm_spare_array.sv
+rtl/cnm_online_port.sv
+rtl/cnm_bank_pair.sv
 rtl/cnm_fail_lanes.sv
 rtl/cnm_ra_update.sv
 rtl/cnm_ra_final.sv

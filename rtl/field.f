@@ -42,6 +42,7 @@ rtl/cnm_online_lock.sv
 rtl/cnm_online_migrate.sv
 rtl/cnm_online.sv
 rtl/cnm_online_port.sv
+rtl/cnm_bank_pair.sv
 rtl/cnm_rec_queue.sv
 rtl/cnm_recorder.sv
 rtl/cnm_mbist_core.sv

@@ -81,15 +81,15 @@ def unit_of(name):
     """Unit of a cell, and the array type for collar cells."""
     parts = name.split("/")
     # Instances of the core and of the online engine, with the leaf's own
-    # flattened prefix; a spare array's instance sits directly in a g_spare
-    # generate of the core, not inside an array wrapper
+    # flattened prefix; a spare array's instance sits directly in a bank
+    # pair, not inside an array wrapper
     levels = [level for part in parts[:-1] for level in part.split(".")]
     levels += parts[-1].split(".")[:-1]
     for index, level in enumerate(levels):
         instance = re.sub(r"\[\d+\]$", "", level)
         if instance not in SPARE_UNITS:
             continue
-        if instance == "u_spare" and not (index and levels[index - 1].startswith("g_spare[")
+        if instance == "u_spare" and not (index and levels[index - 1] == "u_pair"
                                           and "u_ram" not in levels[:index]):
             continue
         return SPARE_UNITS[instance], ""

@@ -123,28 +123,29 @@ module tb_chain_top;
 
   for (genvar p = 0; p < NUM_SPARE_ARRAYS; p++) begin : g_peek_spare
     assign collar_reg[SPARE_ID_BASE+p] = {
-      dut.u_core.g_spare[p].u_spare.u_collar.o_spare, dut.u_core.g_spare[p].u_spare.u_collar.o_col
+      dut.u_core.g_pair[p].u_pair.u_spare.u_collar.o_spare,
+      dut.u_core.g_pair[p].u_pair.u_spare.u_collar.o_col
     };
-    assign collar_map[p] = dut.u_core.g_spare[p].u_spare.u_collar.o_map;
+    assign collar_map[p] = dut.u_core.g_pair[p].u_pair.u_spare.u_collar.o_map;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat
       assign collar_reg[b*NUM_WAYS+w] = {
-        dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.o_spare,
-        dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.o_col
+        dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_dat[w].u_collar.o_spare,
+        dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_dat[w].u_collar.o_col
       };
     end
     for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_tag
       assign collar_reg[TAG_ID_BASE+b*TAGS_PER_BANK+t] = {
-        dut.u_core.g_bank[b].u_bank_port.g_tag[t].u_collar.o_spare,
-        dut.u_core.g_bank[b].u_bank_port.g_tag[t].u_collar.o_col
+        dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_tag[t].u_collar.o_spare,
+        dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_tag[t].u_collar.o_col
       };
     end
     for (genvar f = 0; f < SFS_PER_BANK; f++) begin : g_sf
       assign collar_reg[SF_ID_BASE+b*SFS_PER_BANK+f] = {
-        dut.u_core.g_bank[b].u_bank_port.g_sf[f].u_collar.o_spare,
-        dut.u_core.g_bank[b].u_bank_port.g_sf[f].u_collar.o_col
+        dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_sf[f].u_collar.o_spare,
+        dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_sf[f].u_collar.o_col
       };
     end
   end

@@ -162,7 +162,8 @@ module tb_field;
 `ifndef CNM_NETLIST
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
-      assign collar[b*NUM_WAYS+w] = u_h.u_dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.repair;
+      assign collar[b*NUM_WAYS+w] =
+          u_h.u_dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_dat[w].u_collar.repair;
     end
   end
 

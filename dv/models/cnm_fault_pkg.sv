@@ -642,11 +642,13 @@ package cnm_fault_pkg;
 
   // Finds the place of a macro from its hierarchical name. Anything outside
   // <..>.g_{dat,tag,sf}[s].u_collar.u_ram.<..> or a spare array's collar
-  // (g_spare[p].u_spare.u_collar.u_ram.<..>) is a plain RAM.
+  // (g_spare[p].u_spare.u_collar.u_ram.<..> or
+  // g_pair[p].u_pair.u_spare.u_collar.u_ram.<..>) is a plain RAM.
   function automatic macro_map_t find_place(input string path, input string macro);
     macro_map_t map;
     string parts[$];
     int start;
+    int pair_base;
     int bank;
     int slot;
     int spare;
@@ -670,7 +672,9 @@ package cnm_fault_pkg;
     end
 
     // Type slot, u_collar, u_ram, then the role. The bank comes from a
-    // g_bank[b].u_bank_port just above; a bank port tested alone is bank 0.
+    // g_bank[b].u_bank_port just above, counted from the first bank of a
+    // g_pair[p].u_pair above that; a bank port tested alone is bank 0.
+    pair_base = 0;
     bank = 0;
     slot = -1;
     spare = -1;
@@ -678,9 +682,13 @@ package cnm_fault_pkg;
     role = "";
     for (int i = 0; i < parts.size(); i++) begin
       if (level < 3) begin
+        if (i + 1 < parts.size() && index_of(parts[i], "g_pair") >= 0 &&
+            parts[i+1] == "u_pair") begin
+          pair_base = 2 * index_of(parts[i], "g_pair");
+        end
         if (i + 1 < parts.size() && index_of(parts[i], "g_bank") >= 0 &&
             parts[i+1] == "u_bank_port") begin
-          bank = index_of(parts[i], "g_bank");
+          bank = pair_base + index_of(parts[i], "g_bank");
         end
         if (i + 2 < parts.size() && parts[i+1] == "u_collar" && parts[i+2] == "u_ram") begin
           level = 3;
@@ -700,6 +708,11 @@ package cnm_fault_pkg;
             // g_spare[p].u_spare.u_collar: the index sits one level up
             kind = ARR_SPARE;
             slot = spare_array_index(parts[i-1]);
+          end else if (i > 1 && has_spare(parts[i]) && parts[i-1] == "u_pair" &&
+                       index_of(parts[i-2], "g_pair") >= 0) begin
+            // g_pair[p].u_pair.u_spare.u_collar: the pair is the spare's index
+            kind = ARR_SPARE;
+            slot = index_of(parts[i-2], "g_pair");
           end else begin
             level = 0;
           end

@@ -205,9 +205,9 @@ module tb_factory;
     return op;
   endfunction
 
-`define CNM_DAT_RAM(b, w) u_h.u_dut.u_core.g_bank[b].u_bank_port.g_dat[w].u_collar.u_ram.g_split
-`define CNM_TAG_RAM(b, t) u_h.u_dut.u_core.g_bank[b].u_bank_port.g_tag[t].u_collar.u_ram.g_tag_macro.u_main
-`define CNM_SF_RAM(b, s) u_h.u_dut.u_core.g_bank[b].u_bank_port.g_sf[s].u_collar.u_ram.g_sf_macro.u_main
+`define CNM_DAT_RAM(b, w) u_h.u_dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_dat[w].u_collar.u_ram.g_split
+`define CNM_TAG_RAM(b, t) u_h.u_dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_tag[t].u_collar.u_ram.g_tag_macro.u_main
+`define CNM_SF_RAM(b, s) u_h.u_dut.u_core.g_pair[b/2].u_pair.g_bank[b%2].u_bank_port.g_sf[s].u_collar.u_ram.g_sf_macro.u_main
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_pins
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dat

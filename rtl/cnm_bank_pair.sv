@@ -1,8 +1,7 @@
-// Bank pair for layout: the two bank ports of pair PAIR with their collars
-// and arrays, the pair's shared spare array and, in the field build, the two
-// online ports, wired as in the core. It exists so that the spare's request
-// and read paths and the online ports' paths into their banks are timed end
-// to end in one layout run. The core does not instantiate it.
+// Bank pair: the two bank ports of pair PAIR with their collars and arrays,
+// the pair's shared spare array and, in the field build, the online port in
+// front of each bank. The spare takes its requests from whichever bank its
+// map selects and returns each bank its own read word. The core holds four.
 module cnm_bank_pair
   import cnm_pkg::*;
   import cnm_online_pkg::*;
@@ -51,8 +50,9 @@ module cnm_bank_pair
     input  onl_cmd_t          i_onl_cmd,
     output onl_rsp_t    [1:0] o_onl_rsp,
 
-    // Live map of the pair's spare
-    output spare_map_t o_spare_map
+    // Map and spare entries of the pair's spare
+    output spare_map_t                        o_spare_map,
+    output spare_entry_t [NUM_SPARE_ROWS-1:0] o_spare_entries
 );
 
   // Links between the banks and the spare array
@@ -197,6 +197,7 @@ module cnm_bank_pair
   );
 
   assign o_spare_map = spare_map;
+  assign o_spare_entries = spare_entries;
 
   // The test side of the spare comes from the even bank only
   // verilator lint_off UNUSEDSIGNAL
