@@ -270,14 +270,19 @@ recorder_BLOCK := cnm_recorder - rtl/field.f
 apb_BLOCK := cnm_apb - rtl/field.f
 reg_arb_BLOCK := cnm_reg_arb - rtl/field.f
 lbist_BLOCK := cnm_lbist - rtl/field.f
-# Bank pair 0 with its shared spare array (and online ports in the field
-# build), wired as in the core by a wrapper that only the layout uses
-pair_factory_BLOCK := cnm_bank_pair PAIR=0,FIELD=0 pnr/pair.f
-pair_field_BLOCK := cnm_bank_pair PAIR=0,FIELD=1 pnr/pair.f
+# Bank pair 0 with its shared spare array, and its online ports in the
+# field build
+pair_factory_BLOCK := cnm_bank_pair PAIR=0,FIELD=0 rtl/factory.f
+pair_field_BLOCK := cnm_bank_pair PAIR=0,FIELD=1 rtl/field.f
+# The pairs take the core's clock tree at their ports, which the other
+# blocks' constraints leave out
+pair_factory_SDC := pnr/pair.sdc
+pair_field_SDC := pnr/pair.sdc
 
 block_top = $(word 1,$($(1)_BLOCK))
 block_params = $(word 2,$($(1)_BLOCK))
 block_files = $(word 3,$($(1)_BLOCK))
+block_sdc = $(or $($(1)_SDC),$(PNR_SDC))
 # Sources of a file list, with the synthesis views of syn/ in place of
 # same-named files
 block_sources = $(foreach file,$(shell grep -v '^ *//' $(call block_files,$(1))), \
@@ -299,11 +304,11 @@ pnr:
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@echo "layout $*: synthesis"
-	$(call BLOCK_SYNTH_CMD,$(call block_top,$*),$(call block_params,$*),$(call block_files,$*),$(PNR_SDC),$(PNR_DIR)/$*/synth) \
+	$(call BLOCK_SYNTH_CMD,$(call block_top,$*),$(call block_params,$*),$(call block_files,$*),$(call block_sdc,$*),$(PNR_DIR)/$*/synth) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1
 	@echo "layout $*: flow"
 	/usr/bin/time -f '%e' -o $(PNR_DIR)/$*/flow.seconds \
-	  bash -c '$(call LAYOUT_CMD,$(PNR_CONFIG),$*,$(call block_top,$*),$(abspath $(PNR_DIR)/$*/synth),$(abspath $(PNR_DIR)/$*/flow),$(PNR_SDC))' \
+	  bash -c '$(call LAYOUT_CMD,$(PNR_CONFIG),$*,$(call block_top,$*),$(abspath $(PNR_DIR)/$*/synth),$(abspath $(PNR_DIR)/$*/flow),$(call block_sdc,$*))' \
 	  > $(PNR_DIR)/$*/flow.log 2>&1
 
 pnr-figures:

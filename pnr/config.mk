@@ -8,6 +8,9 @@ export DESIGN_NICKNAME = $(BLOCK_NAME)
 
 export SYNTH_NETLIST_FILES = $(BLOCK_NETLIST)
 export SDC_FILE = $(dir $(lastword $(MAKEFILE_LIST)))block.sdc
+ifneq ($(filter pair_%,$(BLOCK_NAME)),)
+export SDC_FILE = $(dir $(lastword $(MAKEFILE_LIST)))pair.sdc
+endif
 
 # Memory macros of the arrays, the repair image, the result file, the
 # analysis lane state and the recorder
