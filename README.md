@@ -189,12 +189,12 @@ lane while its final allocation uses the word.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,829 um2, 3.95% (missed); 4.05% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,268 um2, 4.88%; 5.01% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 51 um2) | `make synth BUILD=field` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 494 um2 field | `make synth`, `make synth BUILD=field` |
-| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +73 ps factory, -52 ps field (missed, 19 endpoints) | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,753 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,315 um2, 4.05% (missed); 4.16% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 24,057 um2, 5.04% (missed, over by 202 um2); 5.18% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 840 um2) | `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 429 um2 factory, 491 um2 field | `make synth`, `make synth BUILD=field` |
+| Logic BIST controller with its register decode | at most 350 um2 | 293 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +56 ps factory, +20 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,739 ps factory, +5,757 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,305 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,785 cycles | `make poweron` |
 | Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,353 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
@@ -227,35 +227,54 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-on the shared spare arrays' RTL with two synthesis threads.
+with two synthesis threads on the sources with the bank pair module, the
+fail lanes' picker change and the online engine's held word.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,052 | 6,812 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,354 | 7,547 + 911 = 8,458 (over) |
-| Fail lanes | 2,300 | 2,185 | 2,181 |
-| Redundancy analysis | 1,100 | 899 | 894 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,579 | 1,598 |
-| Online engine, without its migration unit | 1,700 | | 1,553 |
-| Recorder | 1,300 | | 900 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 48 |
-| Logic BIST controller with its register decode | 350 | 292 | 292 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 494 |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,046 | 6,810 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,847 | 8,301 + 915 = 9,216 (over) |
+| Fail lanes | 2,300 | 2,190 | 2,207 |
+| Redundancy analysis | 1,100 | 904 | 900 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,570 | 1,609 |
+| Online engine, without its migration unit | 1,700 | | 1,564 |
+| Recorder | 1,300 | | 881 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
+| Logic BIST controller with its register decode | 350 | 293 | 293 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 429 | 491 |
 
 The shared spare arrays' line holds the synthesis instances of the four
-spare arrays (collars 270 um2 factory and 299 um2 field, request
-multiplexers and read-select flops 86 and 105 um2), the allocation (79 and
-78 um2) and the online engine's migration unit (12 um2). The bank ports'
-replaced-way decode and their choice of the spare's repair register sit
-inside the bank ports and cannot be told apart by instance, so they count
-under the bank ports, which measured 7,313 um2 in the factory build before
-the feature. The field build holds its 5% of the protected macro area
-with the spare arrays' macros (587 um2 to spare) and is 51 um2 over 5% of
-the 176 cache arrays alone.
-The worst `clk` path with ideal clocks moves by 100 to 250 ps between
-synthesis runs of nearly the same RTL (the field build measured +163 ps
-before the analysis change and +46 ps after it, on a recorder path that did
-not change), so the slack figures are those of one run each.
+spare arrays (collars 270 um2 factory and 298 um2 field, request
+multiplexers and read-select flops 80 and 100 um2), the allocation (79 and
+78 um2) and the online engine's migration unit (15 um2). The bank ports'
+replaced-way decode, their choice of the spare's repair register and the
+spare's own row remap and I/O shift sit inside the bank ports and cannot
+be told apart by instance, so they count under the bank ports. Those grew
+by about 500 um2 (factory) and 740 um2 (field) with the bank pair module,
+against 7,347 and 7,559 um2 in runs of the same sources before it, which
+takes the field build 202 um2 over its 5% of the protected macro area.
+
+Worst `clk` endpoint of each unit with ideal clocks, in ps, from the same
+runs. Units whose endpoints all have more than 400 ps of slack in both
+builds are not listed, and a blank cell means more than 400 ps.
+
+| Unit | Factory | Field | Worst path |
+|---|---|---|---|
+| Redundancy analysis | +56 | +20 | `u_final.step_r` to `transient_r` |
+| Collars | | +69 | `i_dat_req` of bank 6 to the `wd_in` pins of a data array |
+| Bank ports | | +214 | `i_dat_req` of bank 6 to `dat_group_hi_q` |
+| Online engine | | +279 | `state_r` to the `wd_in` pins of the hash macro |
+| Recorder | | +326 | `u_queue.occ_r` to `loss_count_r` |
+| Scheduler | +351 | | `act_left_q` to `act_q` |
+
+The fail lanes have more than 400 ps of slack in both builds. Their grant
+and queue paths had measured +164 ps (factory) and -45 ps (field) before
+the session type's decode moved ahead of its register and the picker's
+two candidates were built side by side. The worst `clk` path with ideal
+clocks moves by 100 to 250 ps between synthesis runs of nearly the same
+RTL, because synthesis spends the slack it sees on area. On the field
+build, the picker change alone moved the spare's request path from +58 to
+-194 ps, so the slack figures are those of one run each.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -274,47 +293,54 @@ slack at the slow (WC) and fast (BC) corners, with `clk` at 2,500 ps and
 its source.
 
 Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
-from `make pnr`. The logic BIST controller and the blocks whose RTL changed
-in this version (both bank ports, the analysis, the scheduler and both
-register blocks) were laid out again on this version's RTL. The other rows
-are version 1.0's layouts of RTL that has not changed since. Only the two
-bank-pair rows were laid out on the shared spare arrays' RTL; the other
-rows were not laid out again for it, although the bank ports, the online
-engine, the online port, the scheduler, the analysis, the repair
-distribution and the fuse controller have changed for it. Every block has
-0 router DRC violations and 0 unrouted nets, and every routed netlist of
-the other rows passes `make equivalence`, the online engine's included.
+from `make pnr`. The last column gives the RTL that each block was laid out
+on. Both bank ports were laid out again on the shared spare arrays' RTL,
+before the bank pair module moved the spare's row and write data out of
+the bank port. The other single-unit rows were not laid out again. The RTL
+of the fail lanes, the analysis, the scheduler, the March engine, the
+repair distribution, the fuse controller, both register blocks, the result
+file, the online engine, the online port and the logic BIST controller has
+changed since their layouts, so those rows are from the earlier RTL. The
+TAP, the TCK crossing, the recorder, the APB4 slave and the register
+arbiter have changed only in the shared package. Every block has 0 router
+DRC violations and 0 unrouted nets, and every routed netlist passes
+`make equivalence`.
 
-| Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept |
-|---|---|---|---|---|---|---|---|
-| Bank port, factory (`cnm_bank_port`, bank 0) | 12,493 | 102 | +236.8 | +1,129.1 | +58.5 | +23.5 | 1 of 1 |
-| Bank port, field (entry load) | 13,267 | 102 | +99.9 | +1,091.5 | +62.1 | +28.4 | 65 of 65 |
-| Fail lanes | 15,210 | 0 | +963.8 | +1,427.3 | +39.7 | +17.5 | |
-| Redundancy analysis | 6,833 | 10 | +976.6 | +1,632.4 | +26.3 | +9.0 | |
-| Scheduler | 4,134 | 0 | +916.3 | +1,244.0 | +21.9 | +19.7 | |
-| March engine | 937 | 0 | +1,164.3 | +1,605.3 | +46.9 | +36.8 | |
-| Repair distribution | 1,140 | 1 | +1,142.1 | +1,328.6 | +27.5 | +4.7 | |
-| Fuse controller | 1,403 | 0 | +1,465.6 | +1,746.1 | +21.2 | +23.3 | |
-| TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | |
-| TCK crossing (both clocks) | 555 | 0 | +1,823.2 | +1,912.0 | +29.7 | +27.1 | |
-| Registers, factory | 2,765 | 0 | +1,373.1 | +1,439.0 | +11.9 | +18.7 | |
-| Registers, field | 2,984 | 0 | +1,317.0 | +1,412.2 | +19.2 | +17.4 | |
-| Result file | 98 | 1 | +1,671.9 | +1,731.6 | +31.0 | +14.7 | |
-| Online engine | 10,135 | 1 | +1,122.9 | +1,599.8 | +43.1 | +17.3 | |
-| Online port, bank 0 | 1,063 | 0 | +658.4 | +1,082.9 | +40.7 | +33.2 | |
-| Recorder | 6,525 | 4 | +1,014.9 | +1,545.2 | +68.1 | +23.7 | |
-| APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
-| Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | |
-| Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | |
-| Bank pair 0, factory (banks 0 and 1, spare array 176) | 25,961 | 210 | -77.9 (missed) | +917.1 | +13.0 | +16.0 | 3 of 3 |
-| Bank pair 0, field (with both online ports) | 29,056 | 210 | -287.5 (missed) | +735.9 | +4.2 | -5.5 (missed) | 136 of 136 |
+| Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept | RTL |
+|---|---|---|---|---|---|---|---|---|
+| Bank port, factory (`cnm_bank_port`, bank 0) | 12,544 | 102 | +68.3 | +821.5 | +15.5 | +25.6 | 1 of 1 | spare arrays, before the pair module |
+| Bank port, field (entry load) | 13,529 | 102 | -68.6 (missed) | +767.0 | +12.6 | +25.6 | 65 of 65 | spare arrays, before the pair module |
+| Fail lanes | 15,210 | 0 | +963.8 | +1,427.3 | +39.7 | +17.5 | | 1.0 |
+| Redundancy analysis | 6,833 | 10 | +976.6 | +1,632.4 | +26.3 | +9.0 | | 1.1 |
+| Scheduler | 4,134 | 0 | +916.3 | +1,244.0 | +21.9 | +19.7 | | 1.1 |
+| March engine | 937 | 0 | +1,164.3 | +1,605.3 | +46.9 | +36.8 | | 1.0 |
+| Repair distribution | 1,140 | 1 | +1,142.1 | +1,328.6 | +27.5 | +4.7 | | 1.0 |
+| Fuse controller | 1,403 | 0 | +1,465.6 | +1,746.1 | +21.2 | +23.3 | | 1.0 |
+| TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | | 1.0 |
+| TCK crossing (both clocks) | 555 | 0 | +1,823.2 | +1,912.0 | +29.7 | +27.1 | | 1.0 |
+| Registers, factory | 2,765 | 0 | +1,373.1 | +1,439.0 | +11.9 | +18.7 | | 1.1 |
+| Registers, field | 2,984 | 0 | +1,317.0 | +1,412.2 | +19.2 | +17.4 | | 1.1 |
+| Result file | 98 | 1 | +1,671.9 | +1,731.6 | +31.0 | +14.7 | | 1.0 |
+| Online engine | 10,135 | 1 | +1,122.9 | +1,599.8 | +43.1 | +17.3 | | 1.0 |
+| Online port, bank 0 | 1,063 | 0 | +658.4 | +1,082.9 | +40.7 | +33.2 | | 1.0 |
+| Recorder | 6,525 | 4 | +1,014.9 | +1,545.2 | +68.1 | +23.7 | | 1.0 |
+| APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | | 1.0 |
+| Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | | 1.0 |
+| Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | | 1.1 |
+| Bank pair 0, factory (banks 0 and 1, spare array 176) | 25,961 | 210 | -77.9 (missed) | +917.1 | +13.0 | +16.0 | 3 of 3 | spare arrays |
+| Bank pair 0, field (with both online ports) | 29,056 | 210 | -287.5 (missed) | +735.9 | +4.2 | -5.5 (missed) | 136 of 136 | spare arrays |
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
-The tightest setup path after layout is in the field bank port, from the
-data request port to the macro of data array 5 (+99.9 ps, against +222.3 ps
-on a tag request path in version 1.0). In the factory bank port it is the
-data request port to the macro of data array 8 (+236.8 ps).
+The field bank port misses setup at WC by 68.6 ps on the reset port, from
+`i_rst_n` to a row register of the entry load. The hold repair put about
+30 buffers (about 830 ps) on that port, because its minimum input delay is
+taken against an ideal clock while the clock reaches the flops about
+735 ps late, the same effect as on the bank pairs' ports below. On the
+spare arrays' RTL before these layouts it met with +99.9 ps. The factory
+bank port meets, with its tightest setup path from a data request port
+through to the spare's row port `o_spare_row` (+68.3 ps, against +236.8 ps
+before the spare arrays).
 
 The bank-pair blocks (`pair_factory`, `pair_field`) hold both bank ports
 of pair 0 with their collars and arrays, the pair's spare array with its
@@ -343,7 +369,7 @@ request port of bank 0 (`i_tag_req` to a tag macro), not on a spare path.
 That path holds 21 hold buffers (about 870 ps) that the hold repair put on
 the port, because the port's minimum input delay is taken against an ideal
 clock while the macros' clock arrives about 600 ps late on a die of this
-size. The single bank port met that path (+236.8 ps) on a smaller die. The
+size. The single bank port met that path on a smaller die. The
 field pair's clock tree reaches its flops about 1,040 ps late, so its worst
 setup path is bank 0's read data from `dat_rd_way_q` to `o_dat_rdata`
 (-287.5 ps), whose output delay is taken against the ideal clock. Its far
@@ -481,43 +507,29 @@ detects is not detected.
 
 ## Known issues
 
-- The factory build's logic is 3.95% of the protected macro area with the
-  spare arrays (18,829 um2 against 11,928 um2), and 4.05% of the 176 cache
+- The factory build's logic is 4.05% of the protected macro area with the
+  spare arrays (19,315 um2 against 11,928 um2), and 4.16% of the 176 cache
   arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
-- In the field build, which meets its 5% in all, two units are over their
-  lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,812 against 6,700) and the bank ports with the online
-  state (8,458 against 8,000). Both had two area attempts in earlier
-  releases. The field build keeps 587 um2 of its 5% of 477,103 um2, the
-  base with the four spare arrays' macros, and is 51 um2 (5.01%) over 5% of
-  the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
-  release's attempt (the repeat filter reads the fail queue, and the March
-  engine reads its elements by index instead of holding a rotating copy).
-- The field build misses `clk` by 52 ps in `make synth BUILD=field`, at
-  19 endpoints with ideal clocks. The worst paths are in the online engine
-  (`cnm_online.sv`, `state_r` back to `state_r`, -52 ps, and `state_r` to
-  `fail_addr_r`, -9 ps, both through a chain of full-adder cells), in the
-  fail lanes (`cnm_fail_lanes.sv`, `grant_r` to `grant_r` and `rr_mask_r`,
-  -45 ps, the same paths measured +269 ps in the factory run) and on the
-  shared spare's request path (-17 ps): the `valid` of bank 7's data
-  request selects between the controller and the engine in the online port
-  (`cnm_online_port.sv`, `o_bp_req`), then bank 7's write data passes the
-  column-repair select and I/O shift of `cnm_bank_port.sv` (`dat_wdata`,
-  `o_spare_wdata`) and the pair multiplexer of `cnm_spare_array.sv`
-  (`wdata`) to the `wd_in` pins of spare array 3. The multiplexer is one
-  AO22 cell, but it takes about 190 ps because the bank's write-data net
-  reaches the spare through a slow buffer that also drives the bank's own
-  arrays. The paths are left to their units' RTL; the clock was not
-  relaxed.
-- Synthesis's estimate of the layout (its note FLOW-040) puts both builds
-  about 33 ps short of the clock, on the path from `i_trst_n` to the first
-  flop of a TCK crossing synchronizer. The constraints declare that path
-  false and the timing with ideal clocks leaves it out, and the layout of
-  the TCK crossing meets timing, but we did not find why the estimate still
-  lists it.
+- The field build's logic is 5.04% of the protected macro area with the
+  spare arrays (24,057 um2, 202 um2 over its 5%) and 5.18% of the 176 cache
+  arrays alone (`make synth BUILD=field`). It met its 5% with 531 um2 to
+  spare before the bank pair module, whose spare row remap and I/O shift
+  in the bank ports added about 740 um2. Two units are over their lines of
+  the plan's budget: the collars with the entry load (6,810 against 6,700)
+  and the bank ports with the online state (9,216 against 8,000). Both had
+  two area attempts in earlier releases, and the bank ports' growth has not
+  had one.
+- Synthesis's estimate of the layout puts both builds about 35 ps short of
+  the clock, on the path from `i_trst_n` to the first flop of the TCK
+  crossing's synchronizer of the TAP reset. The estimate does not apply the
+  constraints' false path or clock groups to a port timed on the other
+  clock, and allows such a path only about one gate delay, which the AND
+  gate of that flop's synchronous reset exceeds. The timing with ideal
+  clocks leaves the path out, and the layout of the TCK crossing meets
+  timing (`tools/README.rst` has the details).
 - The repeat-run rule counts every cell of a run's new excluded column, and
   every cell of a row that failed in two or more columns, as failing in that
   run, because the analysis keeps no finer record of them. It never leaves a
@@ -671,6 +683,12 @@ detects is not detected.
   constraints time the ports against an ideal clock, so the port paths
   carry hold buffers or lose the latency. Each block was laid out once, and
   the paths were not mended.
+- The field bank port's layout misses setup at WC by 68.6 ps
+  (`make pnr-bank_field`), on the reset port `i_rst_n` to a row register
+  of the entry load, which carries about 830 ps of hold buffers against an
+  ideal-clock minimum input delay. It was laid out once on the shared spare
+  arrays' RTL before the bank pair module, and not mended. The single-unit
+  rows of twelve other blocks are from RTL that has changed since.
 - The one attempt at laying out the whole field build in one run
   (`make pnr-whole_field`) missed: it was stopped after 60 minutes inside
   global route, so there is no DRC or routed timing figure. The block
