@@ -109,11 +109,13 @@ module cnm_fml_fail_lanes
   end
 
   // Invariants that carry the induction: occupancy in range, one grant at
-  // a time, and the followed report in its queue place
+  // a time and never inside the round-robin mask, and the followed report
+  // in its queue place
   always @(*) begin
     if (started && rst_n) begin
       assert (occ <= 2'd2);
       assert ((u_dut.grant_r & (u_dut.grant_r - 1'b1)) == '0);
+      assert ((u_dut.grant_r & u_dut.rr_mask_r) == '0);
       if (tracking) begin
         assert (ahead < occ);
         assert (u_dut.queue_r[lane][ahead[0]].row == watch_row);
