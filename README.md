@@ -295,8 +295,8 @@ its source.
 Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
 from `make pnr`. The last column gives the RTL that each block was laid out
 on. Both bank ports were laid out again on the shared spare arrays' RTL,
-before the bank pair module moved the spare's row and write data out of
-the bank port. The other single-unit rows were not laid out again. The RTL
+before the bank pair module gave the spare its own row remap and I/O shift
+in each bank port. The other single-unit rows were not laid out again. The RTL
 of the fail lanes, the analysis, the scheduler, the March engine, the
 repair distribution, the fuse controller, both register blocks, the result
 file, the online engine, the online port and the logic BIST controller has
@@ -336,11 +336,10 @@ The field bank port misses setup at WC by 68.6 ps on the reset port, from
 `i_rst_n` to a row register of the entry load. The hold repair put about
 30 buffers (about 830 ps) on that port, because its minimum input delay is
 taken against an ideal clock while the clock reaches the flops about
-735 ps late, the same effect as on the bank pairs' ports below. On the
-spare arrays' RTL before these layouts it met with +99.9 ps. The factory
-bank port meets, with its tightest setup path from a data request port
-through to the spare's row port `o_spare_row` (+68.3 ps, against +236.8 ps
-before the spare arrays).
+735 ps late, the same effect as on the bank pairs' ports below. In version
+1.1 the block met with +99.9 ps. The factory bank port meets, with its
+tightest setup path from a data request port to the spare's row port
+`o_spare_row` (+68.3 ps, against +236.8 ps in version 1.1).
 
 The bank-pair blocks (`pair_factory`, `pair_field`) hold both bank ports
 of pair 0 with their collars and arrays, the pair's spare array with its
