@@ -296,8 +296,10 @@ Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
 from `make pnr`. The last column gives the RTL that each block was laid out
 on. Both bank ports were laid out again on the shared spare arrays' RTL,
 before the bank pair module gave the spare its own row remap and I/O shift
-in each bank port. The other single-unit rows were not laid out again. The RTL
-of the fail lanes, the analysis, the scheduler, the March engine, the
+in each bank port. The fail lanes were laid out on their present RTL, after
+the picker change (+963.8 ps of setup at WC in version 1.0). The other
+single-unit rows were not laid out again. The RTL of the analysis, the
+scheduler, the March engine, the
 repair distribution, the fuse controller, both register blocks, the result
 file, the online engine, the online port and the logic BIST controller has
 changed since their layouts, so those rows are from the earlier RTL. The
@@ -310,7 +312,7 @@ DRC violations and 0 unrouted nets, and every routed netlist passes
 |---|---|---|---|---|---|---|---|---|
 | Bank port, factory (`cnm_bank_port`, bank 0) | 12,544 | 102 | +68.3 | +821.5 | +15.5 | +25.6 | 1 of 1 | spare arrays, before the pair module |
 | Bank port, field (entry load) | 13,529 | 102 | -68.6 (missed) | +767.0 | +12.6 | +25.6 | 65 of 65 | spare arrays, before the pair module |
-| Fail lanes | 15,210 | 0 | +963.8 | +1,427.3 | +39.7 | +17.5 | | 1.0 |
+| Fail lanes | 15,243 | 0 | +1,347.5 | +1,425.9 | +39.7 | +19.5 | | spare arrays, with the picker change |
 | Redundancy analysis | 6,833 | 10 | +976.6 | +1,632.4 | +26.3 | +9.0 | | 1.1 |
 | Scheduler | 4,134 | 0 | +916.3 | +1,244.0 | +21.9 | +19.7 | | 1.1 |
 | March engine | 937 | 0 | +1,164.3 | +1,605.3 | +46.9 | +36.8 | | 1.0 |
@@ -687,7 +689,7 @@ detects is not detected.
   of the entry load, which carries about 830 ps of hold buffers against an
   ideal-clock minimum input delay. It was laid out once on the shared spare
   arrays' RTL before the bank pair module, and not mended. The single-unit
-  rows of twelve other blocks are from RTL that has changed since.
+  rows of eleven other blocks are from RTL that has changed since.
 - The one attempt at laying out the whole field build in one run
   (`make pnr-whole_field`) missed: it was stopped after 60 minutes inside
   global route, so there is no DRC or routed timing figure. The block
