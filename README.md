@@ -293,20 +293,20 @@ slack at the slow (WC) and fast (BC) corners, with `clk` at 2,500 ps and
 its source.
 
 Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
-from `make pnr`. The last column gives the RTL that each block was laid out
-on. Both bank ports were laid out again on the shared spare arrays' RTL,
-before the bank pair module gave the spare its own row remap and I/O shift
-in each bank port. The fail lanes were laid out on their present RTL, after
-the picker change (+963.8 ps of setup at WC in version 1.0). The other
-single-unit rows were not laid out again. The RTL of the analysis, the
-scheduler, the March engine, the
-repair distribution, the fuse controller, both register blocks, the result
-file, the online engine, the online port and the logic BIST controller has
-changed since their layouts, so those rows are from the earlier RTL. The
-TAP, the TCK crossing, the recorder, the APB4 slave and the register
-arbiter have changed only in the shared package. Every block has 0 router
-DRC violations and 0 unrouted nets, and every routed netlist passes
-`make equivalence`.
+from `make pnr`. The last column gives the RTL that each block was laid
+out on. Both bank ports were laid out again on the shared spare arrays'
+RTL, before the bank pair module gave the spare its own row remap and I/O
+shift in each bank port. The fail lanes were laid out on their present
+RTL, after the picker change (+963.8 ps of setup at WC in version 1.0).
+The other single-unit rows were not laid out again. The RTL of the
+analysis, the scheduler, the March engine, the repair distribution, the
+fuse controller, both register blocks, the result file, the online engine,
+the online port and the logic BIST controller has changed since their
+layouts, so those rows are from the earlier RTL. The TAP, the TCK
+crossing, the recorder, the APB4 slave and the register arbiter have
+changed only in the shared package. Every block has 0 router DRC
+violations and 0 unrouted nets, and every routed netlist passes `make
+equivalence`.
 
 | Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept | RTL |
 |---|---|---|---|---|---|---|---|---|
