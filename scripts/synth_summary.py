@@ -81,15 +81,15 @@ def unit_of(name):
     """Unit of a cell, and the array type for collar cells."""
     parts = name.split("/")
     # Instances of the core and of the online engine, with the leaf's own
-    # flattened prefix; a spare array's instance sits directly in a g_spare
-    # generate of the core, not inside an array wrapper
+    # flattened prefix; a spare array's instance sits directly in a bank
+    # pair, not inside an array wrapper
     levels = [level for part in parts[:-1] for level in part.split(".")]
     levels += parts[-1].split(".")[:-1]
     for index, level in enumerate(levels):
         instance = re.sub(r"\[\d+\]$", "", level)
         if instance not in SPARE_UNITS:
             continue
-        if instance == "u_spare" and not (index and levels[index - 1].startswith("g_spare[")
+        if instance == "u_spare" and not (index and levels[index - 1] == "u_pair"
                                           and "u_ram" not in levels[:index]):
             continue
         return SPARE_UNITS[instance], ""
@@ -244,6 +244,29 @@ def main():
         ranked = sorted(groups.items(), key=lambda item: item[1][1])
         for (start, end), (count, slack, example) in ranked[:12]:
             out.append(f"    {slack:9.0f}  {count:4}x  {example[0]}  ->  {example[1]}")
+
+    # Worst clk endpoint of each unit, from the endpoints near the clock
+    near = read_tsv(os.path.join(folder, "near_endpoints.tsv"))
+    if near:
+        bound = float(near[0][1])
+        out.append("")
+        out.append(f"Worst clk endpoint by unit (ideal clocks, endpoints within {bound:.0f} ps)")
+        by_unit = {}
+        for clock, start, end, slack in near[1:]:
+            if clock != "clk":
+                continue
+            unit = unit_of(end.rsplit("/", 1)[0])[0] if "/" in end else "output ports"
+            slack = float(slack)
+            if unit not in by_unit or slack < by_unit[unit][0]:
+                by_unit[unit] = (slack, start, end)
+        for unit in UNIT_ORDER + ["output ports"]:
+            if unit in by_unit:
+                slack, start, end = by_unit[unit]
+                out.append(f"  {unit:24} {slack:7.0f}  {start}  ->  {end}")
+            elif unit_area.get(unit, 0.0) or unit == "output ports":
+                out.append(f"  {unit:24} {'> ' + format(bound, '.0f'):>7}")
+    else:
+        missing.append("endpoints by unit")
 
     out.append("")
     out.append("Latest paths by the layout estimate (buffers and clock tree included)")
