@@ -757,10 +757,6 @@ detects is not detected.
   image the commands are refused. The online unit tests stop a migration in
   step 0 through the engine's stop and reload inputs. Field tests stop it by
   RUN, RELOAD and a logic BIST session in steps 1 and 2.
-- The step field of ONL_MIGRATE reads 0 after an offline command stopped the
-  migration in the spare test, where the register's rule gives the last step
-  reached (`online_mig_step_field`, a listed known test). It reads 3 after a
-  switch.
 - The bank-pair layout blocks use a wrapper in `pnr/` that repeats the
   core's wiring of a pair, because the core instantiates its bank ports and
   spare arrays apart. A pair module used by the core would serve both.
