@@ -263,7 +263,8 @@ Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
 The builds hold 146,790 (factory) and 182,203 (field) cells, past what one
 run of the stock OpenROAD flow takes here, so `make pnr` lays them out unit
-by unit, from one config and one set of constraints (`pnr/`). The bank port
+by unit, from one config and one set of constraints (`pnr/`), with
+constraints of their own for the bank pairs. The bank port
 of bank 0 is laid out whole, with its 22 collars and 102 macros, once per
 build. Each block port gets a fifth of the clock period on each side with a
 separate minimum delay, as the top-level ports do, so a path that crosses a
@@ -278,8 +279,9 @@ from `make pnr`. The logic BIST controller and the blocks whose RTL changed
 in this version (both bank ports, the analysis, the scheduler and both
 register blocks) were laid out again on this version's RTL. The other rows
 are version 1.0's layouts of RTL that has not changed since. Only the two
-bank-pair rows were laid out on the shared spare arrays' RTL; the other
-rows were not laid out again for it, although the bank ports, the online
+bank-pair rows were laid out on the shared spare arrays' RTL, with the pair
+module that the core instantiates. The other rows were not laid out again
+for it, although the bank ports, the online
 engine, the online port, the scheduler, the analysis, the repair
 distribution and the fuse controller have changed for it. Every block has
 0 router DRC violations and 0 unrouted nets, and every routed netlist of
@@ -306,8 +308,8 @@ the other rows passes `make equivalence`, the online engine's included.
 | APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
 | Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | |
 | Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | |
-| Bank pair 0, factory (banks 0 and 1, spare array 176) | 25,961 | 210 | -77.9 (missed) | +917.1 | +13.0 | +16.0 | 3 of 3 |
-| Bank pair 0, field (with both online ports) | 29,056 | 210 | -287.5 (missed) | +735.9 | +4.2 | -5.5 (missed) | 136 of 136 |
+| Bank pair 0, factory (banks 0 and 1, spare array 176) | 26,979 | 210 | +282.7 | +1,047.8 | +49.4 | +20.2 | 3 of 3 |
+| Bank pair 0, field (with both online ports) | 30,029 | 210 | +270.5 | +966.8 | +52.4 | +21.5 | 136 of 136 |
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
@@ -316,47 +318,39 @@ data request port to the macro of data array 5 (+99.9 ps, against +222.3 ps
 on a tag request path in version 1.0). In the factory bank port it is the
 data request port to the macro of data array 8 (+236.8 ps).
 
-The bank-pair blocks (`pair_factory`, `pair_field`) hold both bank ports
-of pair 0 with their collars and arrays, the pair's spare array with its
-collar and request multiplexer, and in the field build both online ports,
-wired as in `cnm_mbist_core`. The core has no pair module, so the wrapper
-`pnr/cnm_bank_pair.sv` exists for the layout only. Both routed netlists
-pass `make equivalence` against that wrapper. Each was laid out
-once, on a 555.5 x 555.5 um die. The layout writes the spare's own paths
-into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed end to end from the
-data request ports to the spare's macro pins and from the spare's macros to
-the read data ports of each bank:
+The bank-pair blocks (`pair_factory`, `pair_field`) are pair 0 of
+`cnm_bank_pair`, the module that the core instantiates once per pair: both
+bank ports with their collars and arrays, the pair's spare array with its
+collar and request multiplexer, and in the field build both online ports.
+Both routed netlists pass `make equivalence` against it. The layout writes
+the spare's own paths into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed
+end to end from the data request ports to the spare's macro pins and from
+the spare's macros to the read data ports of each bank:
 
 | Path, pair 0 | Factory setup WC | Factory hold BC | Field setup WC | Field hold BC |
 |---|---|---|---|---|
-| Bank 0 data request to spare array 176 | +84.1 | +86.5 | +131.5 | +80.1 |
-| Bank 1 (the far bank) data request to spare array 176 | +208.2 | +59.7 | -145.6 | +89.5 |
-| Spare array 176 to bank 0 read data | +683.2 | +661.6 | +125.0 | +845.6 |
-| Spare array 176 to bank 1 read data | +638.9 | +662.3 | +185.7 | +797.9 |
-| Online port 0 to bank 0's data macros | | | -20.9 | +483.4 |
-| Online port 1 to bank 1's data macros | | | -28.5 | +423.8 |
-| Online port 0 to spare array 176 | | | +20.9 | +554.0 |
-| Online port 1 to spare array 176 | | | -12.1 | +524.1 |
+| Bank 0 data request to spare array 176 | +858.8 | +101.7 | +296.2 | +140.2 |
+| Bank 1 (the far bank) data request to spare array 176 | +797.4 | +88.5 | +416.4 | +160.5 |
+| Spare array 176 to bank 0 read data | +853.4 | +465.2 | +649.5 | +523.1 |
+| Spare array 176 to bank 1 read data | +913.3 | +447.0 | +794.1 | +400.1 |
+| Online port 0 to bank 0's data macros | | | +529.1 | +229.8 |
+| Online port 1 to bank 1's data macros | | | +532.9 | +408.4 |
+| Online port 0 to spare array 176 | | | +556.7 | +311.9 |
+| Online port 1 to spare array 176 | | | +691.4 | +356.0 |
 
-Both pairs miss. The factory pair misses setup at WC by 77.9 ps on a tag
-request port of bank 0 (`i_tag_req` to a tag macro), not on a spare path.
-That path holds 21 hold buffers (about 870 ps) that the hold repair put on
-the port, because the port's minimum input delay is taken against an ideal
-clock while the macros' clock arrives about 600 ps late on a die of this
-size. The single bank port met that path (+236.8 ps) on a smaller die. The
-field pair's clock tree reaches its flops about 1,040 ps late, so its worst
-setup path is bank 0's read data from `dat_rd_way_q` to `o_dat_rdata`
-(-287.5 ps), whose output delay is taken against the ideal clock. Its far
-bank's request to the spare (-145.6 ps, `i_dat_req` of bank 1 through online
-port 1, the column-repair select and row remap of bank port 1 and the
-spare's multiplexer to the `ce_in` of spare array 176) carries about 500 ps
-of hold buffers on the port and a last gate (the collar's chip enable)
-driving the wire to the spare with a 400 ps slew. Register to register, the
-worst path is in online port 0, from `active_r` to `wait_r` (-144.8 ps,
-about 70 ps of it clock skew), and hold misses by 5.5 ps at BC between two
-entry registers of a data collar of bank 1. The port timing of these
-blocks needs port delays that carry the clock latency before their figures
-can be judged as the design's.
+A pair sits inside the core, and the core's registers across each of its
+ports hang on the same clock tree as its macros. Its constraints
+(`pnr/pair.sdc`) therefore time every port from the clock's arrival at a
+main macro of the spare array, about 700 ps after the clock port at WC and
+400 ps at BC on this die, and not from an ideal clock. Before they did,
+the hold repair put hundreds of picoseconds of buffers on the request ports
+and the read data ports lost the whole insertion delay, so both pairs
+missed. Each bank port also gives the spare its own row remap and I/O shift
+from the spare's repair register, so the spare's row and write data no
+longer pass the way decode or share a net with the bank's own arrays. The
+spare is still written and read in the same cycle as before. The worst
+setup path of the field pair is now bank 1's data request to one of its
+data macros (+270.5 ps at WC).
 
 Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
 bank 0 with other array ids), and the glue cells of `cnm_mbist_core`
@@ -496,22 +490,21 @@ detects is not detected.
   the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
   release's attempt (the repeat filter reads the fail queue, and the March
   engine reads its elements by index instead of holding a rotating copy).
-- The field build misses `clk` by 52 ps in `make synth BUILD=field`, at
-  19 endpoints with ideal clocks. The worst paths are in the online engine
-  (`cnm_online.sv`, `state_r` back to `state_r`, -52 ps, and `state_r` to
-  `fail_addr_r`, -9 ps, both through a chain of full-adder cells), in the
-  fail lanes (`cnm_fail_lanes.sv`, `grant_r` to `grant_r` and `rr_mask_r`,
-  -45 ps, the same paths measured +269 ps in the factory run) and on the
-  shared spare's request path (-17 ps): the `valid` of bank 7's data
-  request selects between the controller and the engine in the online port
-  (`cnm_online_port.sv`, `o_bp_req`), then bank 7's write data passes the
-  column-repair select and I/O shift of `cnm_bank_port.sv` (`dat_wdata`,
-  `o_spare_wdata`) and the pair multiplexer of `cnm_spare_array.sv`
-  (`wdata`) to the `wd_in` pins of spare array 3. The multiplexer is one
-  AO22 cell, but it takes about 190 ps because the bank's write-data net
-  reaches the spare through a slow buffer that also drives the bank's own
-  arrays. The paths are left to their units' RTL; the clock was not
-  relaxed.
+- The bank ports' own remap and I/O shift for the spare's request cost
+  area, and the area figures above and under Measured results were taken
+  before them. In `make synth BUILD=field` on this RTL (with the online
+  engine's held-word change) the bank ports measure 8,262 um2 against 7,547
+  um2 before, and the logic outside the macros is 24,019 um2, 5.03% of
+  477,103 um2 (missed by 164 um2) and 5.17% of the 176 cache arrays
+  alone. In `make synth` the factory logic is 19,296 um2, 4.04% of the
+  protected macros (3.95% before), with bank ports of 7,817 um2 (7,354 um2
+  before). The field run
+  meets `clk` with ideal clocks (+34 ps, 0 failing endpoints, the online
+  engine's `state_r` the worst), and the spare's request path is no longer
+  among its worst paths. Sharing the bank's I/O shift again and keeping
+  only the spare's own row remap would give most of that area back, but
+  the spare's write data would then share the bank's net once more, and
+  that was not tried.
 - Synthesis's estimate of the layout (its note FLOW-040) puts both builds
   about 33 ps short of the clock, on the path from `i_trst_n` to the first
   flop of a TCK crossing synchronizer. The constraints declare that path
@@ -569,9 +562,6 @@ detects is not detected.
   reload inputs, which the scheduler drives the same way for RELOAD and
   LBIST, and field tests stop it by RUN in steps 1 and 2 and by RELOAD in
   step 2.
-- The bank-pair layout blocks use a wrapper in `pnr/` that repeats the
-  core's wiring of a pair, because the core instantiates its bank ports and
-  spare arrays apart. A pair module used by the core would serve both.
 - A RUN, RELOAD or FUSE_PROG accepted during a soft repair waits for the
   repair, which can include up to ONL_TIMEOUT cycles (1,048,576 by
   default) of waiting for the way lock.
@@ -667,16 +657,16 @@ detects is not detected.
   blocks time the spare's paths and the online ports' paths into their
   banks end to end for pair 0 only. Pairs 1 to 3 and the core's glue cells
   were not laid out.
-- Both bank-pair layouts miss (`make pnr`): the factory pair by 77.9 ps of
-  setup at WC on a tag request port, the field pair by 287.5 ps of setup at
-  WC on a read data port and 5.5 ps of hold at BC. In the field pair the
-  far bank's request to the spare misses by 145.6 ps, the online ports'
-  paths into their banks' data macros by 20.9 and 28.5 ps, and online port
-  0's `active_r` to `wait_r` by 144.8 ps register to register. On a die of
-  556 um the clock reaches the macros 600 to 1,040 ps late, and the block
-  constraints time the ports against an ideal clock, so the port paths
-  carry hold buffers or lose the latency. Each block was laid out once, and
-  the paths were not mended.
+- The bank-pair layouts were run once each on this version's pair module.
+  Online port 0's path from `active_r` to `wait_r`, which missed by 144.8 ps
+  in the previous field pair, meets in this one with the online port's RTL
+  unchanged (every setup path is at +270.5 ps or more at WC). Pairs 1 to 3
+  were not laid out.
+- `tb_spare_pair` and `tb_spare_pair_load` still wire two bank ports and a
+  spare array themselves, not `cnm_bank_pair`, because they drive each bank
+  port's flag that sends a request to the spare (`i_dat_spare`), which the
+  online port drives inside the pair module. The top-level tests run the
+  pair module, and the pair layouts prove it equal to their netlists.
 - The one attempt at laying out the whole field build in one run
   (`make pnr-whole_field`) missed: it was stopped after 60 minutes inside
   global route, so there is no DRC or routed timing figure. The block
