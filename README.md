@@ -501,10 +501,12 @@ detects is not detected.
   before). The field run
   meets `clk` with ideal clocks (+34 ps, 0 failing endpoints, the online
   engine's `state_r` the worst), and the spare's request path is no longer
-  among its worst paths. Sharing the bank's I/O shift again and keeping
-  only the spare's own row remap would give most of that area back, but
-  the spare's write data would then share the bank's net once more, and
-  that was not tried.
+  among its worst paths. One `make synth BUILD=field` of a copy that
+  shares the bank's I/O shift again and keeps only the spare's own row
+  remap measured 23,329 um2 (4.89%, met) and met `clk` by 68 ps, with the
+  spare's write data from `i_dat_req` to the `wd_in` pins of a spare array
+  as its worst path. That copy was not laid out or tested, so the RTL
+  keeps the laid-out version.
 - Synthesis's estimate of the layout (its note FLOW-040) puts both builds
   about 33 ps short of the clock, on the path from `i_trst_n` to the first
   flop of a TCK crossing synchronizer. The constraints declare that path
