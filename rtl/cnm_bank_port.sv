@@ -460,33 +460,23 @@ module cnm_bank_port
 
   assign dat_wdata = test_mode ? pattern[DAT_PHYS_BITS-1:0] : dat_wr_phys;
 
-  // Spare's own row remap and I/O shift. Whenever the spare is the target,
-  // the one-hot select picks exactly the spare's repair register, so we use
-  // that register directly. This keeps the way decode out of the spare's row
-  // and write data, and gives the spare a write-data net apart from the one
-  // that fans out to the bank's own arrays.
+  // Spare's own row remap. Whenever the spare is the target, the one-hot
+  // select picks exactly the spare's repair register, so we remap with that
+  // register directly and keep the way decode out of the spare's row. The
+  // write data is the bank's own, because a second I/O shift costs more area
+  // than the field build can spare.
   logic spare_row_hit;
   logic [SPARE_W-1:0] spare_row_idx;
   logic [PHYS_ADDR_W-1:0] spare_func_row;
   logic [PHYS_ADDR_W-1:0] spare_row;
-  logic [DAT_PHYS_BITS-1:0] spare_wr_phys;
 
   assign {spare_row_hit, spare_row_idx} = spare_hit(i_spare_spare, i_dat_req.addr);
   assign spare_func_row = spare_row_hit ? PHYS_ADDR_W'(DAT_DEPTH) | PHYS_ADDR_W'(spare_row_idx)
                                         : PHYS_ADDR_W'(i_dat_req.addr);
   assign spare_row = test_mode ? op_q.addr : spare_func_row;
 
-  cnm_io_shift #(
-      .BITS (DAT_BITS),
-      .WRITE(1'b1)
-  ) u_spare_wr_shift (
-      .i_col (i_spare_col),
-      .i_data(i_dat_req.wdata),
-      .o_data(spare_wr_phys)
-  );
-
   assign o_spare_row = spare_row[DAT_PROW_W-1:0];
-  assign o_spare_wdata = test_mode ? pattern[DAT_PHYS_BITS-1:0] : spare_wr_phys;
+  assign o_spare_wdata = dat_wdata;
 
   // Data port, read side. Only the array read in the previous cycle drives a
   // nonzero word, so the way mux is an OR, and its first level is the data
@@ -992,12 +982,10 @@ module cnm_bank_port
     |-> o_spare_func_ce && dat_func_ce == '0)
   else $error("bank %0d: request for the spare array reached a data array", BANK);
 
-  a_spare_request_same :
+  a_spare_row_same :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_spare_func_ce || test_mode |-> o_spare_row == dat_row[DAT_PROW_W-1:0]
-                                     && (!(o_spare_func_we || test_mode)
-                                         || o_spare_wdata == dat_wdata))
-  else $error("bank %0d: spare row or write data differs from the bank's remap", BANK);
+    o_spare_func_ce || test_mode |-> o_spare_row == dat_row[DAT_PROW_W-1:0])
+  else $error("bank %0d: spare row differs from the bank's remap", BANK);
 
   a_spare_steered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
