@@ -189,11 +189,11 @@ lane while its final allocation uses the word.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,829 um2, 3.95% (missed); 4.05% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,268 um2, 4.88%; 5.01% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 51 um2) | `make synth BUILD=field` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 494 um2 field | `make synth`, `make synth BUILD=field` |
-| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +73 ps factory, -52 ps field (missed, 19 endpoints) | `make synth`, `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,932 um2, 3.97% (missed); 4.08% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,344 um2, 4.89%; 5.03% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 126 um2) | `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 434 um2 factory, 495 um2 field | `make synth`, `make synth BUILD=field` |
+| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +228 ps factory, -40 ps field (missed, 27 endpoints) | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,753 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,305 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,785 cycles | `make poweron` |
@@ -211,7 +211,10 @@ lane while its final allocation uses the word.
 
 The planted-bug and snoop-latency figures come from the 2-core `.ci/run`
 of this version, which was stopped before its tests had ended (see Known
-issues). The power-on figures come from the tests of `make poweron` on this
+issues). Planted bug m23 has since moved with the bank loop into the pair
+module (a third bank port in each pair) and was run again alone with
+`make mutants MUTANT_ARGS="--only m23"`, and `chain_top` kills it. The
+power-on figures come from the tests of `make poweron` on this
 version's RTL, with the four spare arrays in the flow. In the population
 with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
@@ -227,31 +230,31 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-on the shared spare arrays' RTL with two synthesis threads.
+on the RTL of the bank-pair module with one synthesis thread.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,052 | 6,812 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,354 | 7,547 + 911 = 8,458 (over) |
-| Fail lanes | 2,300 | 2,185 | 2,181 |
-| Redundancy analysis | 1,100 | 899 | 894 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,579 | 1,598 |
-| Online engine, without its migration unit | 1,700 | | 1,553 |
-| Recorder | 1,300 | | 900 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 48 |
-| Logic BIST controller with its register decode | 350 | 292 | 292 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 494 |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,068 | 6,811 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,443 | 7,609 + 913 = 8,522 (over) |
+| Fail lanes | 2,300 | 2,188 | 2,179 |
+| Redundancy analysis | 1,100 | 897 | 899 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,577 | 1,600 |
+| Online engine, without its migration unit | 1,700 | | 1,574 |
+| Recorder | 1,300 | | 885 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
+| Logic BIST controller with its register decode | 350 | 292 | 293 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 434 | 495 |
 
 The shared spare arrays' line holds the synthesis instances of the four
-spare arrays (collars 270 um2 factory and 299 um2 field, request
-multiplexers and read-select flops 86 and 105 um2), the allocation (79 and
-78 um2) and the online engine's migration unit (12 um2). The bank ports'
+spare arrays (collars, request multiplexers and read-select flops), the
+allocation and the online engine's migration unit. The bank ports'
 replaced-way decode and their choice of the spare's repair register sit
 inside the bank ports and cannot be told apart by instance, so they count
 under the bank ports, which measured 7,313 um2 in the factory build before
 the feature. The field build holds its 5% of the protected macro area
-with the spare arrays' macros (587 um2 to spare) and is 51 um2 over 5% of
-the 176 cache arrays alone.
+with the spare arrays' macros (511 um2 to spare) and is 126 um2 over 5% of
+the 176 cache arrays alone. The spare's row remap in each bank port, which
+keeps the way decode out of the spare's row, counts under the bank ports.
 The worst `clk` path with ideal clocks moves by 100 to 250 ps between
 synthesis runs of nearly the same RTL (the field build measured +163 ps
 before the analysis change and +46 ps after it, on a recorder path that did
@@ -308,8 +311,8 @@ the other rows passes `make equivalence`, the online engine's included.
 | APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
 | Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | |
 | Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | |
-| Bank pair 0, factory (banks 0 and 1, spare array 176) | 26,979 | 210 | +282.7 | +1,047.8 | +49.4 | +20.2 | 3 of 3 |
-| Bank pair 0, field (with both online ports) | 30,029 | 210 | +270.5 | +966.8 | +52.4 | +21.5 | 136 of 136 |
+| Bank pair 0, factory (banks 0 and 1, spare array 176) | 26,242 | 210 | +215.7 | +1,028.2 | +23.9 | +19.0 | 3 of 3 |
+| Bank pair 0, field (with both online ports) | 29,110 | 210 | +272.4 | +970.5 | +44.5 | +20.4 | 136 of 136 |
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
@@ -329,14 +332,14 @@ the spare's macros to the read data ports of each bank:
 
 | Path, pair 0 | Factory setup WC | Factory hold BC | Field setup WC | Field hold BC |
 |---|---|---|---|---|
-| Bank 0 data request to spare array 176 | +858.8 | +101.7 | +296.2 | +140.2 |
-| Bank 1 (the far bank) data request to spare array 176 | +797.4 | +88.5 | +416.4 | +160.5 |
-| Spare array 176 to bank 0 read data | +853.4 | +465.2 | +649.5 | +523.1 |
-| Spare array 176 to bank 1 read data | +913.3 | +447.0 | +794.1 | +400.1 |
-| Online port 0 to bank 0's data macros | | | +529.1 | +229.8 |
-| Online port 1 to bank 1's data macros | | | +532.9 | +408.4 |
-| Online port 0 to spare array 176 | | | +556.7 | +311.9 |
-| Online port 1 to spare array 176 | | | +691.4 | +356.0 |
+| Bank 0 data request to spare array 176 | +387.1 | +149.7 | +348.9 | +180.7 |
+| Bank 1 (the far bank) data request to spare array 176 | +472.6 | +129.5 | +301.1 | +194.0 |
+| Spare array 176 to bank 0 read data | +1,053.4 | +289.3 | +633.2 | +482.6 |
+| Spare array 176 to bank 1 read data | +919.8 | +366.9 | +714.5 | +485.4 |
+| Online port 0 to bank 0's data macros | | | +483.5 | +394.4 |
+| Online port 1 to bank 1's data macros | | | +417.8 | +333.2 |
+| Online port 0 to spare array 176 | | | +489.4 | +404.8 |
+| Online port 1 to spare array 176 | | | +436.2 | +409.5 |
 
 A pair sits inside the core, and the core's registers across each of its
 ports hang on the same clock tree as its macros. Its constraints
@@ -345,12 +348,15 @@ main macro of the spare array, about 700 ps after the clock port at WC and
 400 ps at BC on this die, and not from an ideal clock. Before they did,
 the hold repair put hundreds of picoseconds of buffers on the request ports
 and the read data ports lost the whole insertion delay, so both pairs
-missed. Each bank port also gives the spare its own row remap and I/O shift
-from the spare's repair register, so the spare's row and write data no
-longer pass the way decode or share a net with the bank's own arrays. The
-spare is still written and read in the same cycle as before. The worst
-setup path of the field pair is now bank 1's data request to one of its
-data macros (+270.5 ps at WC).
+missed. Each bank port also remaps the spare's row from the spare's own
+repair register, so the row no longer passes the way decode. The spare's
+write data is the bank's own, after the bank's I/O shift, because a second
+I/O shift per bank put the field build over its area target. The spare is
+still written and read in the same cycle as before. The worst setup path of
+the field pair runs from the online engine's command port to a spare-row
+macro of one of bank 1's data arrays (+272.4 ps at WC), and that of the
+factory pair from a repair-chain flop of bank 1 to its tag read data port
+(+215.7 ps).
 
 Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
 bank 0 with other array ids), and the glue cells of `cnm_mbist_core`
@@ -475,38 +481,31 @@ detects is not detected.
 
 ## Known issues
 
-- The factory build's logic is 3.95% of the protected macro area with the
-  spare arrays (18,829 um2 against 11,928 um2), and 4.05% of the 176 cache
+- The factory build's logic is 3.97% of the protected macro area with the
+  spare arrays (18,932 um2 against 11,928 um2), and 4.08% of the 176 cache
   arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
 - In the field build, which meets its 5% in all, two units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,812 against 6,700) and the bank ports with the online
-  state (8,458 against 8,000). Both had two area attempts in earlier
-  releases. The field build keeps 587 um2 of its 5% of 477,103 um2, the
-  base with the four spare arrays' macros, and is 51 um2 (5.01%) over 5% of
+  the entry load (6,811 against 6,700) and the bank ports with the online
+  state (8,522 against 8,000). Both had two area attempts in earlier
+  releases. The field build keeps 511 um2 of its 5% of 477,103 um2, the
+  base with the four spare arrays' macros, and is 126 um2 (5.03%) over 5% of
   the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
   release's attempt (the repeat filter reads the fail queue, and the March
   engine reads its elements by index instead of holding a rotating copy).
-- The bank ports' own remap and I/O shift for the spare's request cost
-  area, and the area figures above and under Measured results were taken
-  before them. In `make synth BUILD=field` on this RTL (with the online
-  engine's held-word change) the bank ports measure 8,262 um2 against 7,547
-  um2 before, and the logic outside the macros is 24,019 um2, 5.03% of
-  477,103 um2 (missed by 164 um2) and 5.17% of the 176 cache arrays
-  alone. In `make synth` the factory logic is 19,296 um2, 4.04% of the
-  protected macros (3.95% before), with bank ports of 7,817 um2 (7,354 um2
-  before). The field run
-  meets `clk` with ideal clocks (+34 ps, 0 failing endpoints, the online
-  engine's `state_r` the worst), and the spare's request path is no longer
-  among its worst paths. One `make synth BUILD=field` of a copy that
-  shares the bank's I/O shift again and keeps only the spare's own row
-  remap measured 23,329 um2 (4.89%, met) and met `clk` by 68 ps, with the
-  spare's write data from `i_dat_req` to the `wd_in` pins of a spare array
-  as its worst path. That copy was not laid out or tested, so the RTL
-  keeps the laid-out version.
+- In `make synth BUILD=field` the spare's write data misses `clk` by 40 ps
+  with ideal clocks (27 failing endpoints), from a bank's data request port
+  (`i_dat_req`) through the online port's request select and the bank's I/O
+  shift to the `wd_in` pins of the pair's spare array. The factory build
+  meets `clk` by 228 ps, and both pair layouts meet the same path (+301.1
+  ps at WC from the far bank). Each bank port gave the spare its own I/O
+  shift for one run, which met `clk` by 34 ps, but the bank ports then grew
+  to 8,262 um2 and the field build's logic to 24,019 um2 (5.03%, over its
+  5%), so the spare takes the bank's write data again. A run of the same
+  RTL before the latest online port changes met `clk` by 68 ps.
 - Synthesis's estimate of the layout (its note FLOW-040) puts both builds
   about 33 ps short of the clock, on the path from `i_trst_n` to the first
   flop of a TCK crossing synchronizer. The constraints declare that path
