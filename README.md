@@ -319,12 +319,12 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,315 um2, 4.05% (missed); 4.16% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 24,057 um2, 5.04% (missed, over by 202 um2); 5.18% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 840 um2) | `make synth BUILD=field` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 429 um2 factory, 491 um2 field | `make synth`, `make synth BUILD=field` |
-| Logic BIST controller with its register decode | at most 350 um2 | 293 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +56 ps factory, +20 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,739 ps factory, +5,757 ps field | `make synth`, `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,932 um2, 3.97% (missed); 4.08% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,344 um2, 4.89%; 5.03% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 126 um2) | `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 434 um2 factory, 495 um2 field | `make synth`, `make synth BUILD=field` |
+| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +228 ps factory, -40 ps field (missed, 27 endpoints) | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,753 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,305 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,785 cycles | `make poweron` |
 | Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,353 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
@@ -357,54 +357,35 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-with two synthesis threads on the sources with the bank pair module, the
-fail lanes' picker change and the online engine's held word.
+on the RTL of the bank-pair module with one synthesis thread.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,046 | 6,810 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,847 | 8,301 + 915 = 9,216 (over) |
-| Fail lanes | 2,300 | 2,190 | 2,207 |
-| Redundancy analysis | 1,100 | 904 | 900 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,570 | 1,609 |
-| Online engine, without its migration unit | 1,700 | | 1,564 |
-| Recorder | 1,300 | | 881 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
-| Logic BIST controller with its register decode | 350 | 293 | 293 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 429 | 491 |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,068 | 6,811 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,443 | 7,609 + 913 = 8,522 (over) |
+| Fail lanes | 2,300 | 2,188 | 2,179 |
+| Redundancy analysis | 1,100 | 897 | 899 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,577 | 1,600 |
+| Online engine, without its migration unit | 1,700 | | 1,574 |
+| Recorder | 1,300 | | 885 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
+| Logic BIST controller with its register decode | 350 | 292 | 293 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 434 | 495 |
 
 The shared spare arrays' line holds the synthesis instances of the four
-spare arrays (collars 270 um2 factory and 298 um2 field, request
-multiplexers and read-select flops 80 and 100 um2), the allocation (79 and
-78 um2) and the online engine's migration unit (15 um2). The bank ports'
-replaced-way decode, their choice of the spare's repair register and the
-spare's own row remap and I/O shift sit inside the bank ports and cannot
-be told apart by instance, so they count under the bank ports. Those grew
-by about 500 um2 (factory) and 740 um2 (field) with the bank pair module,
-against 7,347 and 7,559 um2 in runs of the same sources before it, which
-takes the field build 202 um2 over its 5% of the protected macro area.
-
-Worst `clk` endpoint of each unit with ideal clocks, in ps, from the same
-runs. Units whose endpoints all have more than 400 ps of slack in both
-builds are not listed, and a blank cell means more than 400 ps.
-
-| Unit | Factory | Field | Worst path |
-|---|---|---|---|
-| Redundancy analysis | +56 | +20 | `u_final.step_r` to `transient_r` |
-| Collars | | +69 | `i_dat_req` of bank 6 to the `wd_in` pins of a data array |
-| Bank ports | | +214 | `i_dat_req` of bank 6 to `dat_group_hi_q` |
-| Online engine | | +279 | `state_r` to the `wd_in` pins of the hash macro |
-| Recorder | | +326 | `u_queue.occ_r` to `loss_count_r` |
-| Scheduler | +351 | | `act_left_q` to `act_q` |
-
-The fail lanes have more than 400 ps of slack in both builds. Their grant
-and queue paths had measured +164 ps (factory) and -45 ps (field) before
-the session type's decode moved ahead of its register and the picker's
-two candidates were built side by side. The worst `clk` path with ideal
-clocks moves by 100 to 250 ps between synthesis runs of nearly the same
-RTL, because synthesis spends the slack it sees on area. On the field
-build, the picker change alone moved the spare's request path from +58 to
--194 ps, so the slack figures are those of one run each.
+spare arrays (collars, request multiplexers and read-select flops), the
+allocation and the online engine's migration unit. The bank ports'
+replaced-way decode and their choice of the spare's repair register sit
+inside the bank ports and cannot be told apart by instance, so they count
+under the bank ports, which measured 7,313 um2 in the factory build before
+the feature. The field build holds its 5% of the protected macro area
+with the spare arrays' macros (511 um2 to spare) and is 126 um2 over 5% of
+the 176 cache arrays alone. The spare's row remap in each bank port, which
+keeps the way decode out of the spare's row, counts under the bank ports.
+The worst `clk` path with ideal clocks moves by 100 to 250 ps between
+synthesis runs of nearly the same RTL (the field build measured +163 ps
+before the analysis change and +46 ps after it, on a recorder path that did
+not change), so the slack figures are those of one run each.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -464,7 +445,8 @@ configuration. Ids m48 and m49 were never given to a row.
 
 The builds hold 146,790 (factory) and 182,203 (field) cells, past what one
 run of the stock OpenROAD flow takes here, so `make pnr` lays them out unit
-by unit, from one config and one set of constraints (`pnr/`). The bank port
+by unit, from one config and one set of constraints (`pnr/`), with
+constraints of their own for the bank pairs. The bank port
 of bank 0 is laid out whole, with its 22 collars and 102 macros, once per
 build. Each block port gets a fifth of the clock period on each side with a
 separate minimum delay, as the top-level ports do, so a path that crosses a
@@ -477,8 +459,8 @@ its source.
 Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
 from `make pnr`. The last column gives the RTL that each block was laid
 out on. Both bank ports were laid out again on the shared spare arrays'
-RTL, before the bank pair module gave the spare its own row remap and I/O
-shift in each bank port. The fail lanes were laid out on their present
+RTL, before the bank pair module gave the spare its own row remap in each
+bank port, and both bank pairs on the final RTL of this version. The fail lanes were laid out on their present
 RTL, after the picker change (+963.8 ps of setup at WC in version 1.0).
 The other single-unit rows were not laid out again. The RTL of the
 analysis, the scheduler, the March engine, the repair distribution, the
@@ -511,8 +493,8 @@ equivalence`.
 | APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | | 1.0 |
 | Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | | 1.0 |
 | Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | | 1.1 |
-| Bank pair 0, factory (banks 0 and 1, spare array 176) | 25,961 | 210 | -77.9 (missed) | +917.1 | +13.0 | +16.0 | 3 of 3 | spare arrays |
-| Bank pair 0, field (with both online ports) | 29,056 | 210 | -287.5 (missed) | +735.9 | +4.2 | -5.5 (missed) | 136 of 136 | spare arrays |
+| Bank pair 0, factory (banks 0 and 1, spare array 176) | 26,242 | 210 | +215.7 | +1,028.2 | +23.9 | +19.0 | 3 of 3 | bank pair module |
+| Bank pair 0, field (with both online ports) | 29,110 | 210 | +272.4 | +970.5 | +44.5 | +20.4 | 136 of 136 | bank pair module |
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
@@ -525,47 +507,42 @@ taken against an ideal clock while the clock reaches the flops about
 tightest setup path from a data request port to the spare's row port
 `o_spare_row` (+68.3 ps, against +236.8 ps in version 1.1).
 
-The bank-pair blocks (`pair_factory`, `pair_field`) hold both bank ports
-of pair 0 with their collars and arrays, the pair's spare array with its
-collar and request multiplexer, and in the field build both online ports,
-wired as in `cnm_mbist_core`. The core has no pair module, so the wrapper
-`pnr/cnm_bank_pair.sv` exists for the layout only. Both routed netlists
-pass `make equivalence` against that wrapper. Each was laid out
-once, on a 555.5 x 555.5 um die. The layout writes the spare's own paths
-into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed end to end from the
-data request ports to the spare's macro pins and from the spare's macros to
-the read data ports of each bank:
+The bank-pair blocks (`pair_factory`, `pair_field`) are pair 0 of
+`cnm_bank_pair`, the module that the core instantiates once per pair: both
+bank ports with their collars and arrays, the pair's spare array with its
+collar and request multiplexer, and in the field build both online ports.
+Both routed netlists pass `make equivalence` against it. The layout writes
+the spare's own paths into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed
+end to end from the data request ports to the spare's macro pins and from
+the spare's macros to the read data ports of each bank:
 
 | Path, pair 0 | Factory setup WC | Factory hold BC | Field setup WC | Field hold BC |
 |---|---|---|---|---|
-| Bank 0 data request to spare array 176 | +84.1 | +86.5 | +131.5 | +80.1 |
-| Bank 1 (the far bank) data request to spare array 176 | +208.2 | +59.7 | -145.6 | +89.5 |
-| Spare array 176 to bank 0 read data | +683.2 | +661.6 | +125.0 | +845.6 |
-| Spare array 176 to bank 1 read data | +638.9 | +662.3 | +185.7 | +797.9 |
-| Online port 0 to bank 0's data macros | | | -20.9 | +483.4 |
-| Online port 1 to bank 1's data macros | | | -28.5 | +423.8 |
-| Online port 0 to spare array 176 | | | +20.9 | +554.0 |
-| Online port 1 to spare array 176 | | | -12.1 | +524.1 |
+| Bank 0 data request to spare array 176 | +387.1 | +149.7 | +348.9 | +180.7 |
+| Bank 1 (the far bank) data request to spare array 176 | +472.6 | +129.5 | +301.1 | +194.0 |
+| Spare array 176 to bank 0 read data | +1,053.4 | +289.3 | +633.2 | +482.6 |
+| Spare array 176 to bank 1 read data | +919.8 | +366.9 | +714.5 | +485.4 |
+| Online port 0 to bank 0's data macros | | | +483.5 | +394.4 |
+| Online port 1 to bank 1's data macros | | | +417.8 | +333.2 |
+| Online port 0 to spare array 176 | | | +489.4 | +404.8 |
+| Online port 1 to spare array 176 | | | +436.2 | +409.5 |
 
-Both pairs miss. The factory pair misses setup at WC by 77.9 ps on a tag
-request port of bank 0 (`i_tag_req` to a tag macro), not on a spare path.
-That path holds 21 hold buffers (about 870 ps) that the hold repair put on
-the port, because the port's minimum input delay is taken against an ideal
-clock while the macros' clock arrives about 600 ps late on a die of this
-size. The single bank port met that path on a smaller die. The
-field pair's clock tree reaches its flops about 1,040 ps late, so its worst
-setup path is bank 0's read data from `dat_rd_way_q` to `o_dat_rdata`
-(-287.5 ps), whose output delay is taken against the ideal clock. Its far
-bank's request to the spare (-145.6 ps, `i_dat_req` of bank 1 through online
-port 1, the column-repair select and row remap of bank port 1 and the
-spare's multiplexer to the `ce_in` of spare array 176) carries about 500 ps
-of hold buffers on the port and a last gate (the collar's chip enable)
-driving the wire to the spare with a 400 ps slew. Register to register, the
-worst path is in online port 0, from `active_r` to `wait_r` (-144.8 ps,
-about 70 ps of it clock skew), and hold misses by 5.5 ps at BC between two
-entry registers of a data collar of bank 1. The port timing of these
-blocks needs port delays that carry the clock latency before their figures
-can be judged as the design's.
+A pair sits inside the core, and the core's registers across each of its
+ports hang on the same clock tree as its macros. Its constraints
+(`pnr/pair.sdc`) therefore time every port from the clock's arrival at a
+main macro of the spare array, about 700 ps after the clock port at WC and
+400 ps at BC on this die, and not from an ideal clock. Before they did,
+the hold repair put hundreds of picoseconds of buffers on the request ports
+and the read data ports lost the whole insertion delay, so both pairs
+missed. Each bank port also remaps the spare's row from the spare's own
+repair register, so the row no longer passes the way decode. The spare's
+write data is the bank's own, after the bank's I/O shift, because a second
+I/O shift per bank put the field build over its area target. The spare is
+still written and read in the same cycle as before. The worst setup path of
+the field pair runs from the online engine's command port to a spare-row
+macro of one of bank 1's data arrays (+272.4 ps at WC), and that of the
+factory pair from a repair-chain flop of bank 1 to its tag read data port
+(+215.7 ps).
 
 Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
 bank 0 with other array ids), and the glue cells of `cnm_mbist_core`
@@ -690,21 +667,31 @@ detects is not detected.
 
 ## Known issues
 
-- The factory build's logic is 4.05% of the protected macro area with the
-  spare arrays (19,315 um2 against 11,928 um2), and 4.16% of the 176 cache
+- The factory build's logic is 3.97% of the protected macro area with the
+  spare arrays (18,932 um2 against 11,928 um2), and 4.08% of the 176 cache
   arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
-- The field build's logic is 5.04% of the protected macro area with the
-  spare arrays (24,057 um2, 202 um2 over its 5%) and 5.18% of the 176 cache
-  arrays alone (`make synth BUILD=field`). It met its 5% with 531 um2 to
-  spare before the bank pair module, whose spare row remap and I/O shift
-  in the bank ports added about 740 um2. Two units are over their lines of
-  the plan's budget: the collars with the entry load (6,810 against 6,700)
-  and the bank ports with the online state (9,216 against 8,000). Both had
-  two area attempts in earlier releases, and the bank ports' growth has not
-  had one.
+- In the field build, which meets its 5% in all, two units are over their
+  lines of the plan's budget (`make synth BUILD=field`): the collars with
+  the entry load (6,811 against 6,700) and the bank ports with the online
+  state (8,522 against 8,000). Both had two area attempts in earlier
+  releases. The field build keeps 511 um2 of its 5% of 477,103 um2, the
+  base with the four spare arrays' macros, and is 126 um2 (5.03%) over 5% of
+  the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
+  release's attempt (the repeat filter reads the fail queue, and the March
+  engine reads its elements by index instead of holding a rotating copy).
+- In `make synth BUILD=field` the spare's write data misses `clk` by 40 ps
+  with ideal clocks (27 failing endpoints), from a bank's data request port
+  (`i_dat_req`) through the online port's request select and the bank's I/O
+  shift to the `wd_in` pins of the pair's spare array. The factory build
+  meets `clk` by 228 ps, and both pair layouts meet the same path (+301.1
+  ps at WC from the far bank). Each bank port gave the spare its own I/O
+  shift for one run, which met `clk` by 34 ps, but the bank ports then grew
+  to 8,262 um2 and the field build's logic to 24,019 um2 (5.03%, over its
+  5%), so the spare takes the bank's write data again. A run of the same
+  RTL before the latest online port changes met `clk` by 68 ps.
 - Synthesis's estimate of the layout puts both builds about 35 ps short of
   the clock, on the path from `i_trst_n` to the first flop of the TCK
   crossing's synchronizer of the TAP reset. The estimate does not apply the
@@ -757,9 +744,6 @@ detects is not detected.
   image the commands are refused. The online unit tests stop a migration in
   step 0 through the engine's stop and reload inputs. Field tests stop it by
   RUN, RELOAD and a logic BIST session in steps 1 and 2.
-- The bank-pair layout blocks use a wrapper in `pnr/` that repeats the
-  core's wiring of a pair, because the core instantiates its bank ports and
-  spare arrays apart. A pair module used by the core would serve both.
 - A RUN, RELOAD or FUSE_PROG accepted during a soft repair waits for the
   repair, which can include up to ONL_TIMEOUT cycles (1,048,576 by
   default) of waiting for the way lock.
@@ -843,16 +827,16 @@ detects is not detected.
   blocks time the spare's paths and the online ports' paths into their
   banks end to end for pair 0 only. Pairs 1 to 3 and the core's glue cells
   were not laid out.
-- Both bank-pair layouts miss (`make pnr`): the factory pair by 77.9 ps of
-  setup at WC on a tag request port, the field pair by 287.5 ps of setup at
-  WC on a read data port and 5.5 ps of hold at BC. In the field pair the
-  far bank's request to the spare misses by 145.6 ps, the online ports'
-  paths into their banks' data macros by 20.9 and 28.5 ps, and online port
-  0's `active_r` to `wait_r` by 144.8 ps register to register. On a die of
-  556 um the clock reaches the macros 600 to 1,040 ps late, and the block
-  constraints time the ports against an ideal clock, so the port paths
-  carry hold buffers or lose the latency. Each block was laid out once, and
-  the paths were not mended.
+- The bank-pair layouts were run once each on this version's pair module.
+  Online port 0's path from `active_r` to `wait_r`, which missed by 144.8 ps
+  in the previous field pair, meets in this one, after the starvation compare
+  left its adder chain (every setup path is at +270.5 ps or more at WC). Pairs 1 to 3
+  were not laid out.
+- `tb_spare_pair` and `tb_spare_pair_load` still wire two bank ports and a
+  spare array themselves, not `cnm_bank_pair`, because they drive each bank
+  port's flag that sends a request to the spare (`i_dat_spare`), which the
+  online port drives inside the pair module. The top-level tests run the
+  pair module, and the pair layouts prove it equal to their netlists.
 - The field bank port's layout misses setup at WC by 68.6 ps
   (`make pnr-bank_field`), on the reset port `i_rst_n` to a row register
   of the entry load, which carries about 830 ps of hold buffers against an
