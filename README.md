@@ -319,12 +319,12 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,932 um2, 3.97% (missed); 4.08% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,344 um2, 4.89%; 5.03% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 126 um2) | `make synth BUILD=field` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 434 um2 factory, 495 um2 field | `make synth`, `make synth BUILD=field` |
-| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +228 ps factory, -40 ps field (missed, 27 endpoints) | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,753 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,893 um2, 3.96% (missed); 4.07% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,352 um2, 4.89%; 5.03% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 135 um2) | `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 496 um2 field | `make synth`, `make synth BUILD=field` |
+| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +92 ps factory, +72 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,715 ps factory, +5,757 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,305 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,785 cycles | `make poweron` |
 | Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,353 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
@@ -357,20 +357,20 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-on the RTL of the bank-pair module with one synthesis thread.
+on this version's final RTL with two synthesis threads.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,068 | 6,811 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,443 | 7,609 + 913 = 8,522 (over) |
-| Fail lanes | 2,300 | 2,188 | 2,179 |
-| Redundancy analysis | 1,100 | 897 | 899 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,577 | 1,600 |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,056 | 6,811 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,411 | 7,613 + 910 = 8,523 (over) |
+| Fail lanes | 2,300 | 2,195 | 2,189 |
+| Redundancy analysis | 1,100 | 899 | 899 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,573 | 1,605 |
 | Online engine, without its migration unit | 1,700 | | 1,574 |
-| Recorder | 1,300 | | 885 |
+| Recorder | 1,300 | | 876 |
 | APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
-| Logic BIST controller with its register decode | 350 | 292 | 293 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 434 | 495 |
+| Logic BIST controller with its register decode | 350 | 292 | 292 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 496 |
 
 The shared spare arrays' line holds the synthesis instances of the four
 spare arrays (collars, request multiplexers and read-select flops), the
@@ -379,13 +379,17 @@ replaced-way decode and their choice of the spare's repair register sit
 inside the bank ports and cannot be told apart by instance, so they count
 under the bank ports, which measured 7,313 um2 in the factory build before
 the feature. The field build holds its 5% of the protected macro area
-with the spare arrays' macros (511 um2 to spare) and is 126 um2 over 5% of
+with the spare arrays' macros (503 um2 to spare) and is 135 um2 over 5% of
 the 176 cache arrays alone. The spare's row remap in each bank port, which
 keeps the way decode out of the spare's row, counts under the bank ports.
 The worst `clk` path with ideal clocks moves by 100 to 250 ps between
-synthesis runs of nearly the same RTL (the field build measured +163 ps
-before the analysis change and +46 ps after it, on a recorder path that did
-not change), so the slack figures are those of one run each.
+synthesis runs of nearly the same RTL, so the slack figures are those of
+one run each. The field build's worst path is the spare's write data, from
+a bank's data request port through the online port's request select and the
+bank's I/O shift to the `wd_in` pins of the pair's spare array (+73 ps for
+the spare, +72 ps for a data collar on the same request). Runs of the bank
+pair module before the fail lanes' and the online engine's last changes
+measured that path at +68 ps and at -40 ps.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -677,21 +681,20 @@ detects is not detected.
   lines of the plan's budget (`make synth BUILD=field`): the collars with
   the entry load (6,811 against 6,700) and the bank ports with the online
   state (8,522 against 8,000). Both had two area attempts in earlier
-  releases. The field build keeps 511 um2 of its 5% of 477,103 um2, the
-  base with the four spare arrays' macros, and is 126 um2 (5.03%) over 5% of
+  releases. The field build keeps 503 um2 of its 5% of 477,103 um2, the
+  base with the four spare arrays' macros, and is 135 um2 (5.03%) over 5% of
   the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
   release's attempt (the repeat filter reads the fail queue, and the March
   engine reads its elements by index instead of holding a rotating copy).
-- In `make synth BUILD=field` the spare's write data misses `clk` by 40 ps
-  with ideal clocks (27 failing endpoints), from a bank's data request port
-  (`i_dat_req`) through the online port's request select and the bank's I/O
-  shift to the `wd_in` pins of the pair's spare array. The factory build
-  meets `clk` by 228 ps, and both pair layouts meet the same path (+301.1
-  ps at WC from the far bank). Each bank port gave the spare its own I/O
-  shift for one run, which met `clk` by 34 ps, but the bank ports then grew
-  to 8,262 um2 and the field build's logic to 24,019 um2 (5.03%, over its
-  5%), so the spare takes the bank's write data again. A run of the same
-  RTL before the latest online port changes met `clk` by 68 ps.
+- The field build meets `clk` in `make synth BUILD=field` by 72 ps, on the
+  spare's write data from a bank's data request port through the online
+  port's request select and the bank's I/O shift to the pair's spare array.
+  The worst path moves by 100 to 250 ps between synthesis runs of nearly the
+  same RTL, and a run of the bank pair module before the last changes of the
+  fail lanes and the online engine missed that path by 40 ps, so the margin
+  is thin. Each bank port gave the spare its own I/O shift for one run, which
+  met `clk` by 34 ps but put the field build's logic at 24,019 um2 (5.03%,
+  over its 5%), so the spare takes the bank's write data.
 - Synthesis's estimate of the layout puts both builds about 35 ps short of
   the clock, on the path from `i_trst_n` to the first flop of the TCK
   crossing's synchronizer of the TAP reset. The estimate does not apply the
