@@ -671,8 +671,8 @@ detects is not detected.
 
 ## Known issues
 
-- The factory build's logic is 3.97% of the protected macro area with the
-  spare arrays (18,932 um2 against 11,928 um2), and 4.08% of the 176 cache
+- The factory build's logic is 3.96% of the protected macro area with the
+  spare arrays (18,893 um2 against 11,928 um2), and 4.07% of the 176 cache
   arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
