@@ -336,7 +336,7 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
 | Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
-| Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (see Planted bugs) |
+| Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in a `.ci/run` with NPROC=6, 1,259 s on its two job slots) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured on this version (see CI time) | `.ci/run` with NPROC=2 |
 
 The snoop-latency figure comes from the 2-core `.ci/run` of this version,
@@ -400,8 +400,10 @@ Each row of `dv/mutants/mutants.tsv` is a one-line fault that
 in the row. A survivor that no test can catch is proved equal to the
 design by the equivalence checker with the configurations in
 `dv/mutants/equiv`, and every run repeats the proofs. The figures in the
-results table come from one `make mutants` run of this version with
-`TEST_JOBS=1`, which took 2,443 s.
+results table come from the `make mutants` of a `.ci/run` of this version's
+final sources with NPROC=6, which took 1,259 s on two job slots. Planted
+bug m23 moved with the bank loop into the pair module (a third bank port
+in each pair, `rtl/cnm_bank_pair.sv`), where `chain_top` kills it.
 
 Rows m31 to m33 were drawn when m05, m12 and m17 left the table, m34 to m36
 when m16, m26 and m29 left, and m60 in place of m53. Of these seven, only
@@ -416,7 +418,7 @@ original faults:
 
 | Row | Fault | Line now | Result |
 |---|---|---|---|
-| m05 | a dropped report stays remembered after its column proves must-repair | `rtl/cnm_fail_lanes.sv` 314 | killed by `ra_directed` |
+| m05 | a dropped report stays remembered after its column proves must-repair | `rtl/cnm_fail_lanes.sv` 328 | killed by `ra_directed` |
 | m12 | first map step of the final allocation inverted | `rtl/cnm_ra_final.sv` 475 | killed by `ra_directed` |
 | m16 | one pass too many over the lanes of a rerun session | `rtl/cnm_sched.sv` 766 | proved equivalent |
 | m17 | unrepairable pulse reset to 1 | `rtl/cnm_ra_final.sv` 412 | killed by `ra_directed` |
