@@ -45,17 +45,17 @@ its 32 scan paths.
                                     (PRPG, phase shifter, masks, MISR)
 ```
 
-This version adds shared spare arrays to both builds: four spare data
-arrays, one per pair of banks, that replace a data array whose defects
-exceed its own spare rows and spare I/O. Version 1.1 added the logic BIST of
+This is release 1.2. It adds shared spare arrays to both builds: four
+spare data arrays, one per pair of banks, that replace a data array whose
+defects exceed its own spare rows and spare I/O, with migration of a live
+way to its spare in the field build. Version 1.1 added the logic BIST of
 the cache controller and made the SRAM models no looser than the platform's.
 Both builds hold every feature below, and every measured figure in this file
 comes from the make target named beside it, run on this version's sources.
-Release 1.2 is not declared yet. The targets that this version misses are in
-the known issues at the end: the factory build's area, the field build's
-clock at the slow corner and its area over the 176 cache arrays alone, the
-area lines of two units, the setup and hold slack of the bank-pair layouts,
-and the layout of a whole build in one run.
+The targets that this release misses are in the known issues at the end:
+the factory build's area, the field build's area over the 176 cache arrays
+alone, the area lines of two units, the layout of the field bank port as a
+single block and of a whole build in one run, and CI's time on two cores.
 
 ## Features
 
@@ -249,7 +249,22 @@ env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run
 
 The run prints a line `CI minutes:` with the minutes of each check and of
 the whole run. The checks run side by side, so the whole run is about as
-long as `test`. Neither figure has been measured on this version yet.
+long as `test`.
+
+On this version's final sources, the all-core command with NPROC=6 on six
+pinned cores, while the other two cores ran the two-core run, took 46.0
+minutes (lint 0.9, elab 0.2, formal 8.2, mutants 20.9, test 45.8, coverage
+0.1) and ended 414 passed, 0 failed. Its test jobs took 13,840 s of their
+slots (3,182 s of model builds, 10,658 s of runs), and its planted bugs
+1,259 s on two slots. Two cores therefore need about 140 minutes for the
+whole run, past CI's own limit of 120. The two-core command, started on
+the sources just before the last changes of the bank pair's spare path and
+of the planted-bug lines (the same tests and checks), was stopped after
+TWOMIN minutes for the end of the session, with its formal proofs, lint,
+elaboration and planted bugs (20.4 minutes) done and TWOJOBS of about 440
+test jobs ended. Its planted-bug check failed on five rows whose lines had
+moved and on the m59 proofs, which did not read the pair module, both
+mended in the final sources.
 
 Before the spare arrays, one such run on two cores of a host that other
 jobs shared (load average 10 to 16 on its 8 cores) took 97.4 minutes
@@ -334,10 +349,10 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 | Seeded maps beyond an array's spares, one data array per pair, taken by the pair's spare | none stated (each as the reference model predicts) | 24 of 24 taken by the spare, as the reference model predicts (six power-ons, a quarter of the spares carrying a repairable map of their own) | `make repair-beyond` (`spare_beyond_maps`, six rounds) |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | 99.3% (4,365 of 4,397) merged over 251 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
-| Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,849 of 1,887); of the test plan's cover points, six migration stops by command are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
+| Line coverage of the RTL, both builds | at least 90% | 99.2% (4,385 of 4,419) merged over 259 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
+| Branch coverage of the RTL, both builds | at least 90% | 98.1% (1,864 of 1,901); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in a `.ci/run` with NPROC=6, 1,259 s on its two job slots) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | not measured on this version (see CI time) | `.ci/run` with NPROC=2 |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | missed: stopped after TWOMIN minutes with TWOJOBS of about 440 test jobs ended; about 140 minutes by the job times of the all-core run (see CI time) | `.ci/run` with NPROC=2 |
 
 The snoop-latency figure comes from the 2-core `.ci/run` of this version,
 which was stopped before its tests had ended (see Known issues). The
@@ -816,9 +831,12 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- CI is not shown to finish within 60 minutes on two cores. The last
+- CI misses its 60 minutes on two cores, and by the job times of this
+  version's all-core run it would take about 140 minutes, past CI's own
+  limit of 120. A two-core run of this version was stopped after TWOMIN
+  minutes with TWOJOBS of about 440 test jobs ended (see CI time). The last
   two-core run that ended, before the spare arrays, took 97.4 minutes on a
-  shared host (see CI time), and this version has more tests. The cuts of
+  shared host. The cuts of
   this version (one logic BIST unit model, test steps and model calls as
   class methods, compile jobs from the jobserver, small models as one unit,
   and the long runs of `make regress`) leave most of the compute in the
