@@ -340,9 +340,9 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 | Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +92 ps factory, +72 ps field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,715 ps factory, +5,757 ps field | `make synth`, `make synth BUILD=field` |
-| Power-on at budget 16, stated population | at most 150,000 cycles | 99,305 cycles | `make poweron` |
-| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,785 cycles | `make poweron` |
-| Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,353 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
+| Power-on at budget 16, stated population | at most 150,000 cycles | 99,314 cycles | `make poweron` |
+| Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,794 cycles | `make poweron` |
+| Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,362 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
 | Power-on at budget 16, stated population, with the logic BIST strap | none (reported beside the limit) | 100,077 cycles, the session passing | `make poweron` (`top_poweron_cycles_lbist`) |
 | Logic BIST stuck-at coverage of the controller model at 256 patterns, over the faults not proved untestable | at least 95% | 97.00% (84.46% over all 12,568 faults, 96.29% without control points) | `make lbist-faults` |
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
@@ -354,15 +354,15 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 | Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in a `.ci/run` with NPROC=6, 1,259 s on its two job slots) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | missed: stopped after TWOMIN minutes with TWOJOBS of about 440 test jobs ended; about 140 minutes by the job times of the all-core run (see CI time) | `.ci/run` with NPROC=2 |
 
-The snoop-latency figure comes from the 2-core `.ci/run` of this version,
-which was stopped before its tests had ended (see Known issues). The
-power-on figures come from the tests of `make poweron` on this version's
-RTL, with the four spare arrays in the flow. In the population
+The snoop-latency and power-on figures come from the same tests
+(`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
+`spare_poweron_cycles`) in the all-core `.ci/run` of this version's final
+sources, with the four spare arrays in the flow. In the population
 with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
-changed). The whole-design coverage was not measured on this version. The
+changed). The whole-design coverage comes from the same `.ci/run`. The
 logic BIST figures of the coverage rows come from `make test` and
 `make coverage` of the `dv/lbist` and `dv/ccmodel` tests alone, which is a
 lower bound of the merged figure, with every logic BIST cover point of the
