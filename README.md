@@ -260,8 +260,8 @@ slots (3,182 s of model builds, 10,658 s of runs), and its planted bugs
 whole run, past CI's own limit of 120. The two-core command, started on
 the sources just before the last changes of the bank pair's spare path and
 of the planted-bug lines (the same tests and checks), was stopped after
-TWOMIN minutes for the end of the session, with its formal proofs, lint,
-elaboration and planted bugs (20.4 minutes) done and TWOJOBS of about 440
+103 minutes for the end of the session, with its formal proofs, lint,
+elaboration and planted bugs (20.4 minutes) done and 114 of about 440
 test jobs ended. Its planted-bug check failed on five rows whose lines had
 moved and on the m59 proofs, which did not read the pair module, both
 mended in the final sources.
@@ -352,7 +352,7 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 | Line coverage of the RTL, both builds | at least 90% | 99.2% (4,385 of 4,419) merged over 259 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Branch coverage of the RTL, both builds | at least 90% | 98.1% (1,864 of 1,901); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
 | Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in a `.ci/run` with NPROC=6, 1,259 s on its two job slots) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | missed: stopped after TWOMIN minutes with TWOJOBS of about 440 test jobs ended; about 140 minutes by the job times of the all-core run (see CI time) | `.ci/run` with NPROC=2 |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | missed: stopped after 103 minutes with 114 of about 440 test jobs ended; about 140 minutes by the job times of the all-core run (see CI time) | `.ci/run` with NPROC=2 |
 
 The snoop-latency and power-on figures come from the same tests
 (`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
@@ -833,8 +833,8 @@ detects is not detected.
   or issues twice. The register file has no response time-out.
 - CI misses its 60 minutes on two cores, and by the job times of this
   version's all-core run it would take about 140 minutes, past CI's own
-  limit of 120. A two-core run of this version was stopped after TWOMIN
-  minutes with TWOJOBS of about 440 test jobs ended (see CI time). The last
+  limit of 120. A two-core run of this version was stopped after 103
+  minutes with 114 of about 440 test jobs ended (see CI time). The last
   two-core run that ended, before the spare arrays, took 97.4 minutes on a
   shared host. The cuts of
   this version (one logic BIST unit model, test steps and model calls as
