@@ -93,6 +93,10 @@ Port                    Dir    Description
                                most one per cycle, never stalled
 ======================= ====== ===================================================
 
+The field build also has the supply handshakes of `Low-voltage retention
+screening`_ (``o_ret_req``, ``o_ret_level``, ``i_ret_ack``, ``i_pm_hold_req``,
+``o_pm_hold_ack``).
+
 Arrays
 ------
 
@@ -317,7 +321,8 @@ ALGO code   Elements                                                  Length
 2 March C-  ⇕(w0) ⇑(r0,w1) ⇑(r1,w0) ⇓(r0,w1) ⇓(r1,w0) ⇕(r0)          10n
 3 March B   ⇕(w0) ⇑(r0,w1,r1,w0,r0,w1) ⇑(r1,w0,w1) ⇓(r1,w0,w1,w0)     17n
             ⇓(r0,w1,w0)
-4 init      ⇕(w0)                                                     1n
+4 retention ⇑(w0) LV ⇑(r0,w1) LV ⇑(r1)                                    4n
+5 init      ⇕(w0)                                                     1n
 7 table     elements ELEM0 to ELEM(n-1) of the registers
 =========== ======================================================== ========
 
@@ -964,6 +969,291 @@ The ``fused`` flag is not shown. A write to SPARE_MAP is ignored.
 The online engine's log kinds, ``ONL_STATUS`` states and counters for the
 migration are given with its registers.
 
+Low-voltage retention screening
+-------------------------------
+
+A cell whose data-retention voltage has drifted up with age holds its data at
+the nominal supply and loses it when the array supply is lowered, which the
+chip does in its idle states. The field build screens for such cells with an
+ordinary RUN whose algorithm has low-voltage pauses: the arrays are written
+with a known pattern, the power controller lowers their supply for the pause,
+and the following reads find the cells that lost their data. Failures go
+through the fail lanes, the analysis, the repeat-run rule, allocation with the
+shared spare arrays, the chain load and the fuse candidates like any other
+failure. A screen needs no command of its own. Software quiesces the cache as
+for any RUN.
+
+Only the 180 cache arrays sit on the lowered supply. The repair image, the
+result file, the analysis lane state, the online hash RAM, the recorder RAM
+and every flop stay at nominal.
+
+Supply ports (field build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The power controller runs on a clock of its own. Each input passes a two-flop
+synchronizer, and each output comes straight from a flop that ``i_rst_n``
+clears.
+
+======================= ====== ===================================================
+Port                    Dir    Description
+======================= ====== ===================================================
+``o_ret_req``           out    Screen request: lower the array supply to
+                               ``o_ret_level``
+``o_ret_level[1:0]``    out    Retention level, stable while ``o_ret_req`` is
+                               high. The power controller defines the four
+                               levels, lower codes nearer nominal.
+``i_ret_ack``           in     Acknowledge: high while the array supply is away
+                               from nominal or moving
+``i_pm_hold_req``       in     Hold request: the power controller wants the
+                               arrays before an idle state lowers their supply
+``o_pm_hold_ack``       out    Hold acknowledge: no array is accessed, and the
+                               supply may move
+======================= ====== ===================================================
+
+Both are four-phase handshakes. The power controller must keep this contract:
+
+* it raises ``i_ret_ack`` early enough that the synchronized acknowledge is
+  high within RET_ACK_MAX = 64 cycles of ``clk`` after ``o_ret_req`` rises,
+  and before it moves the supply,
+* it keeps ``i_ret_ack`` high while the supply is away from nominal or moving,
+  and drops it only once the supply is back at nominal and ``o_ret_req`` is
+  low, also when the request was withdrawn before the acknowledge rose,
+* it moves the supply for an idle state only while ``o_pm_hold_ack`` is high,
+  and then raises ``i_ret_ack`` as for a screen.
+
+The synchronized acknowledge is ``i_ret_ack`` two cycles later. A low
+synchronized acknowledge therefore means a nominal supply, with two
+exceptions: the RET_ACK_MAX cycles after a request that fell before it was
+acknowledged, and the time after ``i_rst_n``, when the subsystem cannot know
+whether a request was pending. From the end of every ``i_rst_n`` and from the
+fall of every unacknowledged request, the subsystem is *settling* until the
+synchronized acknowledge has been low for RET_ACK_MAX consecutive cycles.
+
+Not nominal. The supply counts as not nominal while ``o_ret_req`` is high, the
+synchronized acknowledge is high, the subsystem is settling, or
+``o_pm_hold_ack`` is high. The scheduler, the March engine, the bank ports and
+the online engine all see one registered flag for this. While it is set, no
+array chip enable is asserted, for a functional access or a test, and no port
+is ready. RET_STATUS shows the flag.
+
+Algorithm
+~~~~~~~~~
+
+A pause element whose bit 6 is set is a low-voltage pause. Its own pause
+length is not used. It lasts RET_PAUSE cycles, counted from the rise of the
+synchronized acknowledge, so that the supply's ramp down belongs to the pause.
+The ROM gives ALGO code 4, the retention algorithm:
+
+    ⇑(w0) LV ⇑(r0,w1) LV ⇑(r1)
+
+which is 4n operations and two low-voltage pauses per background. The element
+table can place low-voltage pauses anywhere, first and last included, and
+back to back.
+
+One low-voltage pause runs these steps, with *A* the cycle in which the last
+array access of the element before it is presented at the macros:
+
+1. The drain. No operation is issued while the last read of the element before
+   leaves the compare slots and the fail lanes take its report.
+   ``o_ret_req`` rises with the copied level in cycle *A* + 5.
+2. The engine waits for the synchronized acknowledge. If ``i_ret_ack`` is
+   first high at the pin in cycle *K*, the synchronized acknowledge is high
+   from cycle *K* + 2.
+3. The pause. ``o_ret_req`` falls in cycle *K* + 3 + *P*, where *P* is the
+   pause length below. With *P* = 0 the request falls as soon as the
+   acknowledge is seen.
+4. The engine waits for the acknowledge to fall. If ``i_ret_ack`` is first low
+   at the pin in cycle *F*, the next element presents its first access at the
+   macros in cycle *F* + 5.
+
+The acknowledge delays are counted from the change of ``o_ret_req`` to the
+change of the synchronized acknowledge, which is how RET_ACK_MAX is counted
+too: *R* = *K* + 2 - (*A* + 5) and *D* = *F* + 2 - (*K* + 3 + *P*). A
+low-voltage pause between two elements then takes the access stream from
+cycle *A* to cycle *A* + 1 + *P* + *R* + *D* + 8. The engine adds exactly 8
+cycles per pause beyond the pause length and the two acknowledge delays.
+Where a low-voltage pause comes first in a session, or follows another
+low-voltage pause, only the order of the steps is specified, not the cycle of
+the request.
+
+Pause length. RET_PAUSE holds a 24-bit count and a 2-bit prescale, and
+*P* = count x 16\ :sup:`prescale` cycles. At 400 MHz the count alone reaches
+about 42 ms, and prescale 1 reaches about 671 ms, so pauses of 1 us (count
+400) to 100 ms (prescale 1, count 2,500,000) are set exactly.
+
+Screen length. Each session runs the whole algorithm with its own pauses, and
+so does each retest and rerun. Against the same RUN with the table algorithm
+⇑(w0) ⇑(r0,w1) ⇑(r1), which has the same 4n operations and no pauses, a
+screen with ALGO 4 that sees the same failures is longer by exactly
+
+    sum over sessions of 2 x B x (*P* + 8)  +  sum over pauses of (*R* + *D*)
+
+cycles, where B is the number of backgrounds. At a budget of 16 over ids 0 to
+179 with one background there are 12 first-run sessions, 8 data sessions and
+the spare session with n = 516 and 3 tag and snoop-filter sessions with
+n = 132, so the March operations take 4 x (9 x 516 + 3 x 132) = 20,160 cycles
+and the 24 pauses 24 x (*P* + 8) cycles plus their acknowledge delays. At a
+budget of 32 there are 7 sessions and 14 pauses.
+
+Factory build. The factory build has no supply ports. The ROM, the element
+table and RET_PAUSE are the same, and a low-voltage pause is a plain pause:
+the engine drains, waits *P* cycles and goes on, with the access stream
+taking cycle *A* to cycle *A* + 1 + *P* + 8. The supply is set by the tester
+for the whole run.
+
+Spare cells
+~~~~~~~~~~~
+
+A RUN whose algorithm has at least one low-voltage pause treats the spare
+cells more strictly, because a cell that fails only at a low supply is not
+found again by a later test at nominal:
+
+* In the first run, a spare row that fails in a column that the final
+  allocation includes, or a spare I/O that fails, counts as a change of the
+  loaded repair. Its array gets the retest even when the final allocation adds
+  nothing.
+* A spare that fails in both runs is retired in the image and becomes a fuse
+  candidate, in use or not. FUSE_PROG writes a retire record for it.
+* The retire record of a spare row names the failing column when the row
+  failed in one main column only: ``addr[7]`` = 1 and ``addr[6:0]`` = that
+  column. Such a row stays usable in an allocation whose excluded column
+  (the spare I/O) is that column. ``addr[7]`` = 0 retires the row whole, as
+  every retire record of earlier versions does.
+* After the fuse load, the analysis and the online soft repair never use a
+  retired spare, outside that one exception, although a test at nominal finds
+  it clean.
+
+A spare that fails in the first run only is a transient and changes nothing.
+
+Handshake errors
+~~~~~~~~~~~~~~~~
+
+RET_TIMEOUT bounds each wait for the synchronized acknowledge. There are four
+errors:
+
+=================== ===== ========================================================
+Error               Cause When
+=================== ===== ========================================================
+rise timeout        1     the synchronized acknowledge is still low RET_TIMEOUT
+                          cycles after ``o_ret_req`` rose
+fall timeout        2     the synchronized acknowledge is still high RET_TIMEOUT
+                          cycles after ``o_ret_req`` fell, or after
+                          ``i_pm_hold_req`` fell while the hold was acknowledged
+withdrawn           3     the synchronized acknowledge falls while ``o_ret_req``
+                          is high
+spurious            4     the synchronized acknowledge rises while ``o_ret_req``
+                          and ``o_pm_hold_ack`` are low and the subsystem is not
+                          settling
+=================== ===== ========================================================
+
+An error sets STATUS.RET_ERR and IRQ_STATUS bit 13 in the cycle after it is
+detected, whatever the acknowledge does next, and writes the cause and an
+array id to RET_STATUS. The id is the first array activated in the session in
+progress, first run, retest or rerun, or 255 when no session is in progress.
+
+An error while a RUN is in progress, whatever its algorithm, stops the RUN:
+
+* ``o_ret_req`` falls, and a request that was not yet acknowledged starts the
+  settling time,
+* the session in progress gives no results and changes no repair, and no
+  later session, retest or rerun is run. An array that was waiting for its
+  retest or rerun keeps the result entry it had before the RUN and its repair
+  is unchanged,
+* allocation over the results already written, the chain load and the chain
+  check, which touch no array, run at once, and RUN_DONE is set at their end.
+
+Only array access and the ports' ``ready`` wait for the supply to be nominal
+again, however long that takes. Outside a RUN an error changes nothing else.
+
+Screening registers
+~~~~~~~~~~~~~~~~~~~
+
+======= ============== ========== ===================================================
+Address Name           Reset      Fields
+======= ============== ========== ===================================================
+0x0A0   RET_PAUSE      0x00000190 [23:0] count, [25:24] prescale. Both builds.
+0x0A1   RET_LEVEL      0          [1:0] retention level (field build)
+0x0A2   RET_TIMEOUT    0x00010000 [23:0] cycles. A value below 64 reads back 64.
+                                  Field build.
+0x0A3   RET_STATUS     0x000000FF read-only, field build: [7:0] first array not
+                                  screened, [10:8] cause of the last error, [16]
+                                  ``o_ret_req``, [17] synchronized acknowledge,
+                                  [18] not nominal, [19] ``o_pm_hold_ack``
+======= ============== ========== ===================================================
+
+A RUN copies RET_PAUSE, RET_LEVEL and RET_TIMEOUT in the cycle in which it is
+accepted, as it copies ALGO, and the RUN with its retests and reruns uses the
+copies to its end. A write to the three registers during a screen is stored
+and reads back the new value, and it changes neither ``o_ret_level`` nor a
+running pause or deadline. While BUSY is low the timeout copy follows
+RET_TIMEOUT, so a wait outside a RUN uses the register's present value.
+RET_STATUS keeps the cause and id of the last error until the next error.
+Clearing STATUS.RET_ERR does not clear them. In the factory build the three
+field registers are refused with ``err``.
+
+Hold
+~~~~
+
+The chip's idle states lower the same supply, and the online engine must not
+meet them in the middle of a slice. When the synchronized ``i_pm_hold_req``
+rises, the subsystem
+
+1. ends an online slice or migration as it does for a RUN (see `Offline
+   commands during a slice`_): a slice restores its way and releases the lock,
+   and a migration stops before its switch,
+2. waits for a power-on flow or RUN in progress to end, since these access the
+   arrays,
+3. drops every port's ``ready`` and keeps the online engine idle,
+4. raises ``o_pm_hold_ack``.
+
+While the hold is acknowledged no array is accessed. A RUN accepted in that
+time raises BUSY and waits for the hold to end, as it waits for a slice. A
+RELOAD runs, but the ports stay down until the hold ends. FUSE_PROG and a
+logic BIST session touch no array and are not held. When the synchronized
+``i_pm_hold_req`` falls, the subsystem waits until the synchronized
+acknowledge is low, then drops ``o_pm_hold_ack`` and brings the ports back
+up in the next cycle. The online engine goes on with its next slice. If
+``i_pm_hold_req`` falls before the hold was acknowledged, the subsystem stops
+waiting, never raises ``o_pm_hold_ack`` and goes on as before, with a slice
+that was ended counted as ended.
+
+Resets and commands
+~~~~~~~~~~~~~~~~~~~
+
+``i_rst_n`` clears ``o_ret_req`` and ``o_pm_hold_ack`` from its first cycle.
+The subsystem is then settling, so the power-on flow makes its first array
+access only after the synchronized acknowledge has been low for RET_ACK_MAX
+cycles, which adds about 70 cycles to the power-on count of the field build.
+An acknowledge that rises while the subsystem is settling answers the request
+that the reset dropped and is not an error. ``i_trst_n`` alone has no effect
+on a screen or a hold.
+
+A RUN with a low-voltage pause leaves the contents of every cache array
+undefined, inside RANGE or not, and clears every ``ONL_INIT`` bit as any RUN
+does. CTRL commands during a screen follow the rules of a RUN, and a screen
+accepted during an online slice waits for the slice to end.
+
+Where screening meets other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================================================== =========================================
+Case                                                  Outcome
+===================================================== =========================================
+Write to RET_PAUSE, RET_LEVEL or RET_TIMEOUT during a stored and read back, used from the next
+screen, in a pause or between a run and its retest    RUN
+Read of any register during a pause                   answered as usual
+``i_pm_hold_req`` during a RUN or the power-on flow   acknowledged after the RUN or flow ends
+RUN while the hold is acknowledged                    accepted, BUSY rises, starts when the hold
+                                                      ends
+RELOAD while the hold is acknowledged                 runs, ports stay down until the hold ends
+``i_pm_hold_req`` during an online slice              the slice ends as for a RUN, then the hold
+                                                      is acknowledged
+Error in the cycle a RUN is accepted                  the RUN is stopped before its first session
+``i_rst_n`` with ``o_ret_req`` high                   request dropped, settling, no array access
+                                                      until the acknowledge has been low for
+                                                      RET_ACK_MAX cycles
+===================================================== =========================================
+
 Signature unit
 --------------
 
@@ -1088,6 +1378,7 @@ Bit  Name              Set when
 10   REC_TRIGGER       the recorder triggers
 11   REC_FROZEN        the recorder freezes
 12   LBIST_DONE        a logic BIST session ends (LBIST_STATUS.DONE rises)
+13   RET_ERR           a supply handshake error (STATUS.RET_ERR rises)
 ==== ================= =========================================================
 
 Bits 0 to 7 are set by the same events as the STATUS bits of the same name.
@@ -1127,13 +1418,16 @@ Address Name        Reset  Fields
 0x00D   SPARE_MAP   0      maps of the spare arrays (read-only, see `Shared
                            spare arrays`_)
 0x010+e ELEMe       0      table element *e* = 0 to 15, layout below
-0x020   IRQ_STATUS  0      [12:0] interrupt status, write 1 to clear (field
+0x020   IRQ_STATUS  0      [13:0] interrupt status, write 1 to clear (field
                            build, see `Interrupt`_)
-0x021   IRQ_ENABLE  0      [12:0] interrupt enable (field build)
+0x021   IRQ_ENABLE  0      [13:0] interrupt enable (field build)
 0x040   online      -      online engine block, 0x040 to 0x05F (field build)
 0x060   recorder    -      recorder block, 0x060 to 0x07F (field build)
 0x080   logic BIST  -      logic BIST block, 0x080 to 0x09F (both builds, see
                            `Logic BIST`_)
+0x0A0   screening   -      RET_PAUSE (both builds), RET_LEVEL, RET_TIMEOUT and
+                           RET_STATUS (field build) at 0x0A0 to 0x0A3, see
+                           `Low-voltage retention screening`_
 ======= =========== ====== ====================================================
 
 An access to a unit block is passed to that unit with the word offset
@@ -1162,6 +1456,7 @@ Bit  Name             Set when
 11   PORT_ERR         a tag or snoop-filter request had more than one strobe
 12   CMD_ERR          a command was refused
 13   IN_USE_UNREP     a pass ended with an array in use unrepairable
+14   RET_ERR          a supply handshake error (field build)
 ==== ================ =========================================================
 
 IN_USE_UNREP has no interrupt bit of its own.
@@ -1169,7 +1464,9 @@ IN_USE_UNREP has no interrupt bit of its own.
 Element layout (``march_elem_t``): [2:0] number of operations (1 to 6), [4:3]
 direction (0 up, 1 down, 2 either), [5] pause, [17:6] operations, two bits
 each with operation *i* at [7+2i:6+2i] (0 r0, 1 r1, 2 w0, 3 w1), [31:18] pause
-length in cycles.
+length in cycles. In a pause element bit 6 marks a low-voltage pause (see
+`Low-voltage retention screening`_), and the other operation bits are
+ignored.
 
 CTRL.RUN runs the algorithm of ALGO with the backgrounds of BGSEL over the
 arrays RANGE first to last, in sessions at BUDGET, with the analysis and the

@@ -180,13 +180,18 @@ package cnm_pkg;
     logic [2:0] num_ops;  // [2:0] 1 to 6
   } march_elem_t;
 
+  // A pause element with bit 6, the low bit of op 0, set is a low-voltage
+  // pause of RET_PAUSE cycles instead of its own pause length
+  localparam int unsigned ELEM_LV_BIT = 6;
+
   // Algorithm selection
   typedef enum logic [2:0] {
     ALG_MATS_PLUS = 3'd0,
     ALG_MARCH_X   = 3'd1,
     ALG_MARCH_CM  = 3'd2,
     ALG_MARCH_B   = 3'd3,
-    ALG_INIT      = 3'd4,  // one write element, the initialization sweep
+    ALG_RETENTION = 3'd4,  // up(w0), LV pause, up(r0,w1), LV pause, up(r1)
+    ALG_INIT      = 3'd5,  // one write element, the initialization sweep
     ALG_TABLE     = 3'd7
   } march_alg_e;
 
@@ -446,6 +451,10 @@ package cnm_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_IMAGE_HI = 12'h00C;
   localparam logic [REG_ADDR_W-1:0] REG_SPARE_MAP = 12'h00D;
   localparam logic [REG_ADDR_W-1:0] REG_ELEM0 = 12'h010;  // to 0x01F
+  localparam logic [REG_ADDR_W-1:0] REG_RET_PAUSE = 12'h0A0;
+  localparam logic [REG_ADDR_W-1:0] REG_RET_LEVEL = 12'h0A1;  // field build
+  localparam logic [REG_ADDR_W-1:0] REG_RET_TIMEOUT = 12'h0A2;  // field build
+  localparam logic [REG_ADDR_W-1:0] REG_RET_STATUS = 12'h0A3;  // field build
 
   localparam logic [31:0] REG_ID_VALUE = 32'hC0A7_0100;
 
@@ -470,6 +479,7 @@ package cnm_pkg;
   localparam int unsigned ST_PORT_ERR = 11;  // sticky
   localparam int unsigned ST_CMD_ERR = 12;  // sticky
   localparam int unsigned ST_IN_USE_UNREP = 13;  // sticky
+  localparam int unsigned ST_RET_ERR = 14;  // sticky, field build
 
   // Fields of BUDGET, ALGO, RANGE and FUSE
   localparam int unsigned BUDGET_FIELD_W = 6;
@@ -521,7 +531,8 @@ package cnm_pkg;
   localparam int unsigned IRQ_REC_TRIGGER = 10;  // the recorder triggered
   localparam int unsigned IRQ_REC_FROZEN = 11;  // the recorder froze
   localparam int unsigned IRQ_LBIST_DONE = 12;  // a logic BIST session ended
-  localparam int unsigned NUM_IRQ = 13;
+  localparam int unsigned IRQ_RET_ERR = 13;  // a supply handshake error
+  localparam int unsigned NUM_IRQ = 14;
 
   // APB4 slave, byte addresses of the word registers
   localparam int unsigned APB_ADDR_W = REG_ADDR_W + 2;
@@ -575,6 +586,37 @@ package cnm_pkg;
     logic map_load;  // the map of the bank's pair is set to map
     spare_map_t map;
   } entry_load_t;
+
+  // Low-voltage retention screening. The power controller's acknowledge
+  // reaches the synchronized flop within RET_ACK_MAX cycles of a request.
+  localparam int unsigned RET_LEVEL_W = 2;
+  localparam int unsigned RET_ACK_MAX = 64;
+  localparam int unsigned RET_COUNT_W = 24;
+  localparam int unsigned RET_PRESCALE_W = 2;  // pause unit of 1, 16, 256 or 4,096 cycles
+  localparam int unsigned RET_TIMEOUT_W = 24;
+  localparam int unsigned RET_DRAIN = 6;  // cycles from the last array access to the request
+
+  // RET_PAUSE fields
+  typedef struct packed {
+    logic [RET_PRESCALE_W-1:0] prescale;  // [25:24]
+    logic [RET_COUNT_W-1:0] count;  // [23:0]
+  } ret_pause_t;
+
+  localparam int unsigned RET_PAUSE_W = RET_PRESCALE_W + RET_COUNT_W;
+  localparam logic [RET_COUNT_W-1:0] RET_PAUSE_RESET = RET_COUNT_W'(400);
+  localparam logic [RET_TIMEOUT_W-1:0] RET_TIMEOUT_RESET = RET_TIMEOUT_W'(65536);
+  localparam logic [RET_TIMEOUT_W-1:0] RET_TIMEOUT_MIN = RET_TIMEOUT_W'(RET_ACK_MAX);
+
+  // RET_STATUS cause of the last handshake error
+  typedef enum logic [2:0] {
+    RET_CAUSE_NONE     = 3'd0,
+    RET_CAUSE_RISE     = 3'd1,  // the acknowledge did not rise in time
+    RET_CAUSE_FALL     = 3'd2,  // the acknowledge did not fall in time
+    RET_CAUSE_WITHDRAW = 3'd3,  // the acknowledge fell under a high request
+    RET_CAUSE_SPURIOUS = 3'd4   // the acknowledge rose unasked
+  } ret_cause_e;
+
+  localparam logic [ARRAY_ID_W-1:0] RET_NO_ARRAY = 8'hFF;
 
   // Logic BIST of the cache controller: 32 scan paths, PRPG and MISR on the
   // signature unit's polynomial x^32 + x^22 + x^2 + x + 1
