@@ -4,7 +4,9 @@
 // code order. The current and next elements are read by index from the ROM or
 // from the programmed table, which the registers hold still for a whole run.
 // Reads of words not yet written in the current background pass go out with
-// compare disabled.
+// compare disabled. A low-voltage pause drains the pipeline, asks the supply
+// controller for the retention level and counts RET_PAUSE cycles from its
+// acknowledge.
 module cnm_march
   import cnm_pkg::*;
 (
@@ -18,6 +20,10 @@ module cnm_march
   input  march_elem_t [MAX_ELEMS-1:0]   i_elems,
   input  logic        [4:0]             i_num_elems,
   input  logic                          i_hold,
+  input  ret_pause_t                    i_ret_pause,
+  output logic                          o_lv_req,
+  input  logic                          i_lv_ack,
+  input  logic                          i_abort,
   output test_op_t                      o_op,
   output logic                          o_elem_start,
   output logic                          o_busy,
@@ -28,6 +34,18 @@ module cnm_march
   localparam int unsigned OP_IDX_W = 3;
   localparam int unsigned ROW_FIELD_W = PHYS_ADDR_W - DAT_COL_W;
   localparam logic [ROW_FIELD_W-1:0] ROW_FIELD_LAST = ROW_FIELD_W'((DAT_PHYS_ROWS >> DAT_COL_W) - 1);
+
+  // The request reaches the pin RET_DRAIN cycles after the last op register
+  // cycle, one of them in the supply controller's request flop
+  localparam logic [PAUSE_W-1:0] DRAIN_LOAD = PAUSE_W'(RET_DRAIN - 1);
+
+  // Low-voltage pause phases
+  typedef enum logic [1:0] {
+    LV_DRAIN = 2'd0,
+    LV_RISE  = 2'd1,
+    LV_PAUSE = 2'd2,
+    LV_FALL  = 2'd3
+  } lv_phase_e;
 
   // Backgrounds that exist for a type. A spare array is a data array.
   function automatic logic [NUM_BG-1:0] bg_valid_mask(input arr_type_e t);
@@ -68,6 +86,8 @@ module cnm_march
   logic [PHYS_ADDR_W-1:0] addr_q;
   logic [OP_IDX_W-1:0] op_idx_q;
   logic [PAUSE_W-1:0] pause_q;
+  lv_phase_e lv_q;
+  logic [RET_COUNT_W-1:0] lv_count_q;
   logic [BG_W-1:0] bg_q;
   logic [NUM_BG-1:0] bg_left_q;
   logic written_q;
@@ -84,7 +104,8 @@ module cnm_march
   logic [4:0] rom_num_elems;
   march_elem_t [MAX_ELEMS-1:0] start_rom_elems;
   // The pause length of the current element is taken from the next one or
-  // the start element, and of those only direction and pause length count
+  // the start element, and of those only direction, pause length and the
+  // low-voltage bit count
   march_elem_t cur_elem;
   march_elem_t nxt_elem;
   march_elem_t start_elem;
@@ -116,6 +137,12 @@ module cnm_march
 
   assign start_elem = normalize((i_alg == ALG_TABLE) ? i_elems[0] : start_rom_elems[0]);
 
+  logic start_lv;
+  logic [PAUSE_W-1:0] start_pause;
+
+  assign start_lv = start_elem.pause && start_elem[ELEM_LV_BIT];
+  assign start_pause = start_lv ? DRAIN_LOAD : start_elem.pause_len;
+
   always_comb begin
     logic [4:0] num;
     num = (i_alg == ALG_TABLE) ? i_num_elems : start_rom_num;
@@ -129,6 +156,7 @@ module cnm_march
   march_op_e [MAX_OPS-1:0] cur_ops;
   logic [2:0] cur_num_ops;
   logic cur_pause;
+  logic cur_lv;
   march_dir_e nxt_dir;
   logic [PAUSE_W-1:0] nxt_pause_len;
   march_op_e cur_op;
@@ -143,9 +171,10 @@ module cnm_march
   assign cur_ops = cur_elem.ops;
   assign cur_num_ops = cur_elem.num_ops;
   assign cur_pause = cur_elem.pause;
+  assign cur_lv = cur_elem.pause && cur_elem[ELEM_LV_BIT];
   assign cur_down = (cur_elem.dir == DIR_DOWN);
   assign nxt_dir = nxt_elem.dir;
-  assign nxt_pause_len = nxt_elem.pause_len;
+  assign nxt_pause_len = (nxt_elem.pause && nxt_elem[ELEM_LV_BIT]) ? DRAIN_LOAD : nxt_elem.pause_len;
   assign cur_op = (op_idx_q < OP_IDX_W'(MAX_OPS)) ? cur_ops[op_idx_q] : OP_R0;
   assign op_last = (op_idx_q == cur_num_ops - 3'd1);
   assign addr_end = cur_down ? (addr_q == '0) : (addr_q == last_addr_q);
@@ -177,6 +206,24 @@ module cnm_march
     end
   end
 
+  // Low-voltage pause. The count runs from the first cycle of the
+  // acknowledge, in units of 16^prescale cycles, with pause_q as the unit's
+  // counter. The request is dropped in the cycle the count is seen expired.
+  logic [PAUSE_W-1:0] unit_last;
+  logic lv_run;
+  logic drain_end;
+  logic lv_counting;
+  logic lv_done;
+  logic lv_end;
+
+  assign unit_last = PAUSE_W'((1 << (4 * i_ret_pause.prescale)) - 1);
+  assign lv_run = run_q && cur_lv;
+  assign drain_end = lv_run && (lv_q == LV_DRAIN) && (pause_q == PAUSE_W'(1));
+  assign lv_counting = lv_run && ((lv_q == LV_PAUSE) || (lv_q == LV_RISE && i_lv_ack));
+  assign lv_done = lv_counting && (lv_count_q == '0);
+  assign lv_end = lv_run && (lv_q == LV_FALL) && !i_lv_ack;
+  assign o_lv_req = lv_run && (lv_q == LV_RISE || lv_q == LV_PAUSE) && !lv_done && !i_abort;
+
   // Step control
   logic issue;
   logic pause_end;
@@ -184,9 +231,9 @@ module cnm_march
   logic pass_end;
   logic run_end;
 
-  assign issue = run_q && !cur_pause && !i_hold;
-  assign pause_end = run_q && cur_pause && (pause_q == PAUSE_W'(1));
-  assign elem_end = pause_end || (issue && op_last && addr_end);
+  assign issue = run_q && !cur_pause && !i_hold && !i_abort;
+  assign pause_end = run_q && cur_pause && !cur_lv && (pause_q == PAUSE_W'(1));
+  assign elem_end = pause_end || lv_end || (issue && op_last && addr_end);
   assign pass_end = elem_end && (elem_idx_q == elem_last_q);
   assign run_end = pass_end && (bg_left_q == '0);
 
@@ -202,6 +249,8 @@ module cnm_march
       addr_q <= '0;
       op_idx_q <= '0;
       pause_q <= '0;
+      lv_q <= LV_DRAIN;
+      lv_count_q <= '0;
       bg_q <= '0;
       bg_left_q <= '0;
       written_q <= 1'b0;
@@ -210,13 +259,13 @@ module cnm_march
       elem_start_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
-      done_q <= fin_q;
+      done_q <= fin_q && !i_abort;
       fin_q <= 1'b0;
       op_q.valid <= issue;
       elem_start_q <= issue && first_q;
 
       // Start of a run
-      if (i_start && !run_q && !fin_q) begin
+      if (i_start && !run_q && !fin_q && !i_abort) begin
         run_q <= (load_num != '0);
         fin_q <= (load_num == '0);
         row_fast_q <= i_row_fast && (i_type == ARR_DAT || i_type == ARR_SPARE);
@@ -226,7 +275,8 @@ module cnm_march
         elem_last_q <= ELEM_IDX_W'(load_num - 5'd1);
         addr_q <= (start_elem.dir == DIR_DOWN) ? load_last_addr : '0;
         op_idx_q <= '0;
-        pause_q <= start_elem.pause_len;
+        pause_q <= start_pause;
+        lv_q <= LV_DRAIN;
         bg_q <= lowest_code(load_bg_sel);
         bg_left_q <= load_bg_sel & (load_bg_sel - NUM_BG'(1));
         written_q <= 1'b0;
@@ -249,8 +299,29 @@ module cnm_march
         end
       end
 
-      if (run_q && cur_pause) begin
+      if (run_q && cur_pause && (!cur_lv || lv_q == LV_DRAIN)) begin
         pause_q <= pause_q - PAUSE_W'(1);
+      end
+
+      // Low-voltage pause phases
+      if (drain_end) begin
+        lv_q <= LV_RISE;
+        lv_count_q <= i_ret_pause.count;
+        pause_q <= unit_last;
+      end
+
+      if (lv_counting) begin
+        if (lv_done) begin
+          lv_q <= LV_FALL;
+        end else begin
+          lv_q <= LV_PAUSE;
+          if (pause_q == '0) begin
+            lv_count_q <= lv_count_q - RET_COUNT_W'(1);
+            pause_q <= unit_last;
+          end else begin
+            pause_q <= pause_q - PAUSE_W'(1);
+          end
+        end
       end
 
       // Element, pass and run ends
@@ -259,6 +330,7 @@ module cnm_march
         addr_q <= nxt_start_addr;
         op_idx_q <= '0;
         pause_q <= nxt_pause_len;
+        lv_q <= LV_DRAIN;
         written_q <= !pass_end && (written_q || cur_has_write);
         first_q <= 1'b1;
       end
@@ -271,6 +343,11 @@ module cnm_march
       if (run_end) begin
         run_q <= 1'b0;
         fin_q <= 1'b1;
+      end
+
+      if (i_abort) begin
+        run_q <= 1'b0;
+        fin_q <= 1'b0;
       end
     end
   end
@@ -309,6 +386,28 @@ module cnm_march
   a_bg_code : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op.valid |-> o_op.bg < BG_W'(NUM_BG))
     else $error("background code out of range");
+
+  a_lv_in_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lv_req |-> o_busy && !o_op.valid)
+    else $error("low-voltage request outside a pause");
+
+  // The last op left the op register RET_DRAIN - 1 cycles before the request
+  a_lv_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(o_lv_req) |-> !$past(o_op.valid, 1) && !$past(o_op.valid, 2) &&
+        !$past(o_op.valid, 3) && !$past(o_op.valid, 4))
+    else $error("low-voltage request before the drain");
+
+  a_lv_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(o_lv_req) |-> i_abort || lv_count_q == '0)
+    else $error("low-voltage request dropped before the pause was counted");
+
+  a_lv_no_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lv_run && lv_q != LV_DRAIN |-> !o_op.valid)
+    else $error("op during a low-voltage request");
+
+  a_abort : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_abort |=> !o_busy && !o_op.valid && !o_lv_req && !o_done)
+    else $error("engine active after an abort");
 `endif
 
 endmodule

@@ -25,9 +25,20 @@ module cnm_march_rom
     return e;
   endfunction
 
+  function automatic march_elem_t lv_pause();
+    march_elem_t e;
+    e = '0;
+    e.pause = 1'b1;
+    e[ELEM_LV_BIT] = 1'b1;
+    return e;
+  endfunction
+
   // Common elements
   localparam march_elem_t E_W0 = elem(DIR_EITHER, 3'd1, OP_W0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_R0 = elem(DIR_EITHER, 3'd1, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
+  localparam march_elem_t E_UP_W0 = elem(DIR_UP, 3'd1, OP_W0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
+  localparam march_elem_t E_UP_R1 = elem(DIR_UP, 3'd1, OP_R1, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
+  localparam march_elem_t E_LV = lv_pause();
   localparam march_elem_t E_UP_R0W1 = elem(DIR_UP, 3'd2, OP_R0, OP_W1, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_UP_R1W0 = elem(DIR_UP, 3'd2, OP_R1, OP_W0, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_DN_R0W1 = elem(DIR_DOWN, 3'd2, OP_R0, OP_W1, OP_R0, OP_R0, OP_R0, OP_R0);
@@ -79,7 +90,17 @@ module cnm_march_rom
         o_elems[4] = E_B4;
       end
 
-      // Initialization sweep and anything else, 1n
+      // Retention, 4n and two low-voltage pauses
+      ALG_RETENTION: begin
+        o_num_elems = 5'd5;
+        o_elems[0] = E_UP_W0;
+        o_elems[1] = E_LV;
+        o_elems[2] = E_UP_R0W1;
+        o_elems[3] = E_LV;
+        o_elems[4] = E_UP_R1;
+      end
+
+      // Initialization sweep (ALG_INIT) and unknown codes, 1n
       default: begin
         o_num_elems = 5'd1;
       end
