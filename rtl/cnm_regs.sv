@@ -70,7 +70,19 @@ module cnm_regs
     input  logic     i_onl_irq_error,
     input  logic     i_rec_irq_trigger,
     input  logic     i_rec_irq_frozen,
-    output logic     o_irq
+    output logic     o_irq,
+
+    // Low-voltage retention screening
+    output ret_pause_t                     o_ret_pause,
+    output logic       [  RET_LEVEL_W-1:0] o_ret_level,
+    output logic       [RET_TIMEOUT_W-1:0] o_ret_timeout,
+    input  logic                           i_ret_err,
+    input  ret_cause_e                     i_ret_cause,
+    input  logic       [   ARRAY_ID_W-1:0] i_ret_id,
+    input  logic                           i_ret_req,
+    input  logic                           i_ret_ack_sync,
+    input  logic                           i_not_nominal,
+    input  logic                           i_pm_hold_ack
 );
 
   typedef enum logic [2:0] {
@@ -100,12 +112,20 @@ module cnm_regs
   localparam int unsigned MAP_BYTE_W = 8;
   localparam int unsigned ELEM_IDX_W = $clog2(MAX_ELEMS);
 
+  // RET_STATUS fields
+  localparam int unsigned RET_CAUSE_LSB = 8;
+  localparam int unsigned RET_REQ_BIT = 16;
+  localparam int unsigned RET_ACK_BIT = 17;
+  localparam int unsigned RET_NOT_NOMINAL_BIT = 18;
+  localparam int unsigned RET_HOLD_ACK_BIT = 19;
+
   // Sticky STATUS bits and their sources
   localparam logic [31:0] STICKY_MASK = (32'd1 << ST_RUN_DONE) | (32'd1 << ST_UNREPAIRABLE) |
                                         (32'd1 << ST_TRANSIENT) | (32'd1 << ST_CHAIN_ERR) |
                                         (32'd1 << ST_FUSE_DONE) | (32'd1 << ST_FUSE_ERR) |
                                         (32'd1 << ST_FUSE_FULL) | (32'd1 << ST_PORT_ERR) |
-                                        (32'd1 << ST_CMD_ERR) | (32'd1 << ST_IN_USE_UNREP);
+                                        (32'd1 << ST_CMD_ERR) | (32'd1 << ST_IN_USE_UNREP) |
+                                        (32'(FIELD) << ST_RET_ERR);
 
   bus_state_e state_r;
   logic rsp_err_r;
@@ -136,6 +156,12 @@ module cnm_regs
   logic [NUM_IRQ-1:0] irq_status_r;
   logic [NUM_IRQ-1:0] irq_enable_r;
   logic irq_r;
+
+  ret_pause_t ret_pause_r;
+  logic [RET_LEVEL_W-1:0] ret_level_r;
+  logic [RET_TIMEOUT_W-1:0] ret_timeout_r;
+  ret_cause_e ret_cause_r;
+  logic [ARRAY_ID_W-1:0] ret_id_r;
 
   logic take;
   logic take_write;
@@ -171,6 +197,9 @@ module cnm_regs
   logic [NUM_IRQ-1:0] irq_set;
   logic [NUM_IRQ-1:0] irq_status_nxt;
   logic [NUM_IRQ-1:0] irq_enable_nxt;
+  logic is_ret_field;
+  logic [RET_TIMEOUT_W-1:0] ret_timeout_wr;
+  logic [31:0] ret_status_word;
 
   // Decode
   assign take = i_reg_req.valid && (state_r == BUS_IDLE);
@@ -182,6 +211,8 @@ module cnm_regs
   assign is_rec     = FIELD && (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_REC_BASE[REG_ADDR_W-1:UNIT_REG_W]);
   assign is_lbist   = (i_reg_req.addr[REG_ADDR_W-1:UNIT_REG_W] == REG_LBIST_BASE[REG_ADDR_W-1:UNIT_REG_W]);
   assign is_unit = is_onl || is_rec || is_lbist;
+  assign is_ret_field = FIELD && (i_reg_req.addr inside {REG_RET_LEVEL, REG_RET_TIMEOUT,
+                                                          REG_RET_STATUS});
   assign ctrl_write = take_write && i_reg_req.addr == REG_CTRL;
 
   // A RUN and its retests use the element table as it was at the start, so
@@ -198,9 +229,9 @@ module cnm_regs
   always_comb begin
     unique case (i_reg_req.addr)
       REG_ID, REG_CTRL, REG_STATUS, REG_BUDGET, REG_ALGO, REG_BGSEL, REG_RANGE, REG_POWERON,
-      REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI, REG_SPARE_MAP:
+      REG_FUSE, REG_SEL, REG_RESULT, REG_IMAGE_LO, REG_IMAGE_HI, REG_SPARE_MAP, REG_RET_PAUSE:
       is_known = 1'b1;
-      default: is_known = is_elem || is_irq || is_unit;
+      default: is_known = is_elem || is_irq || is_unit || is_ret_field;
     endcase
   end
 
@@ -225,6 +256,17 @@ module cnm_regs
     sticky_set[ST_PORT_ERR]     = i_port_err;
     sticky_set[ST_CMD_ERR]      = i_cmd_err || fuse_prog_refused_r;
     sticky_set[ST_IN_USE_UNREP] = i_in_use_unrep;
+    sticky_set[ST_RET_ERR]      = i_ret_err;
+  end
+
+  always_comb begin
+    ret_status_word                      = '0;
+    ret_status_word[ARRAY_ID_W-1:0]      = ret_id_r;
+    ret_status_word[RET_CAUSE_LSB+:3]    = ret_cause_r;
+    ret_status_word[RET_REQ_BIT]         = i_ret_req;
+    ret_status_word[RET_ACK_BIT]         = i_ret_ack_sync;
+    ret_status_word[RET_NOT_NOMINAL_BIT] = i_not_nominal;
+    ret_status_word[RET_HOLD_ACK_BIT]    = i_pm_hold_ack;
   end
 
   // Read mux of direct registers
@@ -245,6 +287,16 @@ module cnm_regs
       end
       REG_IRQ_ENABLE: begin
         if (FIELD) direct_rdata[NUM_IRQ-1:0] = irq_enable_r;
+      end
+      REG_RET_PAUSE: direct_rdata[RET_PAUSE_W-1:0] = ret_pause_r;
+      REG_RET_LEVEL: begin
+        if (FIELD) direct_rdata[RET_LEVEL_W-1:0] = ret_level_r;
+      end
+      REG_RET_TIMEOUT: begin
+        if (FIELD) direct_rdata[RET_TIMEOUT_W-1:0] = ret_timeout_r;
+      end
+      REG_RET_STATUS: begin
+        if (FIELD) direct_rdata = ret_status_word;
       end
       default: begin
         if (is_elem) begin
@@ -270,6 +322,14 @@ module cnm_regs
       num_elems_wr = ELEMS_MAX;
     end else begin
       num_elems_wr = i_reg_req.wdata[ALGO_NUM_ELEMS_LSB+:5];
+    end
+  end
+
+  always_comb begin
+    if (i_reg_req.wdata[RET_TIMEOUT_W-1:0] < RET_TIMEOUT_MIN) begin
+      ret_timeout_wr = RET_TIMEOUT_MIN;
+    end else begin
+      ret_timeout_wr = i_reg_req.wdata[RET_TIMEOUT_W-1:0];
     end
   end
 
@@ -453,6 +513,37 @@ module cnm_regs
     end
   end
 
+  // Screening settings. The scheduler copies them when a RUN is accepted.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_pause_r <= '{prescale: '0, count: RET_PAUSE_RESET};
+    end else if (take_write && i_reg_req.addr == REG_RET_PAUSE) begin
+      ret_pause_r <= i_reg_req.wdata[RET_PAUSE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !FIELD) begin
+      ret_level_r   <= '0;
+      ret_timeout_r <= RET_TIMEOUT_RESET;
+    end else if (take_write && i_reg_req.addr == REG_RET_LEVEL) begin
+      ret_level_r <= i_reg_req.wdata[RET_LEVEL_W-1:0];
+    end else if (take_write && i_reg_req.addr == REG_RET_TIMEOUT) begin
+      ret_timeout_r <= ret_timeout_wr;
+    end
+  end
+
+  // Cause and id of the last handshake error, kept until the next one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !FIELD) begin
+      ret_cause_r <= RET_CAUSE_NONE;
+      ret_id_r    <= RET_NO_ARRAY;
+    end else if (i_ret_err) begin
+      ret_cause_r <= i_ret_cause;
+      ret_id_r    <= i_ret_id;
+    end
+  end
+
   // Sticky status, a set in the same cycle as a clear wins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -489,6 +580,7 @@ module cnm_regs
     irq_set[IRQ_REC_TRIGGER]  = i_rec_irq_trigger;
     irq_set[IRQ_REC_FROZEN]   = i_rec_irq_frozen;
     irq_set[IRQ_LBIST_DONE]   = i_lbist_done;
+    irq_set[IRQ_RET_ERR]      = i_ret_err;
   end
 
   always_comb begin
@@ -549,6 +641,9 @@ module cnm_regs
   assign o_cmd_fuse_prog = cmd_fuse_prog_r;
   assign o_cmd_reload    = cmd_reload_r;
   assign o_cmd_lbist     = cmd_lbist_r;
+  assign o_ret_pause     = ret_pause_r;
+  assign o_ret_level     = ret_level_r;
+  assign o_ret_timeout   = ret_timeout_r;
 
   // Assertions
   property p_ack_in_access;
@@ -628,6 +723,12 @@ module cnm_regs
   endproperty
   a_table_frozen :
   assert property (p_table_frozen);
+
+  property p_ret_timeout_floor;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ret_timeout >= RET_TIMEOUT_MIN;
+  endproperty
+  a_ret_timeout_floor :
+  assert property (p_ret_timeout_floor);
 
   property p_req_held;
     @(posedge i_clk) disable iff (!i_rst_n) i_reg_req.valid && !o_reg_rsp.ack |=> i_reg_req.valid && $stable(
