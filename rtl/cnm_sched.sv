@@ -10,6 +10,10 @@
 // A logic BIST session of the cache controller is a fourth offline flow: the
 // scheduler accepts it, stops the ports and hands the controller to cnm_lbist
 // until it reports the end, also in the power-on flow after the fuse load.
+// For low-voltage screening it copies the RUN's pause, level and timeout,
+// stops a RUN on a supply handshake error, keeps array work and the ports
+// off while the supply is not nominal, and hands the arrays to the power
+// controller for its hold once no power-on flow or RUN needs them.
 module cnm_sched
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -71,7 +75,26 @@ module cnm_sched
     output logic                        o_poweron_done,
     output logic       [          31:0] o_poweron_cycles,
     output logic                        o_run_done,
-    output logic                        o_cmd_err
+    output logic                        o_cmd_err,
+
+    // Low-voltage retention screening
+    input  march_elem_t [    MAX_ELEMS-1:0] i_elems,
+    input  logic        [              4:0] i_num_elems,
+    input  ret_pause_t                      i_ret_pause,
+    input  logic        [  RET_LEVEL_W-1:0] i_ret_level,
+    input  logic        [RET_TIMEOUT_W-1:0] i_ret_timeout,
+    output ret_pause_t                      o_ret_pause,
+    output logic        [  RET_LEVEL_W-1:0] o_ret_level,
+    output logic        [RET_TIMEOUT_W-1:0] o_ret_timeout,
+    output logic                            o_screen_run,
+    input  logic                            i_not_nominal,
+    input  logic                            i_ret_err,
+    output logic        [   ARRAY_ID_W-1:0] o_ret_id,
+    output logic                            o_march_abort,
+    output logic                            o_session_drop,
+    input  logic                            i_hold_req,
+    input  logic                            i_hold_ack,
+    output logic                            o_hold_ready
 );
 
   // Overflow map: four data windows, then the spare, tag and snoop-filter
@@ -112,7 +135,8 @@ module cnm_sched
     ST_CHAIN_WAIT,
     ST_ONL_STOP,
     ST_LBIST_RUN,
-    ST_LBIST_END
+    ST_LBIST_END,
+    ST_HOLD_WAIT
   } state_e;
 
   typedef enum logic [2:0] {
@@ -160,6 +184,17 @@ module cnm_sched
       budget = BUDGET_W'(b);
     end
     return budget;
+  endfunction
+
+  // A table element that is a pause with the low-voltage bit set
+  function automatic logic table_has_lv(input march_elem_t [MAX_ELEMS-1:0] elems,
+                                        input logic [4:0] num);
+    logic lv;
+    lv = 1'b0;
+    for (int unsigned e = 0; e < MAX_ELEMS; e++) begin
+      if (5'(e) < num && elems[e].pause && elems[e][ELEM_LV_BIT]) lv = 1'b1;
+    end
+    return lv;
   endfunction
 
   function automatic logic [ARRAY_ID_W-1:0] type_size(input arr_type_e t);
@@ -267,6 +302,17 @@ module cnm_sched
   logic lbist_end_q;
   logic lbist_ran_q;
   logic lbist_func_en_q;
+
+  // Screening copies of the RUN, handshake errors and the hold
+  ret_pause_t ret_pause_q;
+  logic [RET_LEVEL_W-1:0] ret_level_q;
+  logic [RET_TIMEOUT_W-1:0] ret_timeout_q;
+  logic screen_run_q;
+  logic ret_stop_q;
+  logic [ARRAY_ID_W-1:0] sess_id_q;
+  logic hold_q;
+  logic hold_acked_q;
+  logic hold_stop_q;
 
   // Straps, sampled in the first cycle after reset and held to the next reset
   logic strap_seen_q;
@@ -420,6 +466,13 @@ module cnm_sched
   assign lbist_poweron_ok = (state_q == ST_START_PASS) && lbist_strap && !lbist_ran_q &&
                             (rt_state_q == RT_DONE);
 
+  // A handshake error stops a RUN from the cycle in which it is accepted
+  logic run_err;
+  logic run_stop;
+
+  assign run_err  = i_ret_err && (run_ok || (flow_q == FLOW_RUN && state_q != ST_IDLE));
+  assign run_stop = ret_stop_q || run_err;
+
   // Main sequencer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -468,6 +521,10 @@ module cnm_sched
       lbist_end_q <= 1'b0;
       lbist_ran_q <= 1'b0;
       lbist_func_en_q <= 1'b0;
+      ret_pause_q <= '{prescale: '0, count: RET_PAUSE_RESET};
+      ret_level_q <= '0;
+      screen_run_q <= 1'b0;
+      ret_stop_q <= 1'b0;
     end else begin
       act_q <= '0;
       march_start_q <= 1'b0;
@@ -479,6 +536,7 @@ module cnm_sched
       cmd_err_q <= (cmd_any && !run_ok && !reload_ok) || (i_cmd_lbist && !lbist_ok);
       lbist_start_q <= 1'b0;
       lbist_end_q <= 1'b0;
+      if (run_err) ret_stop_q <= 1'b1;
 
       if (poweron_active_q) begin
         poweron_cycles_q <= poweron_cycles_q + 32'd1;
@@ -503,7 +561,15 @@ module cnm_sched
             phase_q <= PH_PASS;
             ovf_map_q <= '0;
             rerun_w_q <= '0;
-            if (i_onl_idle) begin
+            ret_pause_q <= i_ret_pause;
+            ret_level_q <= i_ret_level;
+            screen_run_q <= (i_alg == ALG_RETENTION) ||
+                            (i_alg == ALG_TABLE && table_has_lv(i_elems, i_num_elems));
+            ret_stop_q <= i_ret_err;
+            // A RUN accepted during a hold waits for its end
+            if (hold_q) begin
+              state_q <= ST_HOLD_WAIT;
+            end else if (i_onl_idle) begin
               func_en_q <= 1'b0;
               state_q   <= ST_SEEK;
             end else begin
@@ -537,10 +603,22 @@ module cnm_sched
             func_en_q <= 1'b0;
             lbist_start_q <= (flow_q == FLOW_LBIST);
             case (flow_q)
-              FLOW_RUN: state_q <= ST_SEEK;
+              FLOW_RUN: state_q <= run_stop ? ST_ALLOC_START : ST_SEEK;
               FLOW_LBIST: state_q <= ST_LBIST_RUN;
               default: state_q <= ST_CHAIN_START;
             endcase
+          end
+        end
+
+        // The ports stay down from the end of the hold. No slice starts
+        // meanwhile, because the online engine is held in this state.
+        ST_HOLD_WAIT: begin
+          if (run_stop) begin
+            func_en_q <= 1'b0;
+            state_q   <= ST_ALLOC_START;
+          end else if (!hold_q) begin
+            func_en_q <= 1'b0;
+            state_q   <= i_onl_idle ? ST_SEEK : ST_ONL_STOP;
           end
         end
 
@@ -592,7 +670,9 @@ module cnm_sched
 
         // First array of the next first-run session, type by type
         ST_SEEK: begin
-          if (!type_in_range || pos_q == type_size(type_q)) begin
+          if (run_stop) begin
+            state_q <= ST_ALLOC_START;
+          end else if (!type_in_range || pos_q == type_size(type_q)) begin
             pos_q <= '0;
             if (type_q == ARR_DAT) begin
               type_q <= ARR_SPARE;
@@ -621,7 +701,11 @@ module cnm_sched
           act_q.clear <= 1'b1;
           res_retest_q <= '0;
           res_ovf_q <= '0;
-          state_q <= (phase_q == PH_PASS && !run_second_q) ? ST_WALK : ST_ACT_IDS;
+          if (run_stop) begin
+            state_q <= ST_ALLOC_START;
+          end else begin
+            state_q <= (phase_q == PH_PASS && !run_second_q) ? ST_WALK : ST_ACT_IDS;
+          end
         end
 
         ST_WALK: begin
@@ -633,7 +717,9 @@ module cnm_sched
           end
           count_q <= count_next;
           pos_q   <= pos_next;
-          if (walk_end) begin
+          if (run_stop) begin
+            state_q <= ST_ALLOC_START;
+          end else if (walk_end) begin
             state_q <= with_ra_q ? ST_RUN_START : ST_MARCH_START;
           end
         end
@@ -643,15 +729,21 @@ module cnm_sched
           act_q.id <= act_id;
           act_left_q <= act_left_q & ~act_low;
           // Retests and reruns, so always with the analysis
-          if ((act_left_q & ~act_low) == '0) begin
+          if (run_stop) begin
+            state_q <= ST_ALLOC_START;
+          end else if ((act_left_q & ~act_low) == '0) begin
             state_q <= ST_RUN_START;
           end
         end
 
         // Run with analysis
         ST_RUN_START: begin
-          run_start_q <= 1'b1;
-          state_q <= ST_RUN_GAP;
+          if (run_stop) begin
+            state_q <= ST_ALLOC_START;
+          end else begin
+            run_start_q <= 1'b1;
+            state_q <= ST_RUN_GAP;
+          end
         end
 
         // The analysis still shows ready from the previous run in this cycle
@@ -659,26 +751,32 @@ module cnm_sched
           state_q <= ST_WAIT_READY;
         end
 
+        // The arrays are touched only at the nominal supply. A dropped run
+        // still ends through the analysis, which writes nothing for it.
         ST_WAIT_READY: begin
-          if (i_ra_ready) begin
+          if (i_ra_ready && run_stop) begin
+            state_q <= ST_WAIT_IDLE;
+          end else if (i_ra_ready && !i_not_nominal) begin
             march_start_q <= 1'b1;
             state_q <= ST_WAIT_MARCH;
           end
         end
 
         ST_MARCH_START: begin
-          march_start_q <= 1'b1;
-          state_q <= ST_WAIT_MARCH;
+          if (!i_not_nominal) begin
+            march_start_q <= 1'b1;
+            state_q <= ST_WAIT_MARCH;
+          end
         end
 
         ST_WAIT_MARCH: begin
-          if (i_march_done) begin
+          if (i_march_done || run_stop) begin
             state_q <= with_ra_q ? ST_WAIT_IDLE : ST_SESSION_END;
           end
         end
 
         ST_WAIT_IDLE: begin
-          if (i_lanes_idle) begin
+          if (i_lanes_idle && !i_march_busy) begin
             run_end_q <= 1'b1;
             state_q   <= ST_WAIT_RA;
           end
@@ -717,6 +815,9 @@ module cnm_sched
           end else begin
             state_q <= ST_SOLO_NEXT;
           end
+
+          // No later session, retest or rerun after a handshake error
+          if (run_stop) state_q <= ST_ALLOC_START;
         end
 
         // Overflow reruns in pairs on distinct lanes
@@ -819,6 +920,8 @@ module cnm_sched
             poweron_active_q <= 1'b0;
             if (flow_q == FLOW_POWERON) poweron_done_q <= 1'b1;
             run_done_q <= (flow_q != FLOW_POWERON);
+            ret_stop_q <= 1'b0;
+            screen_run_q <= 1'b0;
             state_q <= ST_IDLE;
           end
         end
@@ -827,15 +930,90 @@ module cnm_sched
           state_q <= ST_IDLE;
         end
       endcase
+
+      // Reruns are skipped after a handshake error as well
+      if (run_stop && state_q inside {ST_RERUN_SCAN, ST_RERUN_PARTNER, ST_RERUN_PICK,
+                                      ST_SOLO_NEXT}) begin
+        state_q <= ST_ALLOC_START;
+      end
     end
   end
 
-  assign o_func_en = func_en_q;
-  assign o_onl_stop = (state_q == ST_ONL_STOP);
+  // The timeout copy follows the register while no command runs, so a wait
+  // outside a RUN uses the present value
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_timeout_q <= RET_TIMEOUT_RESET;
+    end else if (!busy_q) begin
+      ret_timeout_q <= i_ret_timeout;
+    end
+  end
+
+  // First array activated in the session in progress, for RET_STATUS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sess_id_q <= RET_NO_ARRAY;
+    end else if (state_q inside {ST_IDLE, ST_ACT_CLEAR, ST_SESSION_END, ST_ALLOC_START}) begin
+      sess_id_q <= RET_NO_ARRAY;
+    end else if (act_q.valid && sess_id_q == RET_NO_ARRAY) begin
+      sess_id_q <= act_q.id;
+    end
+  end
+
+  assign o_ret_id = (act_q.valid && sess_id_q == RET_NO_ARRAY) ? act_q.id : sess_id_q;
+
+  // Hold for the power controller. An online slice is ended as for a RUN,
+  // and a power-on flow or RUN in progress is waited for. A RELOAD or logic
+  // BIST session touches no array, so the hold may start under it.
+  logic array_flow;
+  logic hold_free;
+  logic hold_stop;
+  logic hold_block;
+
+  assign array_flow = (state_q != ST_IDLE) && (flow_q == FLOW_POWERON || flow_q == FLOW_RUN) &&
+                      !(state_q == ST_CHAIN_WAIT && i_chain_done);
+  assign hold_free = i_onl_idle && !array_flow && !run_ok;
+  assign hold_stop = !i_onl_idle && ((i_hold_req && !hold_q) || hold_stop_q);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_q       <= 1'b0;
+      hold_acked_q <= 1'b0;
+      hold_stop_q  <= 1'b0;
+    end else begin
+      hold_stop_q <= hold_stop;
+      if (!hold_q) begin
+        hold_q       <= i_hold_req && hold_free;
+        hold_acked_q <= 1'b0;
+      end else begin
+        hold_q       <= i_hold_req || i_hold_ack;
+        hold_acked_q <= hold_acked_q || i_hold_ack;
+      end
+    end
+  end
+
+  // The ports come back in the cycle in which the acknowledge has fallen
+  assign hold_block = hold_q && (i_hold_req || i_hold_ack || !hold_acked_q);
+
+  assign o_func_en = func_en_q && !i_not_nominal && !hold_block && (state_q != ST_HOLD_WAIT);
+  assign o_onl_stop = (state_q == ST_ONL_STOP) || hold_stop;
 
   // The engine must not take an array in the cycle a command is accepted,
-  // because the command has already seen it idle
-  assign o_onl_hold = run_ok || reload_ok || lbist_ok;
+  // because the command has already seen it idle, nor while a hold is asked
+  // for or held
+  assign o_onl_hold = run_ok || reload_ok || lbist_ok || i_hold_req || hold_q ||
+                      (state_q == ST_HOLD_WAIT);
+  assign o_hold_ready = hold_q;
+
+  // The engine stops at once on an error. The analysis closes the session
+  // in progress without results.
+  assign o_march_abort = run_stop && (state_q == ST_WAIT_MARCH || state_q == ST_WAIT_IDLE);
+  assign o_session_drop = run_stop && (state_q inside {ST_RUN_GAP, ST_WAIT_READY, ST_WAIT_MARCH,
+                                                       ST_WAIT_IDLE, ST_WAIT_RA});
+  assign o_ret_pause = ret_pause_q;
+  assign o_ret_level = ret_level_q;
+  assign o_ret_timeout = ret_timeout_q;
+  assign o_screen_run = screen_run_q;
 
   // A reload and a logic BIST session leave every array word as it was, so
   // the online engine keeps its initialized vector through them
@@ -1027,8 +1205,44 @@ module cnm_sched
   else $error("unexpected fuse load done");
 
   a_onl_stop_ports_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_onl_stop |-> o_func_en && o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_q == ST_ONL_STOP |-> func_en_q && o_busy)
   else $error("ports stopped while the online slice is ended");
+
+  a_hold_stop_ports_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_stop |-> func_en_q)
+  else $error("ports stopped while a slice is ended for the hold");
+
+  a_func_en_nominal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_not_nominal || i_hold_ack |-> !o_func_en)
+  else $error("ports enabled while the supply is not nominal");
+
+  a_march_start_nominal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_march_start |-> $past(
+      !i_not_nominal
+  ) && !ret_stop_q)
+  else $error("March run started off the nominal supply or after a handshake error");
+
+  a_hold_no_array_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_ready |-> !o_func_en && !i_march_busy && !o_march_start && !o_run_start &&
+                     !o_act.valid)
+  else $error("hold ready with array work in progress");
+
+  a_hold_wait_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_q == ST_HOLD_WAIT |-> o_busy &&
+                                                            flow_q == FLOW_RUN && !o_func_en)
+  else $error("hold wait outside a RUN or with the ports up");
+
+  a_stop_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_stop_q |-> flow_q == FLOW_RUN &&
+                                                    state_q != ST_IDLE)
+  else $error("handshake stop outside a RUN");
+
+  a_screen_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_screen_run |-> flow_q == FLOW_RUN &&
+                                                    o_busy)
+  else $error("screen flag outside a RUN");
 
   a_chain_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
