@@ -1,8 +1,9 @@
 // Core of both builds: access path, scheduler, March engine, the four bank
 // pairs with their arrays and shared spare arrays, fail capture, redundancy
-// analysis, repair image, serial repair chain, fuse controller and the logic
-// BIST controller of the cache controller. BUILD selects the field-only units, and the LBIST
-// parameters set the power-on settings of the logic BIST.
+// analysis, repair image, serial repair chain, fuse controller, the supply
+// handshake controller and the logic BIST controller of the cache controller.
+// BUILD selects the field-only units, and the LBIST parameters set the
+// power-on settings of the logic BIST.
 module cnm_mbist_core
   import cnm_pkg::*;
 #(
@@ -64,7 +65,14 @@ module cnm_mbist_core
   output logic                      o_irq,
   output lock_req_t [NUM_BANKS-1:0] o_lock_req,
   input  logic      [NUM_BANKS-1:0] i_lock_gnt,
-  input  coh_evt_t  [NUM_BANKS-1:0] i_coh_evt
+  input  coh_evt_t  [NUM_BANKS-1:0] i_coh_evt,
+
+  // Field build only: supply handshakes with the power controller
+  output logic                   o_ret_req,
+  output logic [RET_LEVEL_W-1:0] o_ret_level,
+  input  logic                   i_ret_ack,
+  input  logic                   i_pm_hold_req,
+  output logic                   o_pm_hold_ack
 );
 
   localparam bit FIELD = (BUILD == BUILD_FIELD);
@@ -183,6 +191,29 @@ module cnm_mbist_core
   // March engine
   test_op_t test_op;
   logic elem_start;
+  logic march_abort;
+
+  // Low-voltage retention screening: register values, the RUN's copies,
+  // the engine's pause handshake, errors and the hold
+  ret_pause_t cfg_ret_pause;
+  logic [RET_LEVEL_W-1:0] cfg_ret_level;
+  logic [RET_TIMEOUT_W-1:0] cfg_ret_timeout;
+  ret_pause_t run_ret_pause;
+  logic [RET_LEVEL_W-1:0] run_ret_level;
+  logic [RET_TIMEOUT_W-1:0] run_ret_timeout;
+  logic screen_run;
+  logic not_nominal;
+  logic session_drop;
+  logic lv_req;
+  logic lv_ack;
+  logic ret_err;
+  ret_cause_e ret_cause;
+  logic [ARRAY_ID_W-1:0] ret_id;
+  logic ret_ack_sync;
+  logic ret_ack_pin;
+  logic pm_hold_req_pin;
+  logic hold_req;
+  logic hold_ready;
 
   // Fail capture and analysis
   fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] bank_rpt;
@@ -368,7 +399,17 @@ module cnm_mbist_core
     .i_onl_irq_error  (onl_irq_error),
     .i_rec_irq_trigger(rec_irq_trigger),
     .i_rec_irq_frozen (rec_irq_frozen),
-    .o_irq            (o_irq)
+    .o_irq            (o_irq),
+    .o_ret_pause      (cfg_ret_pause),
+    .o_ret_level      (cfg_ret_level),
+    .o_ret_timeout    (cfg_ret_timeout),
+    .i_ret_err        (ret_err),
+    .i_ret_cause      (ret_cause),
+    .i_ret_id         (ret_id),
+    .i_ret_req        (o_ret_req),
+    .i_ret_ack_sync   (ret_ack_sync),
+    .i_not_nominal    (not_nominal),
+    .i_pm_hold_ack    (o_pm_hold_ack)
   );
 
   cnm_result_file u_result_file (
@@ -443,8 +484,60 @@ module cnm_mbist_core
     .o_poweron_done   (poweron_done),
     .o_poweron_cycles (poweron_cycles),
     .o_run_done       (run_done),
-    .o_cmd_err        (cmd_err)
+    .o_cmd_err        (cmd_err),
+    .i_elems          (cfg_elems),
+    .i_num_elems      (cfg_num_elems),
+    .i_ret_pause      (cfg_ret_pause),
+    .i_ret_level      (cfg_ret_level),
+    .i_ret_timeout    (cfg_ret_timeout),
+    .o_ret_pause      (run_ret_pause),
+    .o_ret_level      (run_ret_level),
+    .o_ret_timeout    (run_ret_timeout),
+    .o_screen_run     (screen_run),
+    .i_not_nominal    (not_nominal),
+    .i_ret_err        (ret_err),
+    .o_ret_id         (ret_id),
+    .o_march_abort    (march_abort),
+    .o_session_drop   (session_drop),
+    .i_hold_req       (hold_req),
+    .i_hold_ack       (o_pm_hold_ack),
+    .o_hold_ready     (hold_ready)
   );
+
+  // Supply handshakes. The factory build has no supply pins, so the
+  // controller there only answers the engine's pauses.
+  cnm_ret_ctrl #(
+    .BUILD (BUILD)
+  ) u_ret_ctrl (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .o_ret_req     (o_ret_req),
+    .o_ret_level   (o_ret_level),
+    .i_ret_ack     (ret_ack_pin),
+    .i_pm_hold_req (pm_hold_req_pin),
+    .o_pm_hold_ack (o_pm_hold_ack),
+    .i_lv_req      (lv_req),
+    .i_lv_level    (run_ret_level),
+    .o_lv_ack      (lv_ack),
+    .i_timeout     (run_ret_timeout),
+    .o_err         (ret_err),
+    .o_err_cause   (ret_cause),
+    .o_hold_req    (hold_req),
+    .i_hold_ready  (hold_ready),
+    .o_not_nominal (not_nominal),
+    .o_ack_sync    (ret_ack_sync)
+  );
+
+  if (FIELD) begin : g_supply_pins
+    assign ret_ack_pin     = i_ret_ack;
+    assign pm_hold_req_pin = i_pm_hold_req;
+  end else begin : g_no_supply_pins
+    logic unused_supply_pins;
+
+    assign unused_supply_pins = ^{i_ret_ack, i_pm_hold_req};
+    assign ret_ack_pin        = 1'b0;
+    assign pm_hold_req_pin    = 1'b0;
+  end
 
   // Logic BIST of the cache controller
   cnm_lbist #(
@@ -479,6 +572,10 @@ module cnm_mbist_core
     .i_elems      (cfg_elems),
     .i_num_elems  (cfg_num_elems),
     .i_hold       (lanes_hold),
+    .i_ret_pause  (run_ret_pause),
+    .o_lv_req     (lv_req),
+    .i_lv_ack     (lv_ack),
+    .i_abort      (march_abort),
     .o_op         (test_op),
     .o_elem_start (elem_start),
     .o_busy       (march_busy),
@@ -783,6 +880,12 @@ module cnm_mbist_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lbist_quiet |-> !test_op.valid && !chain_shift && !fuse_prog_busy)
   else $error("March, chain or fuse work during a logic BIST session");
+
+  // The screen flag and the drop of a session belong to a RUN
+  a_screen_in_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    screen_run || session_drop |-> sched_busy)
+  else $error("screen flag or session drop outside a RUN");
 
   a_lbist_test_mode_ports_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -58,6 +58,9 @@ module cnm_mbist_factory
   apb_rsp_t unused_apb_rsp;
   logic unused_irq;
   lock_req_t [NUM_BANKS-1:0] unused_lock_req;
+  logic unused_ret_req;
+  logic [RET_LEVEL_W-1:0] unused_ret_level;
+  logic unused_pm_hold_ack;
 
   cnm_mbist_core #(
     .BUILD          (BUILD_FACTORY),
@@ -107,7 +110,12 @@ module cnm_mbist_factory
     .o_irq           (unused_irq),
     .o_lock_req      (unused_lock_req),
     .i_lock_gnt      ('0),
-    .i_coh_evt       ('0)
+    .i_coh_evt       ('0),
+    .o_ret_req       (unused_ret_req),
+    .o_ret_level     (unused_ret_level),
+    .i_ret_ack       (1'b0),
+    .i_pm_hold_req   (1'b0),
+    .o_pm_hold_ack   (unused_pm_hold_ack)
   );
 
 endmodule

@@ -1,4 +1,5 @@
-// Field build: TAP and APB4 access, interrupt, online test and event recorder
+// Field build: TAP and APB4 access, interrupt, online test, event recorder and
+// the supply handshakes for low-voltage screening
 module cnm_mbist_field
   import cnm_pkg::*;
 #(
@@ -63,7 +64,14 @@ module cnm_mbist_field
     // Way lock and coherence events of each bank
     output lock_req_t [NUM_BANKS-1:0] o_lock_req,
     input  logic      [NUM_BANKS-1:0] i_lock_gnt,
-    input  coh_evt_t  [NUM_BANKS-1:0] i_coh_evt
+    input  coh_evt_t  [NUM_BANKS-1:0] i_coh_evt,
+
+    // Supply handshakes with the power controller
+    output logic                   o_ret_req,
+    output logic [RET_LEVEL_W-1:0] o_ret_level,
+    input  logic                   i_ret_ack,
+    input  logic                   i_pm_hold_req,
+    output logic                   o_pm_hold_ack
 );
 
   cnm_mbist_core #(
@@ -114,7 +122,12 @@ module cnm_mbist_field
       .o_irq           (o_irq),
       .o_lock_req      (o_lock_req),
       .i_lock_gnt      (i_lock_gnt),
-      .i_coh_evt       (i_coh_evt)
+      .i_coh_evt       (i_coh_evt),
+      .o_ret_req       (o_ret_req),
+      .o_ret_level     (o_ret_level),
+      .i_ret_ack       (i_ret_ack),
+      .i_pm_hold_req   (i_pm_hold_req),
+      .o_pm_hold_ack   (o_pm_hold_ack)
   );
 
 endmodule

@@ -14,6 +14,7 @@ rtl/cnm_result_file.sv
 rtl/cnm_sched.sv
 rtl/cnm_march_rom.sv
 rtl/cnm_march.sv
+rtl/cnm_ret_ctrl.sv
 rtl/cnm_clock_gate.sv
 rtl/cnm_ram_repairable.sv
 rtl/cnm_collar.sv

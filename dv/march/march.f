@@ -1,4 +1,5 @@
 rtl/cnm_pkg.sv
 rtl/cnm_march_rom.sv
 rtl/cnm_march.sv
+rtl/cnm_ret_ctrl.sv
 dv/march/tb_cnm_march.sv
