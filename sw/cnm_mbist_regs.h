@@ -31,6 +31,10 @@
 #define CNM_REG_REC_BASE    0x180u
 #define CNM_REG_LBIST_BASE  0x200u
 #define CNM_UNIT_BLOCK_SIZE 0x080u
+#define CNM_REG_RET_PAUSE   0x280u
+#define CNM_REG_RET_LEVEL   0x284u
+#define CNM_REG_RET_TIMEOUT 0x288u
+#define CNM_REG_RET_STATUS  0x28Cu
 
 #define CNM_ID_VALUE        0xC0A70100u
 
@@ -55,6 +59,7 @@
 #define CNM_ST_PORT_ERR      (1u << 11)
 #define CNM_ST_CMD_ERR       (1u << 12)
 #define CNM_ST_IN_USE_UNREP  (1u << 13)
+#define CNM_ST_RET_ERR       (1u << 14)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define CNM_IRQ_POWERON_DONE (1u << 0)
@@ -70,7 +75,8 @@
 #define CNM_IRQ_REC_TRIGGER  (1u << 10)
 #define CNM_IRQ_REC_FROZEN   (1u << 11)
 #define CNM_IRQ_LBIST_DONE   (1u << 12)
-#define CNM_NUM_IRQ          13u
+#define CNM_IRQ_RET_ERR      (1u << 13)
+#define CNM_NUM_IRQ          14u
 
 /* BUDGET */
 #define CNM_BUDGET_MASK      0x3Fu
@@ -85,7 +91,8 @@
 #define CNM_ALG_MARCH_X         1u
 #define CNM_ALG_MARCH_CM        2u
 #define CNM_ALG_MARCH_B         3u
-#define CNM_ALG_INIT            4u
+#define CNM_ALG_RETENTION       4u
+#define CNM_ALG_INIT            5u
 #define CNM_ALG_TABLE           7u
 
 /* BGSEL, one bit per background code */
@@ -116,6 +123,27 @@
 #define CNM_SPARE_MAP_CAND      (1u << 6)
 #define CNM_SPARE_MAP_BAD       (1u << 7)
 
+/* Low-voltage retention screening: RET_PAUSE is count x 16^prescale cycles */
+#define CNM_RET_PAUSE_COUNT_MASK     0xFFFFFFu
+#define CNM_RET_PAUSE_PRESCALE_LSB   24u
+#define CNM_RET_PAUSE_PRESCALE_MASK  (0x3u << 24)
+#define CNM_RET_LEVEL_MASK           0x3u
+#define CNM_RET_TIMEOUT_MASK         0xFFFFFFu
+#define CNM_RET_TIMEOUT_MIN          64u
+#define CNM_RET_ST_ID_MASK           0xFFu
+#define CNM_RET_ST_CAUSE_LSB         8u
+#define CNM_RET_ST_CAUSE_MASK        (0x7u << 8)
+#define CNM_RET_ST_REQ               (1u << 16)
+#define CNM_RET_ST_ACK               (1u << 17)
+#define CNM_RET_ST_NOT_NOMINAL       (1u << 18)
+#define CNM_RET_ST_HOLD_ACK          (1u << 19)
+#define CNM_RET_NO_ARRAY             0xFFu
+#define CNM_RET_CAUSE_NONE           0u
+#define CNM_RET_CAUSE_RISE           1u
+#define CNM_RET_CAUSE_FALL           2u
+#define CNM_RET_CAUSE_WITHDRAW       3u
+#define CNM_RET_CAUSE_SPURIOUS       4u
+
 /* FUSE */
 #define CNM_FUSE_USED_LSB   0u
 #define CNM_FUSE_BAD_LSB    8u
@@ -128,6 +156,7 @@
 #define CNM_ELEM_DIR_EITHER    2u
 #define CNM_ELEM_PAUSE         (1u << 5)
 #define CNM_ELEM_OPS_LSB       6u
+#define CNM_ELEM_LV            (1u << 6)
 #define CNM_ELEM_OP_R0         0u
 #define CNM_ELEM_OP_R1         1u
 #define CNM_ELEM_OP_W0         2u

@@ -137,7 +137,17 @@ module tb_access_dut
     .i_onl_irq_error  (1'b0),
     .i_rec_irq_trigger(1'b0),
     .i_rec_irq_frozen (1'b0),
-    .o_irq            ()
+    .o_irq            (),
+    .o_ret_pause      (),
+    .o_ret_level      (),
+    .o_ret_timeout    (),
+    .i_ret_err        (1'b0),
+    .i_ret_cause      (RET_CAUSE_NONE),
+    .i_ret_id         (RET_NO_ARRAY),
+    .i_ret_req        (1'b0),
+    .i_ret_ack_sync   (1'b0),
+    .i_not_nominal    (1'b0),
+    .i_pm_hold_ack    (1'b0)
   );
 
 endmodule

@@ -24,7 +24,7 @@ module tb_regs_apb;
   localparam logic [31:0] UNIT_EVENTS = 32'h001F_0000;
   localparam logic [31:0] IRQ_ALL = (32'd1 << NUM_IRQ) - 1;
 
-  localparam logic [31:0] STICKY_BITS = 32'h0000_3F78;
+  localparam logic [31:0] STICKY_BITS = 32'h0000_7F78;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -61,6 +61,16 @@ module tb_regs_apb;
   reg_req_t rec_req;
   reg_rsp_t rec_rsp;
   logic irq;
+
+  ret_pause_t ret_pause;
+  logic [RET_LEVEL_W-1:0] ret_level;
+  logic [RET_TIMEOUT_W-1:0] ret_timeout;
+  ret_cause_e src_ret_cause = RET_CAUSE_NONE;
+  logic [ARRAY_ID_W-1:0] src_ret_id = '0;
+  logic [3:0] src_ret_live = '0;
+  reg_req_t fac_req = '0;
+  reg_rsp_t fac_rsp;
+  ret_pause_t fac_ret_pause;
 
   int errors = 0;
   string first_error = "";
@@ -100,7 +110,16 @@ module tb_regs_apb;
     .onl_rsp          (onl_rsp),
     .rec_req          (rec_req),
     .rec_rsp          (rec_rsp),
-    .irq              (irq)
+    .irq              (irq),
+    .ret_pause        (ret_pause),
+    .ret_level        (ret_level),
+    .ret_timeout      (ret_timeout),
+    .src_ret_cause    (src_ret_cause),
+    .src_ret_id       (src_ret_id),
+    .src_ret_live     (src_ret_live),
+    .fac_req          (fac_req),
+    .fac_rsp          (fac_rsp),
+    .fac_ret_pause    (fac_ret_pause)
   );
 
   function automatic void check(input bit ok, input string msg);
@@ -294,6 +313,11 @@ module tb_regs_apb;
   logic [31:0] m_onl[UNIT_WORDS];
   logic [31:0] m_rec[UNIT_WORDS];
   logic [31:0] m_lbist[UNIT_WORDS];
+  logic [25:0] m_ret_pause;
+  logic [1:0] m_ret_level;
+  logic [23:0] m_ret_timeout;
+  logic [2:0] m_ret_cause;
+  logic [7:0] m_ret_id;
 
   function automatic void model_reset();
     m_budget     = 6'd16;
@@ -309,11 +333,24 @@ module tb_regs_apb;
     m_sticky     = '0;
     m_irq_status = '0;
     m_irq_enable = '0;
+    m_ret_pause  = 26'd400;
+    m_ret_level  = 2'd0;
+    m_ret_timeout = 24'h01_0000;
+    m_ret_cause  = 3'd0;
+    m_ret_id     = 8'hFF;
   endfunction
+
+  // A supply handshake error leaves its cause and id in RET_STATUS
+  always @(posedge clk) begin
+    if (rst_n && src_event[ST_RET_ERR]) begin
+      m_ret_cause <= src_ret_cause;
+      m_ret_id    <= src_ret_id;
+    end
+  end
 
   function automatic bit model_known(input logic [REG_ADDR_W-1:0] addr);
     return (addr <= 12'h00D) || (addr >= 12'h010 && addr <= 12'h021) ||
-           (addr >= 12'h040 && addr <= 12'h09F);
+           (addr >= 12'h040 && addr <= 12'h0A3);
   endfunction
 
   function automatic bit unit_err(input logic [REG_ADDR_W-1:0] addr);
@@ -346,6 +383,9 @@ module tb_regs_apb;
         12'h009: m_sel = data[7:0];
         12'h020: m_irq_status = m_irq_status & ~data[NUM_IRQ-1:0];
         12'h021: m_irq_enable = data[NUM_IRQ-1:0];
+        12'h0A0: m_ret_pause = data[25:0];
+        12'h0A1: m_ret_level = data[1:0];
+        12'h0A2: m_ret_timeout = (data[23:0] < 24'd64) ? 24'd64 : data[23:0];
         default: begin
           if (addr >= 12'h010 && addr <= 12'h01F) m_elem[addr-12'h010] = data;
           if (addr >= 12'h040 && addr <= 12'h05F) m_onl[addr[4:0]] = data;
@@ -368,6 +408,10 @@ module tb_regs_apb;
         12'h00D: rdata = spare_map_of();
         12'h020: rdata = 32'(m_irq_status);
         12'h021: rdata = 32'(m_irq_enable);
+        12'h0A0: rdata = 32'(m_ret_pause);
+        12'h0A1: rdata = 32'(m_ret_level);
+        12'h0A2: rdata = 32'(m_ret_timeout);
+        12'h0A3: rdata = {12'd0, src_ret_live, 5'd0, m_ret_cause, m_ret_id};
         default: begin
           if (addr >= 12'h010 && addr <= 12'h01F) rdata = m_elem[addr-12'h010];
           if (addr >= 12'h040 && addr <= 12'h05F) rdata = m_onl[addr[4:0]];
@@ -455,7 +499,7 @@ module tb_regs_apb;
   endtask
 
   task automatic read_all(input string where);
-    for (int a = 0; a < 12'h0A0; a++) begin
+    for (int a = 0; a < 12'h0A4; a++) begin
       if (model_known(12'(a)) && !unit_err(12'(a))) read_check(12'(a), where);
     end
     check(budget == m_budget, $sformatf("%s: o_budget %0d, model %0d", where, budget, m_budget));
@@ -463,6 +507,9 @@ module tb_regs_apb;
       check(elems[i] == m_elem[i], $sformatf("%s: o_elems[%0d] %h, model %h", where, i, elems[i],
                                              m_elem[i]));
     end
+    check(ret_pause == m_ret_pause && ret_level == m_ret_level && ret_timeout == m_ret_timeout,
+          $sformatf("%s: screening outputs %h %h %h, model %h %h %h", where, ret_pause, ret_level,
+                    ret_timeout, m_ret_pause, m_ret_level, m_ret_timeout));
   endtask
 
   // Resets seen on a clock edge, so that a requester notices even a reset
@@ -522,6 +569,7 @@ module tb_regs_apb;
     bits[IRQ_REC_TRIGGER]  = mask[EVT_REC_TRIGGER];
     bits[IRQ_REC_FROZEN]   = mask[EVT_REC_FROZEN];
     bits[IRQ_LBIST_DONE]   = mask[EVT_LBIST_DONE];
+    bits[IRQ_RET_ERR]      = mask[ST_RET_ERR];
     return bits;
   endfunction
 
@@ -622,8 +670,8 @@ module tb_regs_apb;
     logic [31:0] data;
     bit slverr;
     int unsigned waits;
-    logic [REG_ADDR_W-1:0] unknown[] = '{12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0,
-                                         12'h7FF, 12'hFFF};
+    logic [REG_ADDR_W-1:0] unknown[] = '{12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A4,
+                                         12'h0BF, 12'h7FF, 12'hFFF};
     int unsigned takes;
 
     foreach (unknown[i]) begin
@@ -889,7 +937,11 @@ module tb_regs_apb;
       if (pick < 40) addr = 12'($urandom_range(12'h021, 0));
       else if (pick < 70) addr = 12'($urandom_range(12'h09F, 12'h040));
       else if (pick < 75) addr = 12'($urandom);
+      else if (pick < 80) addr = 12'($urandom_range(12'h0A3, 12'h0A0));
       else addr = 12'($urandom_range(12'h01F, 12'h010));
+      src_ret_live = 4'($urandom);
+      src_ret_cause = ret_cause_e'($urandom_range(4, 1));
+      src_ret_id = 8'($urandom);
       if (addr == REG_CTRL) addr = REG_SEL;
       if ($urandom_range(9, 0) == 0) pulse_events($urandom & (STICKY_BITS | UNIT_EVENTS));
       if ($urandom_range(19, 0) == 0) begin
@@ -975,6 +1027,132 @@ module tb_regs_apb;
     end
   endtask
 
+  // Requester on the factory register file's bus
+  task automatic fac_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata,
+                            output bit err);
+    int unsigned waited = 0;
+    @(negedge clk);
+    fac_req.valid = 1'b1;
+    fac_req.write = write;
+    fac_req.addr  = addr;
+    fac_req.wdata = wdata;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!fac_rsp.ack && waited < TRANSFER_LIMIT);
+    check(fac_rsp.ack, $sformatf("factory access at 0x%03h never acked", addr));
+    rdata = fac_rsp.rdata;
+    err   = fac_rsp.err;
+    @(negedge clk);
+    fac_req = '0;
+  endtask
+
+  // Screening registers: reset values, fields, the timeout floor, the
+  // read-only status with the cause and id of the last error, STATUS.RET_ERR
+  // and its interrupt bit, and the factory build, which keeps only RET_PAUSE
+  task automatic test_screening();
+    logic [31:0] data;
+    bit slverr;
+    logic [23:0] timeouts[] = '{24'd0, 24'd1, 24'd63, 24'd64, 24'd65, 24'd400, 24'hFF_FFFF};
+
+    read_check(REG_RET_PAUSE, "RET_PAUSE reset");
+    read_check(REG_RET_LEVEL, "RET_LEVEL reset");
+    read_check(REG_RET_TIMEOUT, "RET_TIMEOUT reset");
+    read_check(REG_RET_STATUS, "RET_STATUS reset");
+    apb_read(REG_RET_PAUSE, data, slverr);
+    check(data == 32'h0000_0190, $sformatf("RET_PAUSE resets to %h", data));
+    apb_read(REG_RET_TIMEOUT, data, slverr);
+    check(data == 32'h0001_0000, $sformatf("RET_TIMEOUT resets to %h", data));
+    apb_read(REG_RET_STATUS, data, slverr);
+    check(data == 32'h0000_00FF, $sformatf("RET_STATUS resets to %h", data));
+
+    // Fields and the floor of 64
+    write_check(REG_RET_PAUSE, 32'hFFFF_FFFF, "RET_PAUSE all ones");
+    read_check(REG_RET_PAUSE, "RET_PAUSE all ones");
+    write_check(REG_RET_PAUSE, 32'h0126_25A0, "RET_PAUSE 2,500,000 at prescale 1");
+    read_check(REG_RET_PAUSE, "RET_PAUSE 2,500,000 at prescale 1");
+    write_check(REG_RET_LEVEL, 32'hFFFF_FFFE, "RET_LEVEL");
+    read_check(REG_RET_LEVEL, "RET_LEVEL");
+    foreach (timeouts[i]) begin
+      write_check(REG_RET_TIMEOUT, 32'hAB00_0000 | 32'(timeouts[i]), "RET_TIMEOUT");
+      read_check(REG_RET_TIMEOUT, $sformatf("RET_TIMEOUT after writing %0d", timeouts[i]));
+    end
+    apb_read(REG_RET_TIMEOUT, data, slverr);
+    check(data == 32'h00FF_FFFF, $sformatf("RET_TIMEOUT largest reads %h", data));
+    write_check(REG_RET_TIMEOUT, 32'd10, "RET_TIMEOUT 10");
+    apb_read(REG_RET_TIMEOUT, data, slverr);
+    check(data == 32'd64, $sformatf("RET_TIMEOUT written 10 reads %0d", data));
+
+    // Read-only status and its live bits
+    for (int live = 0; live < 16; live++) begin
+      @(negedge clk);
+      src_ret_live = 4'(live);
+      write_check(REG_RET_STATUS, $urandom, "RET_STATUS write");
+      read_check(REG_RET_STATUS, $sformatf("RET_STATUS live %b", 4'(live)));
+    end
+
+    // Errors set RET_ERR and IRQ bit 13 in the next cycle and leave their
+    // cause and id, which clearing the bits keeps
+    write_check(REG_IRQ_ENABLE, 32'd1 << IRQ_RET_ERR, "enable RET_ERR");
+    for (int n = 0; n < 6; n++) begin
+      @(negedge clk);
+      src_ret_cause = ret_cause_e'(n % 4 + 1);
+      src_ret_id = (n == 5) ? RET_NO_ARRAY : 8'($urandom_range(179, 0));
+      src_event[ST_RET_ERR] = 1'b1;
+      check(!irq && !u_dut.u_regs.sticky_r[ST_RET_ERR], "RET_ERR set in the cycle of the error");
+      @(negedge clk);
+      src_event = '0;
+      src_ret_cause = ret_cause_e'($urandom_range(4, 1));
+      src_ret_id = 8'($urandom);
+      check(irq && u_dut.u_regs.sticky_r[ST_RET_ERR],
+            $sformatf("RET_ERR or its interrupt not set in the cycle after error %0d", n));
+      m_sticky[ST_RET_ERR] = 1'b1;
+      m_irq_status[IRQ_RET_ERR] = 1'b1;
+      read_check(REG_STATUS, "STATUS after a handshake error");
+      read_check(REG_IRQ_STATUS, "IRQ_STATUS after a handshake error");
+      read_check(REG_RET_STATUS, "RET_STATUS after a handshake error");
+      write_check(REG_STATUS, 32'd1 << ST_RET_ERR, "clear RET_ERR");
+      write_check(REG_IRQ_STATUS, 32'd1 << IRQ_RET_ERR, "clear IRQ RET_ERR");
+      check(!irq_at_ready, "interrupt high as RET_ERR is cleared");
+      m_sticky[ST_RET_ERR] = 1'b0;
+      read_check(REG_STATUS, "STATUS after clearing RET_ERR");
+      read_check(REG_RET_STATUS, "RET_STATUS kept after clearing RET_ERR");
+    end
+    write_check(REG_IRQ_ENABLE, 32'h0, "irq enable off");
+    src_ret_live = '0;
+    read_all("after screening registers");
+
+    // Factory build: RET_PAUSE only, the other three refused with err and
+    // RET_ERR never set
+    fac_access(1'b0, REG_RET_PAUSE, '0, data, slverr);
+    check(!slverr && data == 32'h0000_0190, $sformatf("factory RET_PAUSE reset %h err %0d", data,
+                                                      slverr));
+    fac_access(1'b1, REG_RET_PAUSE, 32'hF300_1234, data, slverr);
+    check(!slverr, "factory RET_PAUSE write refused");
+    fac_access(1'b0, REG_RET_PAUSE, '0, data, slverr);
+    check(!slverr && data == 32'h0300_1234, $sformatf("factory RET_PAUSE reads %h", data));
+    check(fac_ret_pause == 26'h300_1234, $sformatf("factory pause output %h", fac_ret_pause));
+    for (int a = 12'h0A1; a <= 12'h0A3; a++) begin
+      fac_access(1'b0, 12'(a), '0, data, slverr);
+      check(slverr && data == '0, $sformatf("factory read of 0x%03h: err %0d data %h", a, slverr,
+                                            data));
+      fac_access(1'b1, 12'(a), 32'hFFFF_FFFF, data, slverr);
+      check(slverr, $sformatf("factory write of 0x%03h not refused", a));
+    end
+    @(negedge clk);
+    src_event[ST_RET_ERR] = 1'b1;
+    @(negedge clk);
+    src_event = '0;
+    m_sticky[ST_RET_ERR] = 1'b1;
+    m_irq_status[IRQ_RET_ERR] = 1'b1;
+    fac_access(1'b0, REG_STATUS, '0, data, slverr);
+    check(!slverr && !data[ST_RET_ERR], $sformatf("factory STATUS %h after an error", data));
+    write_check(REG_STATUS, 32'd1 << ST_RET_ERR, "clear RET_ERR");
+    write_check(REG_IRQ_STATUS, 32'd1 << IRQ_RET_ERR, "clear IRQ RET_ERR");
+    m_sticky[ST_RET_ERR] = 1'b0;
+  endtask
+
   initial begin
     automatic string name = "regs_apb";
     foreach (m_onl[i]) m_onl[i] = 32'h0A00_0000 | i;
@@ -986,6 +1164,7 @@ module tb_regs_apb;
 
     test_spare_regs();
     test_basic();
+    test_screening();
     test_errors();
     test_table_lock();
     test_commands();

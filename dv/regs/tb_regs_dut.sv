@@ -1,4 +1,5 @@
-// APB4 slave, register bus arbiter and field register file under test
+// APB4 slave, register bus arbiter and field register file under test, and a
+// factory register file on a bus of its own
 module tb_regs_dut
   import cnm_pkg::*;
 (
@@ -37,7 +38,21 @@ module tb_regs_dut
   input  reg_rsp_t onl_rsp,
   output reg_req_t rec_req,
   input  reg_rsp_t rec_rsp,
-  output logic     irq
+  output logic     irq,
+
+  // Screening: settings, error cause and id, and the live RET_STATUS bits
+  // (request, synchronized acknowledge, not nominal, hold acknowledge)
+  output ret_pause_t                     ret_pause,
+  output logic       [  RET_LEVEL_W-1:0] ret_level,
+  output logic       [RET_TIMEOUT_W-1:0] ret_timeout,
+  input  ret_cause_e                     src_ret_cause,
+  input  logic       [   ARRAY_ID_W-1:0] src_ret_id,
+  input  logic       [              3:0] src_ret_live,
+
+  // Factory build
+  input  reg_req_t   fac_req,
+  output reg_rsp_t   fac_rsp,
+  output ret_pause_t fac_ret_pause
 );
 
   reg_req_t apb_reg_req;
@@ -121,7 +136,84 @@ module tb_regs_dut
     .i_onl_irq_error   (src_event[17]),
     .i_rec_irq_trigger (src_event[18]),
     .i_rec_irq_frozen  (src_event[19]),
-    .o_irq             (irq)
+    .o_irq             (irq),
+    .o_ret_pause       (ret_pause),
+    .o_ret_level       (ret_level),
+    .o_ret_timeout     (ret_timeout),
+    .i_ret_err         (src_event[ST_RET_ERR]),
+    .i_ret_cause       (src_ret_cause),
+    .i_ret_id          (src_ret_id),
+    .i_ret_req         (src_ret_live[0]),
+    .i_ret_ack_sync    (src_ret_live[1]),
+    .i_not_nominal     (src_ret_live[2]),
+    .i_pm_hold_ack     (src_ret_live[3])
+  );
+
+  // Factory build, for the screening registers it refuses. Its other
+  // sources are quiet.
+  cnm_regs #(
+    .BUILD (BUILD_FACTORY)
+  ) u_factory (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_reg_req         (fac_req),
+    .o_reg_rsp         (fac_rsp),
+    .o_budget          (),
+    .o_alg             (),
+    .o_row_fast        (),
+    .o_bg_mask         (),
+    .o_range_first     (),
+    .o_range_last      (),
+    .o_elems           (),
+    .o_num_elems       (),
+    .o_cmd_run         (),
+    .o_cmd_fuse_prog   (),
+    .o_cmd_reload      (),
+    .o_cmd_lbist       (),
+    .i_busy            (1'b0),
+    .i_func_ready      (1'b1),
+    .i_poweron_done    (1'b1),
+    .i_poweron_cycles  (32'd0),
+    .i_run_done        (1'b0),
+    .i_unrep           (1'b0),
+    .i_transient       (1'b0),
+    .i_chain_err       (1'b0),
+    .i_fuse_busy       (1'b0),
+    .i_fuse_done       (1'b0),
+    .i_fuse_err        (1'b0),
+    .i_fuse_full       (1'b0),
+    .i_fuse_used       (8'd0),
+    .i_fuse_bad        (8'd0),
+    .i_port_err        (1'b0),
+    .i_cmd_err         (1'b0),
+    .i_in_use_unrep    (1'b0),
+    .o_res_rd          (),
+    .i_res_rdata       ('0),
+    .i_res_rvalid      (1'b0),
+    .o_img_req         (),
+    .i_img_rsp         ('0),
+    .o_lbist_req       (),
+    .i_lbist_rsp       ('0),
+    .i_lbist_done      (1'b0),
+    .o_onl_req         (),
+    .i_onl_rsp         ('0),
+    .o_rec_req         (),
+    .i_rec_rsp         ('0),
+    .i_onl_irq_repair  (1'b0),
+    .i_onl_irq_error   (1'b0),
+    .i_rec_irq_trigger (1'b0),
+    .i_rec_irq_frozen  (1'b0),
+    .o_irq             (),
+    .o_ret_pause       (fac_ret_pause),
+    .o_ret_level       (),
+    .o_ret_timeout     (),
+    .i_ret_err         (src_event[ST_RET_ERR]),
+    .i_ret_cause       (src_ret_cause),
+    .i_ret_id          (src_ret_id),
+    .i_ret_req         (src_ret_live[0]),
+    .i_ret_ack_sync    (src_ret_live[1]),
+    .i_not_nominal     (src_ret_live[2]),
+    .i_pm_hold_ack     (src_ret_live[3])
   );
 
 endmodule

@@ -55,6 +55,17 @@ module tb_regs_header;
     return 32'(elem);
   endfunction
 
+  function automatic logic [31:0] ret_pause_mask(input string field);
+    ret_pause_t pause;
+    pause = '0;
+    case (field)
+      "count":    pause.count = '1;
+      "prescale": pause.prescale = '1;
+      default:    ;
+    endcase
+    return 32'(pause);
+  endfunction
+
   function automatic logic [31:0] result_mask(input string field);
     result_t result;
     result = '0;
@@ -270,6 +281,35 @@ module tb_regs_header;
       "CNM_IRQ_REC_FROZEN":                return bit_of(IRQ_REC_FROZEN);
       "CNM_IRQ_LBIST_DONE":                return bit_of(IRQ_LBIST_DONE);
       "CNM_NUM_IRQ":                       return NUM_IRQ;
+      "CNM_IRQ_RET_ERR":                   return bit_of(IRQ_RET_ERR);
+      "CNM_ST_RET_ERR":                    return bit_of(ST_RET_ERR);
+      "CNM_ALG_RETENTION":                 return ALG_RETENTION;
+      "CNM_ELEM_LV":                       return bit_of(ELEM_LV_BIT);
+      "CNM_REG_RET_PAUSE":                 return 4 * REG_RET_PAUSE;
+      "CNM_REG_RET_LEVEL":                 return 4 * REG_RET_LEVEL;
+      "CNM_REG_RET_TIMEOUT":               return 4 * REG_RET_TIMEOUT;
+      "CNM_REG_RET_STATUS":                return 4 * REG_RET_STATUS;
+      "CNM_RET_PAUSE_COUNT_MASK":          return ret_pause_mask("count");
+      "CNM_RET_PAUSE_PRESCALE_LSB":        return lsb_of(64'(ret_pause_mask("prescale")));
+      "CNM_RET_PAUSE_PRESCALE_MASK":       return ret_pause_mask("prescale");
+      "CNM_RET_LEVEL_MASK":                return (1 << RET_LEVEL_W) - 1;
+      "CNM_RET_TIMEOUT_MASK":              return (1 << RET_TIMEOUT_W) - 1;
+      "CNM_RET_TIMEOUT_MIN":               return RET_TIMEOUT_MIN;
+      "CNM_RET_NO_ARRAY":                  return RET_NO_ARRAY;
+      "CNM_RET_CAUSE_NONE":                return RET_CAUSE_NONE;
+      "CNM_RET_CAUSE_RISE":                return RET_CAUSE_RISE;
+      "CNM_RET_CAUSE_FALL":                return RET_CAUSE_FALL;
+      "CNM_RET_CAUSE_WITHDRAW":            return RET_CAUSE_WITHDRAW;
+      "CNM_RET_CAUSE_SPURIOUS":            return RET_CAUSE_SPURIOUS;
+      // RET_STATUS has no package layout, so its bits are those of the
+      // specification's register table
+      "CNM_RET_ST_ID_MASK":                return (1 << ARRAY_ID_W) - 1;
+      "CNM_RET_ST_CAUSE_LSB":              return 8;
+      "CNM_RET_ST_CAUSE_MASK":             return ((1 << $bits(ret_cause_e)) - 1) << 8;
+      "CNM_RET_ST_REQ":                    return bit_of(16);
+      "CNM_RET_ST_ACK":                    return bit_of(17);
+      "CNM_RET_ST_NOT_NOMINAL":            return bit_of(18);
+      "CNM_RET_ST_HOLD_ACK":               return bit_of(19);
       "CNM_BUDGET_MASK":                   return (1 << BUDGET_FIELD_W) - 1;
       "CNM_BUDGET_MAX":                    return BUDGET_LIMIT;
       "CNM_ALGO_ALG_MASK":                 return ((1 << $bits(march_alg_e)) - 1) << ALGO_ALG_LSB;
@@ -497,7 +537,9 @@ module tb_regs_header;
     "CNM_LBIST_CTRL_RST_LEN_MASK", "CNM_LBIST_ST_POWERON", "CNM_REG_SPARE_MAP", "CNM_ST_IN_USE_UNREP",
     "CNM_SPARE_MAP_BAD", "CNM_RES_IN_USE", "CNM_RES_SPARE_MASK", "CNM_IMG_MAP_BAD", "CNM_FUSE_KIND_MAP",
     "CNM_FUSE_REC_MAP_BAD", "CNM_ONL_MIGRATE", "CNM_ONL_LOG_KIND_MASK", "CNM_ONL_LOG_MIGRATE_STOPPED",
-    "CNM_ONL_STATE_SWITCH", "CNM_ONL_MIGRATE_LAST_BANK_LSB"
+    "CNM_ONL_STATE_SWITCH", "CNM_ONL_MIGRATE_LAST_BANK_LSB", "CNM_REG_RET_PAUSE", "CNM_REG_RET_LEVEL",
+    "CNM_REG_RET_TIMEOUT", "CNM_REG_RET_STATUS", "CNM_ST_RET_ERR", "CNM_IRQ_RET_ERR", "CNM_ALG_RETENTION",
+    "CNM_ELEM_LV", "CNM_RET_ST_CAUSE_MASK", "CNM_RET_CAUSE_SPURIOUS"
   };
 
   initial begin
