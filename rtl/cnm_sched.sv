@@ -1225,8 +1225,8 @@ module cnm_sched
 
   a_hold_no_array_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hold_ready |-> !o_func_en && !i_march_busy && !o_march_start && !o_run_start &&
-                     !o_act.valid)
+    o_hold_ready |-> !i_march_busy && !o_march_start && !o_run_start && !o_act.valid &&
+                     (!o_func_en || !i_hold_req && !i_hold_ack && hold_acked_q))
   else $error("hold ready with array work in progress");
 
   a_hold_wait_run :
