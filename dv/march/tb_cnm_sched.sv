@@ -83,6 +83,25 @@ module tb_cnm_sched;
   logic lbist_done;
   logic lbist_quiet;
 
+  // Screening settings and copies, handshake errors and the hold
+  march_elem_t [MAX_ELEMS-1:0] cfg_elems;
+  logic [4:0] cfg_num_elems;
+  ret_pause_t cfg_ret_pause;
+  logic [RET_LEVEL_W-1:0] cfg_ret_level;
+  logic [RET_TIMEOUT_W-1:0] cfg_ret_timeout;
+  ret_pause_t run_ret_pause;
+  logic [RET_LEVEL_W-1:0] run_ret_level;
+  logic [RET_TIMEOUT_W-1:0] run_ret_timeout;
+  logic screen_run;
+  logic not_nominal;
+  logic ret_err;
+  logic [ARRAY_ID_W-1:0] ret_id;
+  logic march_abort;
+  logic session_drop;
+  logic hold_req;
+  logic hold_ack;
+  logic hold_ready;
+
   cnm_sched dut (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
@@ -141,7 +160,24 @@ module tb_cnm_sched;
     .o_poweron_done   (poweron_done),
     .o_poweron_cycles (poweron_cycles),
     .o_run_done       (run_done),
-    .o_cmd_err        (cmd_err)
+    .o_cmd_err        (cmd_err),
+    .i_elems          (cfg_elems),
+    .i_num_elems      (cfg_num_elems),
+    .i_ret_pause      (cfg_ret_pause),
+    .i_ret_level      (cfg_ret_level),
+    .i_ret_timeout    (cfg_ret_timeout),
+    .o_ret_pause      (run_ret_pause),
+    .o_ret_level      (run_ret_level),
+    .o_ret_timeout    (run_ret_timeout),
+    .o_screen_run     (screen_run),
+    .i_not_nominal    (not_nominal),
+    .i_ret_err        (ret_err),
+    .o_ret_id         (ret_id),
+    .o_march_abort    (march_abort),
+    .o_session_drop   (session_drop),
+    .i_hold_req       (hold_req),
+    .i_hold_ack       (hold_ack),
+    .o_hold_ready     (hold_ready)
   );
 
   initial clk = 1'b0;
@@ -261,6 +297,9 @@ module tb_cnm_sched;
         march_busy <= 1'b1;
         lanes_idle <= 1'b0;
         march_cnt <= realistic ? alg_len(march_alg) * n + 1 : $urandom_range(1, 40);
+      end else if (march_busy && march_abort) begin
+        march_busy <= 1'b0;
+        idle_cnt <= $urandom_range(0, LANE_LATENCY + 2);
       end else if (march_busy) begin
         march_cnt <= march_cnt - 1;
         if (march_cnt == 1) begin
@@ -404,6 +443,9 @@ module tb_cnm_sched;
   bit func_en_risen;
   int cmd_err_count;
   int run_done_count;
+  bit dropped;
+  bit stop_expected;
+  int dropped_sessions;
 
   task automatic monitor_reset();
     events.delete();
@@ -421,6 +463,8 @@ module tb_cnm_sched;
     clear_requested = 0;
     cmd_err_count = 0;
     run_done_count = 0;
+    dropped = 0;
+    stop_expected = 0;
   endtask
 
   // Power-on count: cycles with rst_n high up to the one in which func_en rises
@@ -554,6 +598,7 @@ module tb_cnm_sched;
         if (poweron_flow && bist_on_reset && !fuse_loaded) fail("session before the fuse load with BIST");
         if (!clear_requested) fail("session before the clears were requested");
         open = 1;
+        dropped = 0;
         ids_started = 0;
         run_started = 0;
         ready_seen = 0;
@@ -591,7 +636,12 @@ module tb_cnm_sched;
         cur.bg = march_bg_mask;
         if (sess_type != cur.kind) fail("session type changed");
       end
+      if (session_drop) begin
+        if (!open || !run_started || !stop_expected) fail("session dropped outside a stopped run");
+        dropped = 1;
+      end
       if (march_done) begin
+        if (dropped) fail("March run of a dropped session ended");
         march_finished = 1;
         if (!cur.with_ra) begin
           sessions_seen++;
@@ -600,11 +650,16 @@ module tb_cnm_sched;
         end
       end
       if (run_end) begin
-        if (!march_finished || !lanes_idle || run_ended) fail("run end out of order");
+        if ((!march_finished && !dropped) || !lanes_idle || march_busy || run_ended) begin
+          fail("run end out of order");
+        end
         run_ended = 1;
         if (run_second != cur.second) fail("run_second changed during the run");
       end
-      if (ra_done && open && run_ended) begin
+      if (ra_done && open && run_ended && dropped) begin
+        dropped_sessions++;
+        open = 0;
+      end else if (ra_done && open && run_ended) begin
         cur.retest = ra_retest;
         cur.ovf = lanes_overflow;
         sessions_seen++;
@@ -614,6 +669,8 @@ module tb_cnm_sched;
       if (run_started && !run_ended && rerun_final != cur.rerun_final) begin
         fail("rerun_final changed during the run");
       end
+      // A session cut by a handshake error before its run started ends here
+      if ((alloc_start || chain_load) && open && !run_started && stop_expected) open = 0;
       if (alloc_start) begin
         sess_t c;
         if (open) fail("spare allocation inside a session");
@@ -668,6 +725,79 @@ module tb_cnm_sched;
   bit [N_ARRAYS-1:0] first_runs[$];
   bit [N_ARRAYS-1:0] retests[$];
   bit [N_ARRAYS-1:0] reruns[$];
+
+  // Screening monitors: March starts and port enables off the nominal supply,
+  // array work or ports up while the hold is ready, and step counts
+  bit nn_prev = 0;
+  int starts_off_nominal = 0;
+  int ports_off_nominal = 0;
+  int hold_work = 0;
+  int n_march_start = 0;
+  int n_run_start = 0;
+  int n_act_clear = 0;
+  int n_alloc = 0;
+  int n_chain = 0;
+  int n_run_done = 0;
+  int n_drop_cycles = 0;
+  int n_abort_cycles = 0;
+  int first_act_id = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nn_prev <= 0;
+    end else begin
+      nn_prev <= not_nominal;
+      if (march_start && nn_prev) starts_off_nominal++;
+      if (func_en && (not_nominal || hold_ack)) ports_off_nominal++;
+      // The ports may come back in the cycle in which the acknowledge has fallen
+      if (hold_ready && ((func_en && (hold_req || hold_ack)) || march_busy || march_start || run_start ||
+                         act.valid)) begin
+        hold_work++;
+      end
+      if (march_start) n_march_start++;
+      if (run_start) n_run_start++;
+      if (act.clear) begin
+        n_act_clear++;
+        first_act_id <= -1;
+      end else if (act.valid && first_act_id < 0) begin
+        first_act_id <= int'(act.id);
+      end
+      if (alloc_start) n_alloc++;
+      if (chain_load) n_chain++;
+      if (run_done) n_run_done++;
+      if (session_drop) n_drop_cycles++;
+      if (march_abort) n_abort_cycles++;
+    end
+  end
+
+  // Power controller stand-in for the hold: it acknowledges a few cycles
+  // after the hold is ready and drops the acknowledge a few cycles after the
+  // request falls
+  bit pm_auto = 1;
+  int pm_wait = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      hold_ack = 1'b0;
+      pm_wait = 0;
+    end else if (pm_auto) begin
+      if (!hold_ack && hold_req && hold_ready) begin
+        pm_wait++;
+        if (pm_wait >= 3) begin
+          hold_ack = 1'b1;
+          pm_wait = 0;
+        end
+      end else if (hold_ack && !hold_req) begin
+        pm_wait++;
+        if (pm_wait >= 4) begin
+          hold_ack = 1'b0;
+          pm_wait = 0;
+        end
+      end else begin
+        pm_wait = 0;
+      end
+    end
+  end
 
   // Test steps are static methods of a class, so that Verilator builds each
   // body once instead of inlining it at every call
@@ -1124,6 +1254,333 @@ module tb_cnm_sched;
       end
     endtask
 
+
+    // RUN pulse without the reference flow, for the screening cases
+    static task start_run(input int first, input int last, input int bud, input march_alg_e a);
+      @(negedge clk);
+      range_first = 8'(first);
+      range_last = 8'(last);
+      budget = 6'(bud);
+      cfg_alg = a;
+      cmd_run = 1'b1;
+      @(negedge clk);
+      cmd_run = 1'b0;
+    endtask
+
+    static task wait_not_busy(input string ctx);
+      int waited;
+      waited = 0;
+      while (busy) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 200_000) begin
+          fail({ctx, ": RUN did not end"});
+          return;
+        end
+      end
+      @(negedge clk);
+      events.delete();
+    endtask
+
+    static task wait_for(input int cycles, ref logic sig, input string ctx);
+      int waited;
+      waited = 0;
+      while (!sig) begin
+        @(negedge clk);
+        waited++;
+        if (waited > cycles) begin
+          fail({ctx, ": timed out"});
+          return;
+        end
+      end
+    endtask
+
+    // One-cycle handshake error, checked in its own cycle
+    static task pulse_err(input bit in_march, input int want_id, input string ctx);
+      ret_err = 1'b1;
+      #1;
+      if (in_march && !march_abort) fail({ctx, ": March engine not aborted in the error cycle"});
+      if (int'(ret_id) != want_id) fail($sformatf("%s: RET_STATUS id %0d, expected %0d", ctx, ret_id, want_id));
+      @(negedge clk);
+      ret_err = 1'b0;
+    endtask
+
+    // After an error in a RUN: no later session, then allocation, chain and RUN_DONE
+    static task check_stopped(input string ctx, input int starts, input int clears, input int allocs,
+                              input int chains, input int dones);
+      wait_not_busy(ctx);
+      if (n_march_start != starts || n_act_clear != clears) begin
+        fail($sformatf("%s: %0d March starts and %0d sessions after the error", ctx, n_march_start - starts,
+                       n_act_clear - clears));
+      end
+      if (n_alloc != allocs + 1 || n_chain != chains + 1 || n_run_done != dones + 1) begin
+        fail($sformatf("%s: %0d allocations, %0d chain loads, %0d RUN_DONE", ctx, n_alloc - allocs,
+                       n_chain - chains, n_run_done - dones));
+      end
+      if (!func_en || session_drop || march_abort) fail({ctx, ": state after the stopped RUN"});
+      stop_expected = 0;
+    endtask
+
+    static task check_screen_flag(input march_alg_e a, input bit want, input string ctx);
+      start_run(5, 5, 1, a);
+      if (!busy || screen_run != want) fail($sformatf("%s: screen flag %0d, expected %0d", ctx, screen_run, want));
+      while (busy) begin
+        if (screen_run != want) fail({ctx, ": screen flag moved during the RUN"});
+        @(negedge clk);
+      end
+      if (screen_run) fail({ctx, ": screen flag after the RUN"});
+      wait_not_busy(ctx);
+    endtask
+
+    static task screen_tests();
+      ret_pause_t pause_a;
+      int starts;
+      int clears;
+      int allocs;
+      int chains;
+      int dones;
+      int want_id;
+      march_elem_t lv_pause;
+      march_elem_t plain_pause;
+      march_elem_t read_one;
+
+      p_ovf = 0;
+      p_retest = 0;
+
+      // The power-on flow waits for the nominal supply before its first
+      // March run, and the ports stay down while it is not nominal
+      not_nominal = 1'b1;
+      do_reset(1'b0, 16);
+      repeat (400) begin
+        @(negedge clk);
+        if (march_start || march_busy || func_en) fail("power-on: March run or ports while settling");
+      end
+      not_nominal = 1'b0;
+      wait_not_busy("power-on after settling");
+      poweron_flow = 0;
+      if (!poweron_done || !func_en || n_march_start == 0) fail("power-on after settling did not complete");
+
+      // Not nominal while idle takes the ports down at once
+      @(negedge clk);
+      not_nominal = 1'b1;
+      #1;
+      if (func_en) fail("ports up while not nominal");
+      @(negedge clk);
+      not_nominal = 1'b0;
+      #1;
+      if (!func_en) fail("ports not back with the nominal supply");
+
+      // Copies at RUN accept: writes after acceptance change neither the
+      // pause, the level nor the timeout of the RUN, and the timeout copy
+      // follows the register while BUSY is low
+      pause_a = '{prescale: 2'd1, count: 24'd1234};
+      cfg_ret_pause = pause_a;
+      cfg_ret_level = 2'd2;
+      cfg_ret_timeout = 24'd777;
+      repeat (2) @(negedge clk);
+      if (run_ret_timeout != 24'd777) fail("timeout copy does not follow the register while idle");
+      cfg_ret_timeout = 24'd5000;
+      start_run(0, 19, 16, ALG_RETENTION);
+      cfg_ret_pause = '{prescale: 2'd0, count: 24'd7};
+      cfg_ret_level = 2'd1;
+      cfg_ret_timeout = 24'd100;
+      if (!busy || !screen_run) fail("ALGO 4 RUN: BUSY or screen flag low");
+      while (busy) begin
+        if (run_ret_pause != pause_a || run_ret_level != 2'd2 || run_ret_timeout != 24'd5000) begin
+          fail("screening copies moved during the RUN");
+          break;
+        end
+        @(negedge clk);
+      end
+      wait_not_busy("ALGO 4 RUN");
+      if (run_ret_timeout != 24'd100) fail("timeout copy does not follow the register after the RUN");
+
+      // The screen flag: ALGO 4, or a table with a low-voltage pause among
+      // its first ALGO.num_elems elements
+      lv_pause = '0;
+      lv_pause.pause = 1'b1;
+      lv_pause.pause_len = 14'd20;
+      lv_pause[ELEM_LV_BIT] = 1'b1;
+      plain_pause = lv_pause;
+      plain_pause[ELEM_LV_BIT] = 1'b0;
+      read_one = '0;
+      read_one.num_ops = 3'd1;
+      read_one[ELEM_LV_BIT] = 1'b1;
+      cfg_elems = '0;
+      cfg_elems[2] = lv_pause;
+      cfg_num_elems = 5'd3;
+      check_screen_flag(ALG_TABLE, 1'b1, "table with a low-voltage pause last");
+      cfg_num_elems = 5'd2;
+      check_screen_flag(ALG_TABLE, 1'b0, "table ending before its low-voltage pause");
+      cfg_elems = '0;
+      cfg_elems[0] = read_one;
+      cfg_elems[1] = plain_pause;
+      cfg_num_elems = 5'd16;
+      check_screen_flag(ALG_TABLE, 1'b0, "table with bit 6 outside a pause");
+      cfg_elems[0] = lv_pause;
+      check_screen_flag(ALG_TABLE, 1'b1, "table with a low-voltage pause first");
+      check_screen_flag(ALG_MARCH_CM, 1'b0, "March C-");
+      check_screen_flag(ALG_RETENTION, 1'b1, "ALGO 4");
+      cfg_elems = '0;
+      cfg_num_elems = 5'd0;
+
+      // Error in the March run of a session whose arrays all ask for a
+      // retest, which must not run
+      p_retest = 100;
+      starts = n_march_start;
+      start_run(0, LAST_ARRAY, 16, ALG_RETENTION);
+      while (n_march_start < starts + 3 || !march_busy) @(negedge clk);
+      stop_expected = 1;
+      starts = n_march_start;
+      clears = n_act_clear;
+      allocs = n_alloc;
+      chains = n_chain;
+      dones = n_run_done;
+      want_id = first_act_id;
+      pulse_err(1'b1, want_id, "error in a first run");
+      if (n_drop_cycles == 0) fail("error in a first run: session not dropped");
+      check_stopped("error in a first run", starts, clears, allocs, chains, dones);
+      p_retest = 0;
+
+      // Error in a retest
+      forced_rt = '0;
+      forced_rt[0] = 1;
+      start_run(0, 40, 16, ALG_MARCH_CM);
+      while (!(run_second && march_busy)) @(negedge clk);
+      stop_expected = 1;
+      starts = n_march_start;
+      clears = n_act_clear;
+      allocs = n_alloc;
+      chains = n_chain;
+      dones = n_run_done;
+      pulse_err(1'b1, 0, "error in a retest");
+      check_stopped("error in a retest", starts, clears, allocs, chains, dones);
+      forced_rt = '0;
+
+      // Error while the analysis gets ready for a session
+      start_run(0, 40, 16, ALG_MARCH_CM);
+      while (!run_start) @(negedge clk);
+      stop_expected = 1;
+      starts = n_march_start;
+      clears = n_act_clear;
+      allocs = n_alloc;
+      chains = n_chain;
+      dones = n_run_done;
+      pulse_err(1'b0, first_act_id, "error before the March run");
+      check_stopped("error before the March run", starts, clears, allocs, chains, dones);
+
+      // Error in the cycle in which the RUN is accepted
+      starts = n_march_start;
+      clears = n_act_clear;
+      allocs = n_alloc;
+      chains = n_chain;
+      dones = n_run_done;
+      @(negedge clk);
+      range_first = 8'd0;
+      range_last = 8'(LAST_ARRAY);
+      cmd_run = 1'b1;
+      stop_expected = 1;
+      pulse_err(1'b0, RET_NO_ARRAY, "error in the acceptance cycle");
+      cmd_run = 1'b0;
+      check_stopped("error in the acceptance cycle", starts, clears, allocs, chains, dones);
+
+      // Error outside a RUN changes nothing
+      dones = n_run_done;
+      pulse_err(1'b0, RET_NO_ARRAY, "error outside a RUN");
+      repeat (20) begin
+        if (busy || !func_en) fail("error outside a RUN: BUSY or ports changed");
+        @(negedge clk);
+      end
+      if (n_run_done != dones) fail("error outside a RUN: RUN_DONE");
+
+      // Hold while idle, a RUN accepted during it waits, and the ports come
+      // back when the acknowledge falls
+      hold_req = 1'b1;
+      repeat (2) @(negedge clk);
+      if (!hold_ready || func_en || !onl_hold) fail("hold while idle: not ready, ports up or engine free");
+      wait_for(20, hold_ack, "hold acknowledge");
+      starts = n_march_start;
+      clears = n_act_clear;
+      start_run(0, 40, 16, ALG_MARCH_CM);
+      repeat (200) begin
+        if (!busy || func_en) fail("RUN during the hold: BUSY low or ports up");
+        @(negedge clk);
+      end
+      if (n_march_start != starts || n_act_clear != clears) fail("RUN during the hold started a session");
+      hold_req = 1'b0;
+      while (hold_ack) begin
+        if (func_en) fail("ports up before the hold acknowledge fell");
+        @(negedge clk);
+      end
+      wait_not_busy("RUN after a hold");
+      if (n_march_start == starts) fail("RUN after a hold ran no session");
+      if (!func_en || hold_ready) fail("ports not back after the hold");
+
+      // Hold during an online slice: the slice is ended with the ports up
+      onl_idle = 1'b0;
+      @(negedge clk);
+      hold_req = 1'b1;
+      repeat (30) begin
+        @(negedge clk);
+        if (!onl_stop || !func_en || hold_ready) fail("hold during a slice: slice not ended as for a RUN");
+      end
+      onl_idle = 1'b1;
+      repeat (2) @(negedge clk);
+      if (!hold_ready || func_en || onl_stop) fail("hold after the slice: not ready or ports up");
+      wait_for(20, hold_ack, "hold acknowledge after a slice");
+      hold_req = 1'b0;
+      while (hold_ack) @(negedge clk);
+      @(negedge clk);
+      if (!func_en) fail("ports not back after the hold of a slice");
+
+      // Hold during a RUN is ready only once the RUN has ended, and the ports
+      // stay down in between
+      start_run(0, 40, 16, ALG_MARCH_CM);
+      repeat (50) @(negedge clk);
+      hold_req = 1'b1;
+      while (busy) begin
+        if (hold_ready) fail("hold ready during a RUN");
+        @(negedge clk);
+      end
+      events.delete();
+      repeat (2) begin
+        if (func_en) fail("ports up between the RUN and the hold");
+        @(negedge clk);
+      end
+      if (!hold_ready) fail("hold not ready after the RUN");
+      wait_for(20, hold_ack, "hold acknowledge after a RUN");
+
+      // RELOAD during the hold runs and leaves the ports down
+      chains = n_chain;
+      @(negedge clk);
+      cmd_reload = 1'b1;
+      @(negedge clk);
+      cmd_reload = 1'b0;
+      wait_not_busy("reload during the hold");
+      if (n_chain != chains + 1 || func_en) fail("reload during the hold: no chain load or ports up");
+      hold_req = 1'b0;
+      while (hold_ack) @(negedge clk);
+      @(negedge clk);
+      if (!func_en) fail("ports not back after the hold with a reload");
+
+      // A hold request withdrawn before the acknowledge
+      pm_auto = 0;
+      hold_req = 1'b1;
+      repeat (5) @(negedge clk);
+      if (!hold_ready || func_en) fail("withdrawn hold: not ready");
+      hold_req = 1'b0;
+      repeat (2) @(negedge clk);
+      if (hold_ready || !func_en) fail("withdrawn hold: ports not back");
+      pm_auto = 1;
+
+      if (starts_off_nominal != 0 || ports_off_nominal != 0 || hold_work != 0) begin
+        fail($sformatf("%0d March starts and %0d port cycles off the nominal supply, %0d cycles of work in the hold",
+                       starts_off_nominal, ports_off_nominal, hold_work));
+      end
+      $display("screening: %0d dropped sessions, %0d drop cycles, %0d abort cycles", dropped_sessions,
+               n_drop_cycles, n_abort_cycles);
+      if (dropped_sessions < 3) fail("fewer than three dropped sessions");
+    endtask
   endclass
 
   // Flow steps by their short names for the test program below
@@ -1178,9 +1635,19 @@ module tb_cnm_sched;
     fuse_busy = 0;
     onl_idle = 1'b1;
     poweron_flow = 0;
+    cfg_elems = '0;
+    cfg_num_elems = '0;
+    cfg_ret_pause = '{prescale: '0, count: RET_PAUSE_RESET};
+    cfg_ret_level = '0;
+    cfg_ret_timeout = RET_TIMEOUT_RESET;
+    not_nominal = 1'b0;
+    ret_err = 1'b0;
+    hold_req = 1'b0;
     monitor_reset();
 
-    if ($test$plusargs("measure")) begin
+    if (test_name == "sched_screen") begin
+      sched_steps::screen_tests();
+    end else if ($test$plusargs("measure")) begin
       // Power-on at budget 16 with the real unit durations and a few faulty arrays
       realistic = 1;
       if (!$value$plusargs("p_retest=%d", p_retest)) p_retest = 4;
@@ -1476,8 +1943,10 @@ module tb_cnm_sched;
       poweron(1'b1, 16, "power-on after a mid-run reset");
     end
 
-    if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");
-    if (lane_checks == 0) fail("no session checked");
+    if (test_name != "sched_screen") begin
+      if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");
+      if (lane_checks == 0) fail("no session checked");
+    end
     if (errors == 0) begin
       $display("PASS %s (%0d sessions, %0d rerun pairs across windows, %0d cycles)", test_name, sessions_seen,
                cross_window_pairs, cycles);
