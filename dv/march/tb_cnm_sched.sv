@@ -101,6 +101,7 @@ module tb_cnm_sched;
   logic hold_req;
   logic hold_ack;
   logic hold_ready;
+  logic onl_func_en;
 
   cnm_sched dut (
     .i_clk            (clk),
@@ -118,6 +119,7 @@ module tb_cnm_sched;
     .i_cmd_lbist      (cmd_lbist),
     .i_fuse_busy      (fuse_busy),
     .o_func_en        (func_en),
+    .o_onl_func_en    (onl_func_en),
     .o_onl_stop       (onl_stop),
     .o_onl_hold       (onl_hold),
     .i_onl_idle       (onl_idle),
@@ -741,6 +743,7 @@ module tb_cnm_sched;
   int n_drop_cycles = 0;
   int n_abort_cycles = 0;
   int first_act_id = -1;
+  int onl_en_errors = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -767,6 +770,8 @@ module tb_cnm_sched;
       if (run_done) n_run_done++;
       if (session_drop) n_drop_cycles++;
       if (march_abort) n_abort_cycles++;
+      // The ports are never up without the online engine's enable
+      if (func_en && !onl_func_en) onl_en_errors++;
     end
   end
 
@@ -1360,11 +1365,12 @@ module tb_cnm_sched;
       poweron_flow = 0;
       if (!poweron_done || !func_en || n_march_start == 0) fail("power-on after settling did not complete");
 
-      // Not nominal while idle takes the ports down at once
+      // Not nominal while idle takes the ports down at once, and leaves the
+      // online engine enabled
       @(negedge clk);
       not_nominal = 1'b1;
       #1;
-      if (func_en) fail("ports up while not nominal");
+      if (func_en || !onl_func_en) fail("ports up or online engine disabled while not nominal");
       @(negedge clk);
       not_nominal = 1'b0;
       #1;
@@ -1499,6 +1505,7 @@ module tb_cnm_sched;
       repeat (2) @(negedge clk);
       if (!hold_ready || func_en || !onl_hold) fail("hold while idle: not ready, ports up or engine free");
       wait_for(20, hold_ack, "hold acknowledge");
+      if (!onl_func_en) fail("hold dropped the online engine's enable, which clears its initialized vector");
       starts = n_march_start;
       clears = n_act_clear;
       start_run(0, 40, 16, ALG_MARCH_CM);
@@ -1507,6 +1514,7 @@ module tb_cnm_sched;
         @(negedge clk);
       end
       if (n_march_start != starts || n_act_clear != clears) fail("RUN during the hold started a session");
+      if (!onl_func_en || !onl_hold) fail("online engine enable low or engine free while a RUN waits for the hold");
       hold_req = 1'b0;
       while (hold_ack) begin
         if (func_en) fail("ports up before the hold acknowledge fell");
@@ -1573,6 +1581,7 @@ module tb_cnm_sched;
       if (hold_ready || !func_en) fail("withdrawn hold: ports not back");
       pm_auto = 1;
 
+      if (onl_en_errors != 0) fail($sformatf("%0d cycles of the online engine's enable against the flows", onl_en_errors));
       if (starts_off_nominal != 0 || ports_off_nominal != 0 || hold_work != 0) begin
         fail($sformatf("%0d March starts and %0d port cycles off the nominal supply, %0d cycles of work in the hold",
                        starts_off_nominal, ports_off_nominal, hold_work));
