@@ -15,6 +15,7 @@ module cnm_bank_pair
     input logic i_clk,
     input logic i_rst_n,
     input logic i_func_en,
+    input logic i_not_nominal,
 
     // Functional ports of the two banks
     input  dat_req_t   [1:0] i_dat_req,
@@ -33,6 +34,9 @@ module cnm_bank_pair
     input  act_cmd_t                            i_act,
     input  test_op_t                            i_op,
     output fail_rpt_t [1:0][SLOTS_PER_BANK-1:0] o_rpt,
+
+    // Any chip enable of the pair's arrays in this cycle
+    output logic o_ce_any,
 
     // Repair chain segments of the two banks and of the spare
     input  logic       i_chain_shift,
@@ -69,6 +73,8 @@ module cnm_bank_pair
   logic [1:0] spare_we;
   logic [1:0][DAT_PROW_W-1:0] spare_row;
   logic [1:0][DAT_PHYS_BITS-1:0] spare_wdata;
+  logic [1:0] bank_ce_any;
+  logic spare_ce_any;
   logic [1:0] test_mode;
   logic [1:0] spare_test_ce;
   logic [1:0] spare_test_we;
@@ -85,17 +91,18 @@ module cnm_bank_pair
           .BANK (BANK_BASE + i),
           .DEPTH(DAT_DEPTH)
       ) u_online_port (
-          .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
-          .i_dat_req  (i_dat_req[i]),
-          .o_dat_ready(o_dat_ready[i]),
-          .o_dat_rdata(o_dat_rdata[i]),
-          .o_bp_req   (bp_dat_req[i]),
-          .o_bp_spare (bp_dat_spare[i]),
-          .i_bp_ready (bp_dat_ready[i]),
-          .i_bp_rdata (bp_dat_rdata[i]),
-          .i_cmd      (i_onl_cmd),
-          .o_rsp      (o_onl_rsp[i])
+          .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
+          .i_not_nominal(i_not_nominal),
+          .i_dat_req    (i_dat_req[i]),
+          .o_dat_ready  (o_dat_ready[i]),
+          .o_dat_rdata  (o_dat_rdata[i]),
+          .o_bp_req     (bp_dat_req[i]),
+          .o_bp_spare   (bp_dat_spare[i]),
+          .i_bp_ready   (bp_dat_ready[i]),
+          .i_bp_rdata   (bp_dat_rdata[i]),
+          .i_cmd        (i_onl_cmd),
+          .o_rsp        (o_onl_rsp[i])
       );
     end
   end else begin : g_factory
@@ -121,6 +128,7 @@ module cnm_bank_pair
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_func_en      (i_func_en),
+        .i_not_nominal  (i_not_nominal),
         .i_dat_req      (bp_dat_req[i]),
         .o_dat_ready    (bp_dat_ready[i]),
         .o_dat_rdata    (bp_dat_rdata[i]),
@@ -135,6 +143,7 @@ module cnm_bank_pair
         .i_act          (i_act),
         .i_op           (i_op),
         .o_rpt          (o_rpt[i]),
+        .o_ce_any       (bank_ce_any[i]),
         .i_chain_shift  (i_chain_shift),
         .i_chain_dat    (i_chain_dat[i]),
         .o_chain_dat    (o_chain_dat[i]),
@@ -176,6 +185,7 @@ module cnm_bank_pair
       .i_func_we    (spare_we),
       .i_row        (spare_row),
       .i_wdata      (spare_wdata),
+      .o_ce         (spare_ce_any),
       .i_test_mode  (test_mode[0]),
       .i_test_ce    (spare_test_ce[0]),
       .i_test_we    (spare_test_we[0]),
@@ -196,6 +206,7 @@ module cnm_bank_pair
       .i_entry_load (FIELD ? i_entry_load : '0)
   );
 
+  assign o_ce_any = (|bank_ce_any) | spare_ce_any;
   assign o_spare_map = spare_map;
   assign o_spare_entries = spare_entries;
 

@@ -20,6 +20,7 @@ module cnm_bank_port
     input logic i_clk,
     input logic i_rst_n,
     input logic i_func_en,
+    input logic i_not_nominal,
 
     // Functional ports
     input  dat_req_t   i_dat_req,
@@ -38,6 +39,9 @@ module cnm_bank_port
     input  act_cmd_t                       i_act,
     input  test_op_t                       i_op,
     output fail_rpt_t [SLOTS_PER_BANK-1:0] o_rpt,
+
+    // Any chip enable of the bank's arrays in this cycle
+    output logic o_ce_any,
 
     // Repair chain segments
     input  logic i_chain_shift,
@@ -135,7 +139,10 @@ module cnm_bank_port
 
   // Port ready, dropped combinationally in reset and with func_en. The test
   // side of the muxes is selected from the register alone, to keep the input
-  // ports off the select of every collar.
+  // ports off the select of every collar. The not-nominal flag joins the
+  // ready gate and the test enables once per bank rather than each collar's
+  // enable, since every functional or test enable of the bank's arrays and
+  // of the pair's spare comes from one of them.
   logic ready_q;
   logic ready;
   logic test_mode;
@@ -148,7 +155,7 @@ module cnm_bank_port
     end
   end
 
-  assign ready = ready_q & i_func_en & i_rst_n;
+  assign ready = ready_q & i_func_en & i_rst_n & ~i_not_nominal;
   assign test_mode = ~ready_q;
   assign o_dat_ready = ready;
   assign o_tag_ready = ready;
@@ -161,6 +168,9 @@ module cnm_bank_port
   logic test_dat_ce;
   logic test_tag_ce;
   logic test_sf_ce;
+  logic test_dat_en;
+  logic test_tag_en;
+  logic test_sf_en;
   logic [MAX_PHYS_BITS-1:0] pattern;
 
   always_ff @(posedge i_clk) begin
@@ -181,6 +191,12 @@ module cnm_bank_port
   assign test_dat_ce = op_q.valid & test_mode & data_like(op_type_q);
   assign test_tag_ce = op_q.valid & test_mode & (op_type_q == ARR_TAG);
   assign test_sf_ce = op_q.valid & test_mode & (op_type_q == ARR_SF);
+
+  // Test enables, dropped while the supply is not nominal
+  assign test_dat_en = test_dat_ce & ~i_not_nominal;
+  assign test_tag_en = test_tag_ce & ~i_not_nominal;
+  assign test_sf_en = test_sf_ce & ~i_not_nominal;
+
   assign pattern = background(op_q.bg, op_q.addr[0], op_row_bit, op_q.value);
 
   // Compare pipeline. The expected word is regenerated one cycle later from
@@ -200,8 +216,8 @@ module cnm_bank_port
       cmp_q <= 1'b0;
       test_rd_q <= 1'b0;
     end else begin
-      cmp_q <= op_q.valid & test_mode & ~op_q.write & op_q.cmp;
-      test_rd_q <= op_q.valid & test_mode & ~op_q.write;
+      cmp_q <= op_q.valid & test_mode & ~op_q.write & op_q.cmp & ~i_not_nominal;
+      test_rd_q <= op_q.valid & test_mode & ~op_q.write & ~i_not_nominal;
     end
     cmp_type_q <= op_type_q;
     exp_bg_q <= op_q.bg;
@@ -257,7 +273,7 @@ module cnm_bank_port
   end
 
   assign o_test_mode = test_mode;
-  assign o_spare_test_ce = test_dat_ce;
+  assign o_spare_test_ce = test_dat_en;
   assign o_spare_test_we = op_q.write;
 
   // Active bits held by the collars
@@ -623,6 +639,13 @@ module cnm_bank_port
     assign sf_row[s] = (hit & ~test_mode) ? SF_ROW_W'(SF_ROWS) | SF_ROW_W'(hit_idx) : sf_base_row;
   end
 
+  // Chip enables as the collars drive them
+  logic [DAT_WAYS-1:0] dat_ce;
+  logic [TAGS_PER_BANK-1:0] tag_ce;
+  logic [SFS_PER_BANK-1:0] sf_ce;
+
+  assign o_ce_any = (|dat_ce) | (|tag_ce) | (|sf_ce);
+
   // Collars, chained in id order within each segment
   logic [DAT_WAYS:0] dat_chain;
   logic [TAGS_PER_BANK:0] tag_chain;
@@ -651,7 +674,7 @@ module cnm_bank_port
         .i_func_ce     (dat_func_ce[w]),
         .i_func_we     (dat_func_we[w]),
         .i_test_mode   (test_mode),
-        .i_test_ce     (test_dat_ce),
+        .i_test_ce     (test_dat_en),
         .i_test_we     (op_q.write),
         .i_row         (dat_row[DAT_PROW_W-1:0]),
         .i_group_lo    (dat_group_lo_q),
@@ -661,6 +684,7 @@ module cnm_bank_port
         .o_rdata       (dat_rdata[w]),
         .i_read_pair   (1'b0),
         .o_rdata_pair  (unused_rdata_pair),
+        .o_ce          (dat_ce[w]),
         .i_act_clear   (i_act.clear),
         .i_act_set     (act_dat[w]),
         .o_act         (dat_active[w]),
@@ -696,7 +720,7 @@ module cnm_bank_port
         .i_func_ce     (tag_func_ce[t]),
         .i_func_we     (tag_func_we[t]),
         .i_test_mode   (test_mode),
-        .i_test_ce     (test_tag_ce),
+        .i_test_ce     (test_tag_en),
         .i_test_we     (op_q.write),
         .i_row         (tag_row[t]),
         .i_group_lo    (1'b0),
@@ -706,6 +730,7 @@ module cnm_bank_port
         .o_rdata       (tag_rdata[t]),
         .i_read_pair   (1'b0),
         .o_rdata_pair  (unused_rdata_pair),
+        .o_ce          (tag_ce[t]),
         .i_act_clear   (i_act.clear),
         .i_act_set     (act_tag[t]),
         .o_act         (tag_active[t]),
@@ -741,7 +766,7 @@ module cnm_bank_port
         .i_func_ce     (sf_func_ce[s]),
         .i_func_we     (sf_func_we[s]),
         .i_test_mode   (test_mode),
-        .i_test_ce     (test_sf_ce),
+        .i_test_ce     (test_sf_en),
         .i_test_we     (op_q.write),
         .i_row         (sf_row[s]),
         .i_group_lo    (1'b0),
@@ -751,6 +776,7 @@ module cnm_bank_port
         .o_rdata       (sf_rdata[s]),
         .i_read_pair   (1'b0),
         .o_rdata_pair  (unused_rdata_pair),
+        .o_ce          (sf_ce[s]),
         .i_act_clear   (i_act.clear),
         .i_act_set     (act_sf[s]),
         .o_act         (sf_active[s]),
@@ -882,6 +908,10 @@ module cnm_bank_port
   a_ready_func_en :
   assert property (@(posedge i_clk) !i_func_en || !i_rst_n |-> !ready)
   else $error("bank %0d: ready without func_en or in reset", BANK);
+
+  a_not_nominal_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_not_nominal |-> !ready && !o_ce_any)
+  else $error("bank %0d: port ready or chip enable while the supply is not nominal", BANK);
 
   a_func_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,6 +41,9 @@ module cnm_collar
     input  logic             i_read_pair,
     output logic [PBITS-1:0] o_rdata_pair,
 
+    // Chip enable of the array in this cycle
+    output logic o_ce,
+
     // Session activation
     input  logic i_act_clear,
     input  logic i_act_set,
@@ -218,6 +221,7 @@ module cnm_collar
   assign test_access = i_test_ce & act_q;
   assign ram_ce = i_func_ce | test_access;
   assign ram_we = i_func_we | (test_access & i_test_we);
+  assign o_ce = ram_ce;
 
   cnm_ram_repairable #(
       .TYPE     (TYPE),

@@ -34,6 +34,9 @@ module cnm_spare_array
     // Read word of each bank, zero unless that bank read the spare
     output logic [1:0][DAT_PHYS_BITS-1:0] o_rdata,
 
+    // Chip enable of the array in this cycle
+    output logic o_ce,
+
     // Repair register and map
     output spare_entry_t [NUM_SPARE_ROWS-1:0] o_spare,
     output col_entry_t                        o_col,
@@ -183,6 +186,7 @@ module cnm_spare_array
       .o_rdata       (o_rdata[0]),
       .i_read_pair   (bank_sel),
       .o_rdata_pair  (o_rdata[1]),
+      .o_ce          (o_ce),
       .i_act_clear   (i_act_clear),
       .i_act_set     (i_act_set),
       .o_act         (o_act),

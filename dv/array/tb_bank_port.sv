@@ -26,6 +26,8 @@ module tb_bank_port #(
   // DUT
   logic rst_n;
   logic func_en;
+  logic not_nominal;
+  logic ce_any;
   dat_req_t dat_req;
   logic dat_ready;
   dat_rdata_t dat_rdata;
@@ -56,6 +58,7 @@ module tb_bank_port #(
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_func_en    (func_en),
+      .i_not_nominal(not_nominal),
       .i_dat_req    (dat_req),
       .o_dat_ready  (dat_ready),
       .o_dat_rdata  (dat_rdata),
@@ -70,6 +73,7 @@ module tb_bank_port #(
       .i_act        (act),
       .i_op         (op),
       .o_rpt        (rpt),
+      .o_ce_any     (ce_any),
       .i_chain_shift(chain_shift),
       .i_chain_dat  (chain_dat_in),
       .o_chain_dat  (chain_dat_out),
@@ -375,9 +379,29 @@ module tb_bank_port #(
     #1;
   endtask
 
+  // Chip enables at the macro pins of every array
+  logic [NUM_LOCAL-1:0] macro_ce;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_ce_dat
+    assign macro_ce[w] = u_dut.g_dat[w].u_collar.u_ram.g_split.u_main_lo.ce_in |
+        u_dut.g_dat[w].u_collar.u_ram.g_split.u_main_hi.ce_in |
+        u_dut.g_dat[w].u_collar.u_ram.g_split.u_main_top.ce_in |
+        u_dut.g_dat[w].u_collar.u_ram.g_split.g_spare[0].u_spare.ce_in |
+        u_dut.g_dat[w].u_collar.u_ram.g_split.g_spare[1].u_spare.ce_in |
+        u_dut.g_dat[w].u_collar.u_ram.g_split.g_spare[2].u_spare.ce_in;
+  end
+  for (genvar t = 0; t < TAGS_PER_BANK; t++) begin : g_ce_tag
+    assign macro_ce[FIRST_TAG+t] = u_dut.g_tag[t].u_collar.u_ram.g_tag_macro.u_main.ce_in;
+  end
+  for (genvar s = 0; s < SFS_PER_BANK; s++) begin : g_ce_sf
+    assign macro_ce[FIRST_SF+s] = u_dut.g_sf[s].u_collar.u_ram.g_sf_macro.u_main.ce_in;
+  end
+
   //--------------------------------------------------------------------------
   // Monitor: ready, functional reads, port error and slot reports, every cycle
   //--------------------------------------------------------------------------
+  int unsigned not_nominal_cycles;
+  int unsigned not_nominal_offers;
   bit prev_enabled;
   bit reset_seen;
   bit dat_taken;
@@ -453,13 +477,35 @@ module tb_bank_port #(
   always @(posedge clk) begin
     bit enabled;
 
-    // Ready: low in reset and without func_en, high after one enabled cycle
+    // Ready: low in reset and without func_en, high after one enabled cycle,
+    // and low while the supply is not nominal
     enabled = (rst_n === 1'b1) && (func_en === 1'b1);
     if (!enabled && (dat_ready !== 1'b0 || tag_ready !== 1'b0 || sf_ready !== 1'b0)) begin
       fail("ready high in reset or without func_en");
     end
-    if (enabled && prev_enabled && (dat_ready !== 1'b1 || tag_ready !== 1'b1 || sf_ready !== 1'b1)) begin
+    if (not_nominal !== 1'b0 && (dat_ready !== 1'b0 || tag_ready !== 1'b0 || sf_ready !== 1'b0)) begin
+      fail("ready high while the supply is not nominal");
+    end
+    if (enabled && prev_enabled && not_nominal === 1'b0 &&
+        (dat_ready !== 1'b1 || tag_ready !== 1'b1 || sf_ready !== 1'b1)) begin
       fail("ready low while enabled");
+    end
+
+    // Chip enables: none while the supply is not nominal, and the bank's
+    // flag is the OR of the macros' enables
+    if (rst_n === 1'b1) begin
+      if (ce_any !== |macro_ce) begin
+        fail($sformatf("chip enable flag %b, macro enables %h", ce_any, macro_ce));
+      end
+      if (not_nominal !== 1'b0 && macro_ce != '0) begin
+        fail($sformatf("macro enables %h while the supply is not nominal", macro_ce));
+      end
+    end
+    if (not_nominal === 1'b1) begin
+      not_nominal_cycles++;
+      if (dat_req.valid || tag_req.valid || sf_req.valid || (op.valid && func_en === 1'b0)) begin
+        not_nominal_offers++;
+      end
     end
     if (!prev_enabled && (dat_ready !== 1'b0)) begin
       fail("ready high in the first enabled cycle");
@@ -579,6 +625,7 @@ module tb_bank_port #(
   // Traffic and test path state
   int unsigned load_percent;
   int unsigned load_gap;
+  int unsigned flip_percent;
   logic [MAX_PHYS_BITS-1:0] stored[NUM_LOCAL][DAT_PHYS_ROWS];
   bit cell_written[NUM_LOCAL][DAT_PHYS_ROWS];
   bit active[NUM_LOCAL];
@@ -667,6 +714,7 @@ module tb_bank_port #(
     static task traffic_cycle(input bit toggle_en);
       @(negedge clk);
       if (ENTRY_LOAD) drive_entry_load();
+      if (flip_percent > 0 && ($urandom % 100) < flip_percent) not_nominal = !not_nominal;
       if (toggle_en) begin
         if (func_en && ($urandom % 100) < 6) func_en = 1'b0;
         else if (!func_en && ($urandom % 100) < 30) func_en = 1'b1;
@@ -856,9 +904,12 @@ module tb_bank_port #(
     // One operation per row, with random bubbles; reads are compared only where
     // every active array holds a written word, as the engine does
     static task test_pass(input arr_type_e t, input bit write, input bit value, input int bg,
-                          input int write_percent, input bit descending, input int reset_at = -1);
+                          input int write_percent, input bit descending, input int reset_at = -1,
+                          input int not_nominal_at = -1);
       int rows;
+      bit dropped;
       rows = phys_rows(t);
+      dropped = 1'b0;
       for (int n = 0; n < rows; n++) begin
         int r;
         bit all_written;
@@ -882,6 +933,15 @@ module tb_bank_port #(
           break;
         end
 
+        // The supply leaves nominal after a bubble that lets the last
+        // operation reach the macros, and the rest of the pass is dropped
+        if (n == not_nominal_at) begin
+          op = '0;
+          @(negedge clk);
+          not_nominal = 1'b1;
+          dropped = 1'b1;
+        end
+
         op = '0;
         op.valid = 1'b1;
         op.write = write;
@@ -895,7 +955,7 @@ module tb_bank_port #(
         if (write) begin
           if (($urandom % 100) >= write_percent) begin
             op.valid = 1'b0;
-          end else begin
+          end else if (!dropped) begin
             for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
               if (active[a]) begin
                 stored[a][r] = background(t, bg, r, value) & width_mask(a);
@@ -905,7 +965,7 @@ module tb_bank_port #(
           end
         end else begin
           op.cmp = all_written && (($urandom % 10) != 0);
-          if (op.cmp) begin
+          if (op.cmp && !dropped) begin
             for (int a = first_of(t); a < first_of(t) + count_of(t); a++) begin
               if (active[a]) begin
                 exp_rpt[(cyc+RPT_DELAY)%16][slot_of(a)] =
@@ -1048,6 +1108,10 @@ module tb_bank_port #(
     chain_tag_in = 1'b0;
     chain_sf_in = 1'b0;
     entry_load = '0;
+    not_nominal = 1'b0;
+    flip_percent = 0;
+    not_nominal_cycles = 0;
+    not_nominal_offers = 0;
     load_pending = 1'b0;
     load_percent = 0;
     load_gap = 0;
@@ -1186,13 +1250,52 @@ module tb_bank_port #(
     bank_steps::test_pass(ARR_DAT, 1'b0, 1'b1, 0, 0, 1'b0, 40);
     bank_steps::test_pass(ARR_DAT, 1'b0, 1'b1, 0, 0, 1'b0);
 
+    // Supply not nominal in mid-traffic: ready drops at once, held requests
+    // are taken once it is back, and no macro is enabled meanwhile
+    $display("phase: not nominal under traffic");
+    for (int round = 0; round < 2; round++) begin
+      bank_steps::reload_repair();
+      func_en = 1'b1;
+      flip_percent = 4;
+      repeat (3000) bank_steps::traffic_cycle(round == 1);
+      flip_percent = 0;
+      not_nominal = 1'b0;
+      func_en = 1'b1;
+      repeat (20) bank_steps::traffic_cycle(1'b0);
+      bank_steps::idle_ports();
+      bank_steps::check_physical();
+    end
+
+    // Supply not nominal in a test pass: writes do not land and compared
+    // reads do not report, then the arrays are read back at nominal
+    $display("phase: not nominal in a test session");
+    func_en = 1'b0;
+    repeat (2) @(negedge clk);
+    for (int t = 0; t < 3; t++) begin
+      int rows;
+      rows = phys_rows(arr_type_e'(t));
+      bank_steps::activate(arr_type_e'(t), 100);
+      for (int a = 0; a < NUM_LOCAL; a++) begin
+        for (int r = 0; r < DAT_PHYS_ROWS; r++) cell_written[a][r] = 1'b0;
+      end
+      bank_steps::test_pass(arr_type_e'(t), 1'b1, 1'b0, 0, 100, 1'b0);
+      bank_steps::test_pass(arr_type_e'(t), 1'b1, 1'b1, 0, 100, 1'b0, -1, rows / 2);
+      not_nominal = 1'b0;
+      bank_steps::check_session_cells(arr_type_e'(t));
+      bank_steps::test_pass(arr_type_e'(t), 1'b0, 1'b1, 0, 0, 1'b1, -1, rows / 3);
+      not_nominal = 1'b0;
+      bank_steps::test_pass(arr_type_e'(t), 1'b0, 1'b1, 0, 0, 1'b0);
+    end
+
     // Report
     repeat (10) @(negedge clk);
     $display(
         "checked: %0d reads, %0d writes, %0d port errors, %0d cycles of reports, %0d fail reports",
         reads_checked, writes_taken, port_errs_seen, reports_checked, fail_reports);
+    $display("not nominal: %0d cycles, %0d with a request or test operation offered",
+             not_nominal_cycles, not_nominal_offers);
     if (reads_checked < 1000 || fail_reports < 50 || port_errs_seen < 10
-        || (ENTRY_LOAD && loads_applied < 100)) begin
+        || not_nominal_offers < 500 || (ENTRY_LOAD && loads_applied < 100)) begin
       fail("too little checked");
     end
     if (errors == 0) begin

@@ -27,6 +27,9 @@ module tb_spare_pair #(
   // DUT: banks 2 and 3 with spare 1 between them
   logic rst_n;
   logic func_en;
+  logic not_nominal;
+  logic [1:0] bank_ce_any;
+  logic spare_ce_flag;
   dat_req_t [1:0] dat_req;
   logic [1:0] dat_spare;
   logic [1:0] dat_ready;
@@ -76,6 +79,7 @@ module tb_spare_pair #(
         .i_clk          (clk),
         .i_rst_n        (rst_n),
         .i_func_en      (func_en),
+        .i_not_nominal  (not_nominal),
         .i_dat_req      (dat_req[i]),
         .o_dat_ready    (dat_ready[i]),
         .o_dat_rdata    (dat_rdata[i]),
@@ -90,6 +94,7 @@ module tb_spare_pair #(
         .i_act          (act),
         .i_op           (op),
         .o_rpt          (rpt[i]),
+        .o_ce_any       (bank_ce_any[i]),
         .i_chain_shift  (chain_shift),
         .i_chain_dat    (chain_dat_in[i]),
         .o_chain_dat    (chain_dat_out[i]),
@@ -129,6 +134,7 @@ module tb_spare_pair #(
       .i_func_we    (spare_we),
       .i_row        (spare_row),
       .i_wdata      (spare_wdata),
+      .o_ce         (spare_ce_flag),
       .i_test_mode  (test_mode[0]),
       .i_test_ce    (spare_test_ce[0]),
       .i_test_we    (spare_test_we[0]),
@@ -310,6 +316,8 @@ module tb_spare_pair #(
   int unsigned flagged_requests;
   int unsigned reports_checked;
   int unsigned fail_reports;
+  int unsigned not_nominal_offers;
+  logic [DAT_PHYS_BITS-1:0] saved_spare[DAT_PHYS_ROWS];
   int unsigned loads_applied;
   int unsigned map_loads;
   fail_rpt_t exp_rpt[16][SLOTS_PER_BANK];
@@ -396,6 +404,29 @@ module tb_spare_pair #(
           fail($sformatf("array %0d macro enable %b, expected %b (map %b/%0d/%0d)", a, ce_seen[a],
                          exp_ce[a], m_valid, m_bank, m_way));
         end
+      end
+    end
+
+    // Supply not nominal: no port ready and no macro enabled. The enable
+    // flags of the banks and of the spare follow their macros.
+    if (rst_n === 1'b1) begin
+      logic [NUM_WAYS-1:0] bank_ce[2];
+      for (int i = 0; i < 2; i++) begin
+        for (int w = 0; w < NUM_WAYS; w++) bank_ce[i][w] = ce_seen[i*NUM_WAYS+w];
+        if (bank_ce_any[i] !== |bank_ce[i]) begin
+          fail($sformatf("bank %0d chip enable flag %b, macro enables %h", HOME + i,
+                         bank_ce_any[i], bank_ce[i]));
+        end
+      end
+      if (spare_ce_flag !== ce_seen[SPARE]) begin
+        fail($sformatf("spare chip enable flag %b, macro enable %b", spare_ce_flag, ce_seen[SPARE]));
+      end
+      if (not_nominal !== 1'b0) begin
+        if (dat_ready !== '0) fail("ready high while the supply is not nominal");
+        for (int a = 0; a < NUM_PHYS; a++) begin
+          if (ce_seen[a] !== 1'b0) fail($sformatf("array %0d enabled while the supply is not nominal", a));
+        end
+        if (dat_req[0].valid || dat_req[1].valid || op.valid) not_nominal_offers++;
       end
     end
 
@@ -547,11 +578,13 @@ module tb_spare_pair #(
   endtask
 
   bit map_settling;
+  int unsigned flip_percent;
 
   task automatic traffic(input int cycles, input bit toggle_en);
     repeat (cycles) begin
       @(negedge clk);
       if (ENTRY_LOAD) drive_entry_load();
+      if (flip_percent > 0 && ($urandom % 100) < flip_percent) not_nominal = !not_nominal;
       map_settling = entry_load.valid && entry_load.map_load && (entry_load.bank / 2 == PAIR);
       if (toggle_en) begin
         if (func_en && ($urandom % 100) < 5) func_en = 1'b0;
@@ -663,7 +696,9 @@ module tb_spare_pair #(
     if (spare_active !== 1'b1) fail("the spare's id did not activate it");
   endtask
 
-  task automatic test_pass(input bit write, input bit value, input int bg, input bit descending);
+  // Operations dropped while the supply is not nominal leave the model alone
+  task automatic test_pass(input bit write, input bit value, input int bg, input bit descending,
+                           input bit dropped = 1'b0);
     for (int n = 0; n < DAT_PHYS_ROWS; n++) begin
       int r;
       r = descending ? DAT_PHYS_ROWS - 1 - n : n;
@@ -678,7 +713,9 @@ module tb_spare_pair #(
       op.value = value;
       op.bg = BG_W'(bg);
       op.addr = PHYS_ADDR_W'(r);
-      if (write) begin
+      if (dropped) begin
+        op.cmp = !write;
+      end else if (write) begin
         stored[r] = background(bg, r, value);
         cell_written[r] = 1'b1;
       end else begin
@@ -760,6 +797,9 @@ module tb_spare_pair #(
     load_gap = 0;
     test_reads = 1'b0;
     map_settling = 1'b0;
+    not_nominal = 1'b0;
+    flip_percent = 0;
+    not_nominal_offers = 0;
     reset_seen = 1'b0;
     cyc = 0;
     errors = 0;
@@ -810,10 +850,46 @@ module tb_spare_pair #(
     traffic(1000, 1'b0);
     check_physical();
 
+    // Supply not nominal in mid-traffic, with the spare mapped and flagged
+    // requests, and in a test of the spare through the home bank
+    $display("phase: not nominal under traffic");
+    for (int round = 0; round < 2; round++) begin
+      reload();
+      func_en = 1'b1;
+      flip_percent = 4;
+      traffic(2500, 1'b0);
+      flip_percent = 0;
+      not_nominal = 1'b0;
+      check_physical();
+    end
+    func_en = 1'b0;
+    repeat (3) @(negedge clk);
+    activate_spare(ARR_SPARE);
+    take_snapshot();
+    saved_spare = snap[SPARE];
+    not_nominal = 1'b1;
+    test_pass(1'b1, 1'b0, 0, 1'b0, 1'b1);
+    test_pass(1'b1, 1'b1, 1, 1'b1, 1'b1);
+    not_nominal = 1'b0;
+    take_snapshot();
+    for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
+      if (snap[SPARE][r] !== saved_spare[r]) begin
+        fail($sformatf("spare physical row %0d written while the supply is not nominal", r));
+        break;
+      end
+    end
+    @(negedge clk);
+    act = '0;
+    act.clear = 1'b1;
+    @(negedge clk);
+    act = '0;
+
     repeat (10) @(negedge clk);
     $display("checked: %0d reads, %0d spare reads, %0d spare writes, %0d mapped, %0d flagged, %0d fail reports",
              reads_checked, spare_reads, spare_writes, mapped_requests, flagged_requests, fail_reports);
+    $display("not nominal: %0d cycles with a request or test operation offered", not_nominal_offers);
     if (reads_checked < 1000 || spare_reads < 200 || spare_writes < 200 || mapped_requests < 200 ||
+        not_nominal_offers < 300 ||
         flagged_requests < 100 || fail_reports < 20 || (ENTRY_LOAD && (loads_applied < 100 || map_loads < 20))) begin
       fail("too little checked");
     end

@@ -312,6 +312,7 @@ module cnm_fml_lbist_ports
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_func_en    (func_en),
+      .i_not_nominal(1'b0),
       .i_dat_req    (dat_req),
       .o_dat_ready  (dat_ready),
       .o_dat_rdata  (dat_rdata),
