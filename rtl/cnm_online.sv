@@ -20,6 +20,7 @@ module cnm_online
     input logic i_func_en,
     input logic i_poweron_done,
     input logic i_fuse_busy,
+    input logic i_not_nominal,
 
     // Offline command waiting for the end of the slice
     input  logic i_stop,
@@ -284,7 +285,7 @@ module cnm_online
   assign replaced = i_spare_map[pair].valid && i_spare_map[pair].bank == bank_r[0] &&
       i_spare_map[pair].way == way_r;
   assign can_migrate = !i_stop && !i_spare_map[pair].valid && i_spare_usable[pair];
-  assign mig_take = i_func_en && mig_cmd.valid && !i_stop && !i_hold &&
+  assign mig_take = i_func_en && mig_cmd.valid && !i_stop && !i_hold && !i_not_nominal &&
       (state_r == ONL_IDLE || state_r == ONL_WAIT);
 
   always_comb begin
@@ -448,7 +449,7 @@ module cnm_online
             state_r <= ONL_IDLE;
           end else if (!cfg.mask[cand_r]) begin
             cand_r <= cand_r + 1'b1;
-          end else if (interval_cnt_r >= cfg.interval && !i_stop && !i_hold) begin
+          end else if (interval_cnt_r >= cfg.interval && !i_stop && !i_hold && !i_not_nominal) begin
             cand_r <= cand_r + 1'b1;
             interval_cnt_r <= '0;
             bank_r <= cand_r[DAT_ARRAY_W-1-:BANK_W];
@@ -786,6 +787,15 @@ module cnm_online
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_func_en && i_hold && !in_slice |=> !in_slice && !log_valid_r)
   else $error("online: array taken or skipped in the cycle a command was accepted");
+
+  a_idle_not_nominal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_func_en)
+    i_not_nominal && !in_slice |=> !in_slice && !log_valid_r)
+  else $error("online: array taken or skipped while the supply is not nominal");
+
+  a_no_cycle_not_nominal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_not_nominal |-> !done)
+  else $error("online: engine operation taken while the supply is not nominal");
 
   a_irq_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_error |=> !o_irq_error)

@@ -15,6 +15,7 @@ module cnm_online_port
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_not_nominal,
 
     // Data port of the bank, controller side
     input  dat_req_t   i_dat_req,
@@ -135,9 +136,12 @@ module cnm_online_port
     end
   end
 
-  // Slice state, dropped when an offline operation takes the bank port
+  // Slice state, dropped when an offline operation takes the bank port. The
+  // bank port is also down while the supply is not nominal, and the slice
+  // must then stay, because the way keeps its inverted words until the
+  // engine goes on.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_bp_ready) begin
+    if (!i_rst_n || (!i_bp_ready && !i_not_nominal)) begin
       active_r    <= 1'b0;
       restoring_r <= 1'b0;
       abort_r     <= 1'b0;
@@ -307,14 +311,15 @@ module cnm_online_port
 
   // Functional reads return the last functional write, whatever the online
   // engine is doing. Words are tracked from their first functional write and
-  // forgotten while the bank port is not ready (offline test or reset).
+  // forgotten while the bank port is not ready (offline test or reset), but
+  // kept through a time that the supply is not nominal.
   logic [DAT_BITS-1:0] shadow[NUM_WAYS][DEPTH];
   logic [NUM_WAYS-1:0][DEPTH-1:0] shadow_known;
   logic check_q;
   logic [DAT_BITS-1:0] expect_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_bp_ready) begin
+    if (!i_rst_n || (!i_bp_ready && !i_not_nominal)) begin
       shadow_known <= '0;
       check_q <= 1'b0;
     end else begin

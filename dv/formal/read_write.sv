@@ -101,6 +101,7 @@ module cnm_fml_read_write
   ) u_op (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_not_nominal(1'b0),
       .i_dat_req  (dat_req),
       .o_dat_ready(dat_ready),
       .o_dat_rdata(dat_rdata),

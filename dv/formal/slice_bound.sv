@@ -52,6 +52,7 @@ module cnm_fml_slice_bound
       .i_func_en     (func_en),
       .i_poweron_done(poweron_done),
       .i_fuse_busy   (fuse_busy),
+      .i_not_nominal (1'b0),
       .i_stop        (stop),
       .i_hold        (hold),
       .i_reload      (reload),

@@ -50,6 +50,7 @@ module tb_cnm_online
   // DUT
   logic rst_n;
   logic func_en;
+  logic not_nominal;
   logic poweron_done;
   logic fuse_busy;
   reg_req_t reg_req;
@@ -98,6 +99,7 @@ module tb_cnm_online
       .i_func_en     (func_en),
       .i_poweron_done(poweron_done),
       .i_fuse_busy   (fuse_busy),
+      .i_not_nominal (not_nominal),
       .i_stop        (onl_stop),
       .i_hold        (onl_hold),
       .i_reload      (onl_reload),
@@ -125,6 +127,7 @@ module tb_cnm_online
     ) u_port (
         .i_clk      (clk),
         .i_rst_n    (rst_n),
+        .i_not_nominal(not_nominal),
         .i_dat_req  (dat_req[b]),
         .o_dat_ready(dat_ready[b]),
         .o_dat_rdata(dat_rdata[b]),
@@ -145,6 +148,7 @@ module tb_cnm_online
         .i_clk       (clk),
         .i_rst_n     (rst_n),
         .i_func_en   (func_en),
+        .i_not_nominal(not_nominal),
         .i_req       (REAL_BANK && b == 0 ? '0 : bp_req[b]),
         .i_spare     (bp_spare[b]),
         .o_ready     (model_ready),
@@ -183,6 +187,7 @@ module tb_cnm_online
           .i_clk        (clk),
           .i_rst_n      (rst_n),
           .i_func_en    (func_en),
+          .i_not_nominal(not_nominal),
           .i_dat_req    (bp_req[b]),
           .o_dat_ready  (bp_ready[b]),
           .o_dat_rdata  (bp_rdata[b]),
@@ -197,6 +202,7 @@ module tb_cnm_online
           .i_act        ('0),
           .i_op         ('0),
           .o_rpt        (rpt),
+          .o_ce_any     (),
           .i_chain_shift(1'b0),
           .i_chain_dat  (1'b0),
           .o_chain_dat  (chain_dat),
@@ -408,6 +414,20 @@ module tb_cnm_online
           rd_key[b] <= key_of(b, int'(dat_req[b].way), int'(dat_req[b].addr));
           reads_taken[b]++;
         end
+      end
+    end
+  end
+
+  // While the supply is not nominal no port is ready and the engine takes
+  // no cycle
+  int unsigned not_nominal_offers;
+
+  always @(posedge clk) begin
+    if (rst_n && not_nominal) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (dat_ready[b] || bp_ready[b]) fail($sformatf("bank %0d ready while not nominal", b));
+        if (port_rsp[b].done) fail($sformatf("bank %0d engine operation while not nominal", b));
+        if (dat_req[b].valid || (cmd.op_valid && cmd.bank == BANK_W'(b))) not_nominal_offers++;
       end
     end
   end
@@ -2700,6 +2720,208 @@ module tb_cnm_online
       else check_memory('{id});
     endtask
 
+    // Supply not nominal for a while: every port down, no engine cycle, and
+    // the engine in the state it had when the flag rose
+    static task not_nominal_window(int bank, int cycles, bit stalled);
+      onl_state_e state;
+      @(posedge clk);
+      not_nominal <= 1'b1;
+      @(posedge clk);
+      state = onl_state_e'(u_dut.state_r);
+      repeat (cycles) begin
+        @(posedge clk);
+        if (stalled && u_dut.state_r != state) begin
+          fail($sformatf("engine left state %0d while not nominal", state));
+          stalled = 1'b0;
+        end
+      end
+      not_nominal <= 1'b0;
+    endtask
+
+    // The scheduler's side of a hold: the slice is ended as for a RUN with
+    // the ports up, the stop stays until the acknowledge, and the ports and
+    // the engine stay as they are meanwhile apart from the flag
+    static task hold_window(int bank, int cycles);
+      int unsigned stop_cycles;
+      @(posedge clk);
+      onl_stop <= 1'b1;
+      do begin
+        @(negedge clk);
+        stop_cycles++;
+        if (stop_cycles > 20_000) begin
+          fail("engine did not end its slice for the hold");
+          break;
+        end
+      end while (!onl_idle);
+      @(posedge clk);
+      not_nominal <= 1'b1;
+      onl_stop <= 1'b0;
+      repeat (cycles) begin
+        @(posedge clk);
+        if (!onl_idle) fail("slice started during the hold");
+        if (u_dut.log_valid_r) fail("log entry written during the hold");
+        if (lock_req[bank].req) fail("lock requested during the hold");
+      end
+      not_nominal <= 1'b0;
+    endtask
+
+    // Not nominal in each state of a slice. Without a hold the slice stalls
+    // and then ends as it would have, with a hold it is ended first and the
+    // engine takes its next slice once the hold is released.
+    static task not_nominal_case(offline_point_e point, bit hold);
+      int id;
+      int bank;
+      int way;
+      int ids[$];
+      logic [31:0] slices_before;
+      logic [31:0] word;
+      logic [DAT_BITS-1:0] data;
+
+      id = (point == OFF_REPAIR || point == OFF_RETEST) ? 16 + 5 : 32 + 9;
+      bank = id / NUM_WAYS;
+      way = id % NUM_WAYS;
+      ids = '{id};
+      mon_bank = bank;
+      mon_way = way;
+      mon_word = 0;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      traffic_on[(bank + 1) % 4] = 1'b1;
+
+      if (point == OFF_REPAIR || point == OFF_RETEST) begin
+        data = shadow[key_of(bank, way, 7)];
+        add_fault(F_STUCK, bank, way, 7, 17, data[17]);
+      end
+      if (point == OFF_RESTORE) begin
+        half_hit_word = 3;
+      end
+      if (point == OFF_LOCK) begin
+        grant_on[bank] = 1'b0;
+      end
+
+      start_engine(ids, 2, (point == OFF_LOCK) ? 0 : 3, 2, 3000, 100000);
+      case (point)
+        OFF_PRED: wait (u_dut.state_r == ONL_PRED);
+        OFF_TEST: wait (in_test);
+        OFF_RESTORE: wait (u_dut.state_r == ONL_RESTORE);
+        OFF_RETEST: wait (u_dut.run_r == 2'd2 && u_dut.state_r == ONL_TEST);
+        OFF_REPAIR: wait (u_dut.state_r == ONL_REPAIR);
+        default: wait (lock_req[bank].req);
+      endcase
+      case (point)
+        OFF_PRED: repeat (60) @(posedge clk);
+        OFF_TEST, OFF_RETEST: repeat (300) @(posedge clk);
+        OFF_RESTORE: repeat (12) @(posedge clk);
+        OFF_REPAIR: repeat (3) @(posedge clk);
+        default: repeat (20) @(posedge clk);
+      endcase
+      reg_read(ONL_SLICES, slices_before);
+
+      if (hold) begin
+        hold_window(bank, 400);
+        half_hit_word = -1;
+        reg_read(ONL_SLICES, word);
+        if (word[15:0] != slices_before[15:0] + 16'd1) begin
+          fail($sformatf("%0d slices ended at the hold, expected %0d", word[15:0],
+                         slices_before[15:0] + 1));
+        end
+        reg_read(ONL_INIT0 + 5'(id / 32), word);
+        if (!word[id%32]) fail("initialized bit cleared by the hold");
+        grant_on[bank] = 1'b1;
+        wait_slices(int'(slices_before[15:0]) + 2);
+      end else begin
+        not_nominal_window(bank, 400, point != OFF_REPAIR);
+        half_hit_word = -1;
+        grant_on[bank] = 1'b1;
+        wait_slices(int'(slices_before[15:0]) + 1);
+      end
+      stop_engine();
+
+      // A stalled slice ends as it would have. A stuck cell is repaired.
+      if (point == OFF_REPAIR || point == OFF_RETEST) expect_log(LOG_REPAIRED, id, 7);
+      check_log();
+      if (point == OFF_RESTORE) check_aborts(1);
+      if (not_nominal_offers < 100) fail($sformatf("%0d offers while not nominal", not_nominal_offers));
+      check_memory(ids);
+    endtask
+
+    // No slice starts and no array is skipped while not nominal
+    static task not_nominal_wait_case();
+      int ids[$] = '{9, 32 + 4};
+      logic [31:0] word;
+      traffic_on[0] = 1'b1;
+      traffic_on[2] = 1'b1;
+      target_way[0] = 9;
+      target_way[2] = 4;
+      reg_write(ONL_INIT0, ~(32'(1) << 9));
+      @(posedge clk);
+      not_nominal <= 1'b1;
+      start_engine(ids, 2, 3, 2, 16, 1000);
+      repeat (600) begin
+        @(posedge clk);
+        if (!onl_idle || u_dut.log_valid_r) fail("array taken or skipped while not nominal");
+      end
+      reg_read(ONL_SLICES, word);
+      if (word[15:0] != 0) fail($sformatf("%0d slices while not nominal", word[15:0]));
+      not_nominal <= 1'b0;
+      wait_slices(2);
+      stop_engine();
+
+      // Array 9 is skipped from then on, and only with NOT_INIT entries
+      reg_read(ONL_LOG_STATUS, word);
+      if (word[3:0] == 0) fail("no NOT_INIT entry after the supply came back");
+      for (int n = int'(word[3:0]); n > 0; n--) begin
+        reg_read(ONL_LOG, word);
+        if (!word[31] || word[27:24] != 4'(LOG_NOT_INIT) || word[22:16] != 7'd9) begin
+          fail($sformatf("log entry %h, expected NOT_INIT of array 9", word));
+        end
+      end
+      if (not_nominal_offers < 100) fail($sformatf("%0d offers while not nominal", not_nominal_offers));
+      check_memory('{32 + 4});
+    endtask
+
+    // Not nominal during a migration's copy. Without a hold the copy stalls
+    // and the migration switches, a hold stops it before the switch.
+    static task not_nominal_migrate_case(bit hold);
+      int bank = 2;
+      int way = 9;
+      int id = bank * NUM_WAYS + way;
+      img_map_t want;
+      entry_load_t want_loads[$];
+      logic [31:0] word;
+      want = '0;
+      want.map = '{valid: 1'b0, bank: 1'b1, way: 4'd7};
+      set_map_word(1, want);
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      last_row = DEPTH - 1;
+      reg_write(ONL_TIMEOUT, 10000);
+      migrate_command(bank, way);
+      wait (u_dut.state_r == ONL_COPY);
+      repeat (10) @(posedge clk);
+      if (hold) hold_window(bank, 400);
+      else not_nominal_window(bank, 400, 1'b1);
+      wait_migration();
+      reg_read(ONL_MIGRATE, word);
+      if (word[0]) fail($sformatf("MIGRATE %h after the migration", word));
+      want_loads.push_back(map_load(bank, way, 1'b0));
+      if (hold) begin
+        expect_log(LOG_MIGRATE_STOPPED, id, 2);
+      end else begin
+        expect_log(LOG_MIGRATED, id, 0);
+        want.map = '{valid: 1'b1, bank: 1'b0, way: 4'(way)};
+        want.cand = 1'b1;
+        want_loads.push_back(map_load(bank, way, 1'b1));
+      end
+      check_log();
+      check_map(1, want, "after the migration");
+      check_loads(want_loads);
+      if (not_nominal_offers < 100) fail($sformatf("%0d offers while not nominal", not_nominal_offers));
+      if (hold) check_memory('{id});
+      else check_spare(bank, way);
+    endtask
+
     // Reset in step 0, the spare test or the copy: the migration ends at once
     static task migrate_reset_case(int step = 2);
       int bank = 3;
@@ -2850,6 +3072,8 @@ module tb_cnm_online
     cyc = 0;
     reg_req = '0;
     fuse_busy = 1'b0;
+    not_nominal = 1'b0;
+    not_nominal_offers = 0;
     onl_stop = 1'b0;
     spare_usable = '0;
     onl_hold = 1'b0;
@@ -2935,6 +3159,19 @@ module tb_cnm_online
       "migrate_after_pin": online_steps::migrate_after_pin_case();
       "migrate_after_bad": online_steps::migrate_after_bad_case();
       "replaced_slice": online_steps::replaced_slice_case();
+      "not_nominal_wait": online_steps::not_nominal_wait_case();
+      "not_nominal_pred": online_steps::not_nominal_case(OFF_PRED, 1'b0);
+      "not_nominal_test": online_steps::not_nominal_case(OFF_TEST, 1'b0);
+      "not_nominal_restore": online_steps::not_nominal_case(OFF_RESTORE, 1'b0);
+      "not_nominal_retest": online_steps::not_nominal_case(OFF_RETEST, 1'b0);
+      "not_nominal_repair": online_steps::not_nominal_case(OFF_REPAIR, 1'b0);
+      "not_nominal_lock": online_steps::not_nominal_case(OFF_LOCK, 1'b0);
+      "not_nominal_migrate": online_steps::not_nominal_migrate_case(1'b0);
+      "hold_pred": online_steps::not_nominal_case(OFF_PRED, 1'b1);
+      "hold_test": online_steps::not_nominal_case(OFF_TEST, 1'b1);
+      "hold_restore": online_steps::not_nominal_case(OFF_RESTORE, 1'b1);
+      "hold_lock": online_steps::not_nominal_case(OFF_LOCK, 1'b1);
+      "hold_migrate": online_steps::not_nominal_migrate_case(1'b1);
       default: begin
         $display("FAIL %s: unknown case", test_name);
         $finish;

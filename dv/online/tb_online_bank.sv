@@ -12,6 +12,7 @@ module tb_online_bank
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  logic        i_func_en,
+    input  logic        i_not_nominal,
     input  dat_req_t    i_req,
     input  logic        i_spare,
     output logic        o_ready,
@@ -30,7 +31,7 @@ module tb_online_bank
   entry_load_t map_q;
   entry_load_t map_q2;
 
-  assign o_ready = ready_q && i_func_en && i_rst_n;
+  assign o_ready = ready_q && i_func_en && i_rst_n && !i_not_nominal;
 
   // Way SPARE_WAY stands for the pair's spare array
   function automatic int phys_row(int way, int row);

@@ -52,6 +52,7 @@ module miter_online
     input  logic                                              i_func_en,
     input  logic                                              i_poweron_done,
     input  logic                                              i_fuse_busy,
+    input  logic                                              i_not_nominal,
     input  logic                                              i_stop,
     input  logic                                              i_hold,
     input  logic                                              i_reload,
@@ -78,6 +79,7 @@ module miter_online
       .i_func_en      (i_func_en),
       .i_poweron_done (i_poweron_done),
       .i_fuse_busy    (i_fuse_busy),
+      .i_not_nominal  (i_not_nominal),
       .i_stop         (i_stop),
       .i_hold         (i_hold),
       .i_reload       (i_reload),
@@ -104,7 +106,8 @@ module miter_online
         .DEPTH(8)
     ) u_port (
         .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_rst_n      (i_rst_n),
+        .i_not_nominal(i_not_nominal),
         .i_dat_req  (i_dat_req[b]),
         .o_dat_ready(o_out.dat_ready[b]),
         .o_dat_rdata(o_out.dat_rdata[b]),
@@ -129,6 +132,7 @@ module miter
     input logic                                              i_func_en,
     input logic                                              i_poweron_done,
     input logic                                              i_fuse_busy,
+    input logic                                              i_not_nominal,
     input logic                                              i_stop,
     input logic                                              i_hold,
     input logic                                              i_reload,
@@ -152,6 +156,7 @@ module miter
       .i_func_en      (i_func_en),
       .i_poweron_done (i_poweron_done),
       .i_fuse_busy    (i_fuse_busy),
+      .i_not_nominal  (i_not_nominal),
       .i_stop         (i_stop),
       .i_hold         (i_hold),
       .i_reload       (i_reload),
@@ -173,6 +178,7 @@ module miter
       .i_func_en      (i_func_en),
       .i_poweron_done (i_poweron_done),
       .i_fuse_busy    (i_fuse_busy),
+      .i_not_nominal  (i_not_nominal),
       .i_stop         (i_stop),
       .i_hold         (i_hold),
       .i_reload       (i_reload),

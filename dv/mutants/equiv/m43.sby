@@ -20,6 +20,7 @@ module miter
 (
     input logic       i_clk,
     input logic       i_rst_n,
+    input logic       i_not_nominal,
     input dat_req_t   i_dat_req,
     input logic       i_bp_ready,
     input dat_rdata_t i_bp_rdata,
@@ -39,7 +40,8 @@ module miter
 
   cnm_online_port gold (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n      (i_rst_n),
+      .i_not_nominal(i_not_nominal),
       .i_dat_req  (i_dat_req),
       .o_dat_ready(gold_out.dat_ready),
       .o_dat_rdata(gold_out.dat_rdata),
@@ -53,7 +55,8 @@ module miter
 
   cnm_online_port gate (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n      (i_rst_n),
+      .i_not_nominal(i_not_nominal),
       .i_dat_req  (i_dat_req),
       .o_dat_ready(gate_out.dat_ready),
       .o_dat_rdata(gate_out.dat_rdata),
