@@ -493,6 +493,7 @@ module cnm_mbist_core
   cnm_online_pkg::onl_rsp_t [NUM_BANKS-1:0] onl_rsp;
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
+  logic [NUM_SPARE_ARRAYS-1:0] pair_ce_any;
 
   for (genvar p = 0; p < NUM_SPARE_ARRAYS; p++) begin : g_pair
     cnm_bank_pair #(
@@ -502,6 +503,7 @@ module cnm_mbist_core
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_func_en       (func_en),
+      .i_not_nominal   (not_nominal),
       .i_dat_req       (i_dat_req[2*p+:2]),
       .o_dat_ready     (o_dat_ready[2*p+:2]),
       .o_dat_rdata     (o_dat_rdata[2*p+:2]),
@@ -516,6 +518,7 @@ module cnm_mbist_core
       .i_act           (act),
       .i_op            (test_op),
       .o_rpt           (bank_rpt[2*p+:2]),
+      .o_ce_any        (pair_ce_any[p]),
       .i_chain_shift   (chain_shift),
       .i_chain_dat     (chain_dat_in[2*p+:2]),
       .o_chain_dat     (chain_dat_out[2*p+:2]),
@@ -691,6 +694,7 @@ module cnm_mbist_core
       .i_func_en      (func_en),
       .i_poweron_done (poweron_done),
       .i_fuse_busy    (fuse_prog_busy),
+      .i_not_nominal  (not_nominal),
       .i_stop         (onl_stop),
       .i_hold         (onl_hold),
       .i_reload       (sched_reload),
@@ -789,6 +793,13 @@ module cnm_mbist_core
     o_cc_test_mode |-> !func_en && bank_dat_ready == '0 && o_dat_ready == '0 &&
                        o_tag_ready == '0 && o_sf_ready == '0)
   else $error("a bank port is ready while the cache controller is in test mode");
+
+  // Supply not nominal
+  a_not_nominal_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    not_nominal |-> pair_ce_any == '0 && bank_dat_ready == '0 && o_dat_ready == '0 &&
+                    o_tag_ready == '0 && o_sf_ready == '0)
+  else $error("array chip enable or port ready while the supply is not nominal");
 `endif
 
 endmodule
