@@ -572,6 +572,13 @@ Bits      Field            Meaning
 The chain loads each collar with ``valid & ~retired`` for every spare entry
 and ``col.valid & ~spio_retired`` for the column.
 
+A retired spare row with ``valid`` 0 keeps the ``addr`` field of its retire
+record in ``row``: bit 7 set names the only main column it failed in, given by
+bits 6:0, and ``row`` 0 retires it whole. A retired entry with ``valid`` 1
+(the old spare of a soft repair) is retired whole. For example, spare row 3 of
+array 40 retired for a weak cell at bit 11 reads ``retired[3]`` = 1,
+``spare[3].valid`` = 0 and ``spare[3].row`` = 0x08B.
+
 Fuses
 -----
 
@@ -587,7 +594,8 @@ Bits      Field     Meaning
 20:19     spare     spare row index (array map: the spare array)
 18:10     addr      logical row (row map), failing I/O (column map). For a
                     retire record, addr[8] = 1 retires the spare I/O and 0 the
-                    spare row ``spare``. For an array map, 0 maps and 256
+                    spare row ``spare``, which addr[7] = 1 retires except in
+                    main column addr[6:0]. For an array map, 0 maps and 256
                     marks the spare array bad.
 9:8       reserved  0
 7:0       crc       check over bits 30 down to 8
@@ -604,10 +612,12 @@ Power-on load. Every slot is read in order. An all-zero slot is blank. A slot
 that is sealed, has a good check and a known kind is applied to the image:
 
 * row map: spare ``spare`` of array ``id`` becomes valid for ``addr`` and fused,
-  and any other valid spare entry of the array for the same row is cleared;
+  and any other valid spare entry of the array for the same row is cleared. A
+  spare row retired with a column (``valid`` 0, ``row`` bit 7 set) is no
+  longer retired;
 * column map: the column entry becomes valid for ``addr`` and fused;
 * retire: the spare row (or the spare I/O) is marked retired and its entry is
-  cleared.
+  cleared, and a spare row retired with a column gets addr[7:0] in ``row``.
 
 A later record for the same spare wins. A row map of a tag or snoop-filter
 array uses the low 7 bits of ``addr``. Array-map records are described in
@@ -618,8 +628,9 @@ after the last non-blank slot.
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
 array id order, and then one for each candidate map word (see `Shared spare
-arrays`_). A spare row that is retired gets a retire record and any
-other candidate spare a row map. Within an array the row maps of spare rows 0
+arrays`_). A spare row that is retired gets a retire record, with
+addr[7:0] taken from ``row`` when ``valid`` is 0, and any other candidate
+spare a row map. Within an array the row maps of spare rows 0
 to 3 come first, then the column map, then the retire records of spare rows 0
 to 3 and of the spare I/O. The maps go first because a row map alone moves
 its row off an older spare, so a reset, FUSE_FULL or a failed read-back
@@ -1123,7 +1134,23 @@ found again by a later test at nominal:
   retired spare, outside that one exception, although a test at nominal finds
   it clean.
 
-A spare that fails in the first run only is a transient and changes nothing.
+A spare that fails in the first run only is a transient and changes nothing,
+and it does not set the array's transient flag. The runs count a spare as
+failing by the rules of `Analysis and repair model`_, so a first run that
+records a spare row coarsely (a new excluded column, or an unrepairable run)
+can retire a spare that failed in the kept run only.
+
+The analysis takes the exception only while the fused column is the column
+that the retire record names, because a column that is only a candidate may
+never reach the fuses. The spare row is then an ordinary spare of the
+allocation, and its image entry is valid and no longer retired, so a row map
+that FUSE_PROG writes for it later clears the retire at the next power-on
+(see `Fuses`_). A failing spare I/O is retired only when the kept repair
+leaves it unused, because retiring a spare I/O that replaces a column would
+take that column repair away. A cell of a spare I/O in use is covered by a
+spare row of the kept repair, which the repeat-run rule judges as usual.
+Retire candidates of earlier passes (a screen or a soft repair) stay
+candidates when the analysis rewrites the entry.
 
 Handshake errors
 ~~~~~~~~~~~~~~~~
