@@ -309,6 +309,10 @@ package cnm_pkg;
 
   localparam int unsigned IMG_W = 64;
 
+  // A retired spare row with valid 0 keeps its retire record's address in
+  // row: this bit set means it failed only in main column row[6:0]
+  localparam int unsigned RETIRE_COL_BIT = BIT_IDX_W;
+
   // Map entry of spare array p, image word IMG_MAP_BASE + p
   typedef struct packed {
     logic [IMG_W-10:0] reserved;  // [63:9]

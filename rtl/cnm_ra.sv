@@ -17,6 +17,8 @@ module cnm_ra
     input  act_cmd_t                       i_act,
     input  logic                           i_run_start,
     input  logic                           i_run_second,
+    input  logic                           i_screen,
+    input  logic                           i_drop,
     output logic                           o_ready,
     input  logic                           i_run_end,
     output logic                           o_done,
@@ -45,6 +47,7 @@ module cnm_ra
   ra_phase_e phase_r;
   arr_type_e type_r;
   logic second_r;
+  logic drop_r;
   logic ready_r;
 
   // Session membership from the activation bus
@@ -96,10 +99,24 @@ module cnm_ra
   assign load_entry = img_entry_t'(i_img_rsp.rdata);
   assign load_rsp_lane = load_pipe_lane_r[IMG_RD_LATENCY-1];
 
+  // A spare row retired except in one column serves only under that column
+  // fused, so it starts with that column as its summary
+  logic [NUM_SPARE_ROWS-1:0] load_exception;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      load_exception[i] = load_entry.retired[i] & ~load_entry.spare[i].valid &
+                          load_entry.spare[i].row[RETIRE_COL_BIT] & load_entry.col.valid &
+                          load_entry.col.fused & ~load_entry.spio_retired &
+                          (load_entry.col.idx == load_entry.spare[i].row[BIT_IDX_W-1:0]);
+    end
+  end
+
   always_comb begin
     load_state = '0;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       load_state.spare_cols[i] = load_entry.retired[i] ? SUM_RETIRED : SUM_NONE;
+      if (load_exception[i]) load_state.spare_cols[i] = COL_W'(load_entry.col.idx);
       load_state.slot[i].valid = load_entry.spare[i].valid & load_entry.spare[i].fused &
                                  ~load_entry.retired[i];
       load_state.slot[i].fused = 1'b1;
@@ -161,6 +178,8 @@ module cnm_ra
       .i_start         (final_start),
       .i_active        (active_r),
       .i_second        (second_r),
+      .i_screen        (i_screen),
+      .i_drop          (drop_r | i_drop),
       .i_single        (single_r),
       .i_type          (type_r),
       .i_window        (act_window_r),
@@ -196,6 +215,7 @@ module cnm_ra
       phase_r <= RA_IDLE;
       type_r <= ARR_DAT;
       second_r <= 1'b0;
+      drop_r <= 1'b0;
       ready_r <= 1'b0;
       active_r <= '0;
       single_r <= 1'b0;
@@ -268,10 +288,19 @@ module cnm_ra
         default: phase_r <= RA_IDLE;
       endcase
 
+      // A session dropped after a supply handshake error still runs its load,
+      // run and end as usual, so the scheduler needs no other path, but its
+      // final allocation writes nothing. A drop comes as a pulse or a level
+      // from the cycle of i_run_start until the final allocation starts, and
+      // is ignored once it has started: the session's March is then over and
+      // its results are written whole rather than in part.
+      if (i_drop && phase_r inside {RA_LOAD, RA_RUN, RA_DRAIN}) drop_r <= 1'b1;
+
       if (i_run_start) begin
         phase_r <= RA_LOAD;
         type_r <= i_type;
         second_r <= i_run_second;
+        drop_r <= i_drop;
         ready_r <= 1'b0;
         active_r <= act_mask_r;
         single_r <= $onehot(act_mask_r);
@@ -346,6 +375,9 @@ module cnm_ra
 `ifndef SYNTHESIS
   a_evt_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.valid |-> phase_r == RA_RUN);
+  a_no_write_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_r |-> !o_res_wr.valid && !(o_img_req.valid && o_img_req.write));
   a_evt_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.valid |-> active_r[i_evt.lane]);
   a_rsp_expected :

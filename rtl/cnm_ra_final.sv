@@ -5,6 +5,8 @@
 // column). Rows then go to usable spares one per cycle, each on its own slot's
 // spare where it can. A retest run judges its new allocations against the
 // first run's failures and looks for the first run's allocations in its own.
+// Each lane's image entry is read again beside the costing, for the retired
+// spares, which the lane state keeps only as unusable.
 module cnm_ra_final
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -14,6 +16,8 @@ module cnm_ra_final
     input  logic                                    i_start,
     input  logic      [NUM_LANES-1:0]               i_active,
     input  logic                                    i_second,
+    input  logic                                    i_screen,
+    input  logic                                    i_drop,
     input  logic                                    i_single,
     input  arr_type_e                               i_type,
     input  logic      [NUM_LANES-1:0][WINDOW_W-1:0] i_window,
@@ -28,10 +32,7 @@ module cnm_ra_final
     input  logic      [NUM_LANES-1:0][         7:0] i_fail_count,
     input  logic      [NUM_LANES-1:0]               i_spio_seen,
     output img_req_t                                o_img_req,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the grant is used, the image is written here and never read
     input  img_rsp_t                                i_img_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     output res_wr_t                                 o_res_wr,
     output logic                                    o_res_first_unrep,
     output logic                                    o_done,
@@ -97,6 +98,47 @@ module cnm_ra_final
     next_lane = '0;
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
       if (remaining_r[l]) next_lane = LANE_W'(l);
+    end
+  end
+
+  // Retired spares of the lane's image entry
+  logic [IMG_RD_LATENCY-1:0] rd_pipe_r;
+  logic loaded_r;
+  logic [NUM_SPARE_ROWS-1:0] old_retired_r;
+  logic [NUM_SPARE_ROWS-1:0] old_exception_r;
+  logic [NUM_SPARE_ROWS-1:0][BIT_IDX_W-1:0] old_col_r;
+  logic [NUM_SPARE_ROWS-1:0] old_cand_r;
+  logic old_spio_cand_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  img_entry_t old_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign old_entry = img_entry_t'(i_img_rsp.rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pipe_r <= '0;
+      loaded_r  <= 1'b0;
+    end else begin
+      rd_pipe_r <= {rd_pipe_r[IMG_RD_LATENCY-2:0], img_req_r.valid & ~img_req_r.write & i_img_rsp.gnt};
+      if (fstate_r == F_READ) begin
+        loaded_r <= 1'b0;
+      end else if (rd_pipe_r[IMG_RD_LATENCY-1]) begin
+        loaded_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_pipe_r[IMG_RD_LATENCY-1]) begin
+      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+        old_retired_r[i] <= old_entry.retired[i];
+        old_exception_r[i] <= old_entry.retired[i] & ~old_entry.spare[i].valid &
+                              old_entry.spare[i].row[RETIRE_COL_BIT];
+        old_col_r[i] <= old_entry.spare[i].row[BIT_IDX_W-1:0];
+        old_cand_r[i] <= old_entry.retired[i] & old_entry.spare[i].cand;
+      end
+      old_spio_cand_r <= old_entry.spio_retired & old_entry.col.cand;
     end
   end
 
@@ -296,6 +338,51 @@ module cnm_ra_final
     end
   end
 
+  // Spares failing in a screen. A spare row fails when the chosen repair
+  // includes a column it failed in, and only retired spares and spares of
+  // fused rows are left to the older rules. In the retest such a spare is
+  // retired when the first run counted it as failing too, with the column
+  // when both runs saw that one main column alone.
+  logic spio_retired_now;
+  logic [NUM_SPARE_ROWS-1:0] spare_failing;
+  logic [NUM_SPARE_ROWS-1:0] first_spare_failing;
+  logic [NUM_SPARE_ROWS-1:0] screen_retire;
+  logic [NUM_SPARE_ROWS-1:0] retire_one_col;
+  logic first_coarse;
+  logic first_spio_failing;
+  logic spio_retire;
+  logic screen_change;
+
+  assign spio_retired_now = ws_fused & (ws.excl_col == spio);
+  assign first_coarse = (first_run.excl_state == EXCL_UNREP) |
+                        ((first_run.excl_state == EXCL_SET) & (first_run.excl_col != excl));
+
+  always_comb begin
+    first_spio_failing = (first_run.excl_state == EXCL_UNREP) |
+                         ((first_run.excl_state == EXCL_OPEN) & (first_run.excl_col == spio));
+    for (int j = 0; j < RA_CELLS; j++) begin
+      first_spio_failing = first_spio_failing |
+                           (first_run.cells[j].valid & (first_run.cells[j].col == spio));
+    end
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      spare_failing[i] = ~usable[i] & ~(ws.slot[i].valid & ws.slot[i].fused) &
+                         (~old_retired_r[i] | (ws.spare_cols[i] != SUM_RETIRED));
+      first_spare_failing[i] = first_coarse |
+                               (~first_run.slot[i].valid & ~sum_usable(first_run.spare_cols[i], excl));
+      screen_retire[i] = i_screen & i_second & ~unrep & spare_failing[i] & first_spare_failing[i];
+      retire_one_col[i] = (ws.spare_cols[i] < spio) & (first_run.spare_cols[i] == ws.spare_cols[i]) &
+                          ~first_run.slot[i].valid & ~first_coarse;
+      first_spio_failing = first_spio_failing | (first_run.spare_cols[i] == spio) |
+                           (first_run.spare_cols[i] == SUM_SEVERAL);
+    end
+  end
+
+  // A spare I/O that replaces a column is never retired, because its column
+  // repair would go with it
+  assign spio_retire = i_screen & i_second & ~unrep & (excl == spio) & ~spio_retired_now &
+                       spio_bad_r & first_spio_failing;
+  assign screen_change = i_screen & ((|spare_failing) | (spio_bad_r & ~spio_retired_now));
+
   // Outcome of the lane
   logic col_new;
   logic [NUM_SPARE_ROWS-1:0] new_rows;
@@ -332,17 +419,28 @@ module cnm_ra_final
       result.spio_used = ~unrep & (excl != spio);
       result.spare_bad = ~usable;
       result.spio_bad = spio_bad_r;
-      result.hard = i_second & ~unrep & ((|cand_r) | col_cand_r | (|retire_cand_r));
+      result.hard = i_second & ~unrep & ((|cand_r) | col_cand_r | (|retire_cand_r) |
+                                         (|screen_retire) | spio_retire);
     end
 
+    // A retired spare row in use again is one retired except in the fused
+    // column, and its entry reads as an ordinary spare from then on
     image = '0;
-    image.spio_retired = ws_fused & (ws.excl_col == spio);
+    image.spio_retired = spio_retired_now | spio_retire;
+    image.col.cand = spio_retire | (spio_retired_now & old_spio_cand_r);
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      image.retired[i] = (ws.spare_cols[i] == SUM_RETIRED) | retire_r[i];
+      image.retired[i] = (old_retired_r[i] & ~map_valid_r[i]) | retire_r[i] | screen_retire[i];
       image.spare[i].valid = map_valid_r[i];
-      image.spare[i].row = map_valid_r[i] ? map_row_r[i] : (retire_r[i] ? ws.slot[i].row : '0);
       image.spare[i].fused = map_fused_r[i];
-      image.spare[i].cand = cand_r[i] | retire_cand_r[i];
+      image.spare[i].cand = cand_r[i] | retire_cand_r[i] | screen_retire[i];
+      if (map_valid_r[i]) begin
+        image.spare[i].row = map_row_r[i];
+      end else if (screen_retire[i]) begin
+        if (retire_one_col[i]) image.spare[i].row = retired_col_row(ws.spare_cols[i][BIT_IDX_W-1:0]);
+      end else if (old_retired_r[i]) begin
+        image.spare[i].cand = old_cand_r[i];
+        if (old_exception_r[i]) image.spare[i].row = retired_col_row(old_col_r[i]);
+      end
     end
     if (excl != spio) begin
       image.col.valid = 1'b1;
@@ -355,6 +453,8 @@ module cnm_ra_final
     // summary of a spare in use matters to the retest only through the
     // excluded column, so there it marks a row that took its slot during
     // the run, which counts as failing in every column.
+    // With the spare I/O itself excluded the column field is free, so it
+    // says whether a cell of the spare I/O failed.
     first_state = ws;
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       if (map_wide_r[i]) first_state.spare_cols[i] = SUM_SEVERAL;
@@ -363,7 +463,7 @@ module cnm_ra_final
       first_state.excl_state = EXCL_UNREP;
     end else begin
       first_state.excl_state = (excl == spio) ? EXCL_OPEN : (ws_fused ? EXCL_FUSED : EXCL_SET);
-      first_state.excl_col   = excl;
+      first_state.excl_col   = ((excl == spio) && !spio_bad_r) ? SUM_NONE : excl;
       for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
         first_state.slot[i].valid = map_valid_r[i];
         first_state.slot[i].fused = map_fused_r[i];
@@ -425,9 +525,10 @@ module cnm_ra_final
       end
 
       case (fstate_r)
+        // A dropped session visits no lane
         F_IDLE: begin
           if (i_start) begin
-            remaining_r <= i_active;
+            remaining_r <= i_drop ? '0 : i_active;
             retest_r <= '0;
             fstate_r <= F_READ;
           end
@@ -441,15 +542,24 @@ module cnm_ra_final
           end else begin
             lane_r <= next_lane;
             remaining_r[next_lane] <= 1'b0;
+            img_pending_r <= 1'b1;
+            img_req_r <= '0;
+            img_req_r.valid <= 1'b1;
+            img_req_r.id <= lane_array(i_type, i_window[next_lane], next_lane);
             fstate_r <= F_LATCH;
           end
         end
 
+        // The image read must be back before the next lane's can start
         F_LATCH: begin
           best_valid_r <= 1'b0;
           pcand_valid_r <= 1'b0;
           step_r <= '0;
-          fstate_r <= overflow ? F_WRITE : F_CAND;
+          if (!overflow) begin
+            fstate_r <= F_CAND;
+          end else if (loaded_r) begin
+            fstate_r <= F_WRITE;
+          end
         end
 
         F_CAND: begin
@@ -464,8 +574,10 @@ module cnm_ra_final
 
           // One step past the last candidate costs it
           if (int'(step_r) == NUM_CAND) begin
-            step_r   <= '0;
-            fstate_r <= F_MAP;
+            if (loaded_r) begin
+              step_r   <= '0;
+              fstate_r <= F_MAP;
+            end
           end else begin
             step_r <= step_r + 1'b1;
           end
@@ -536,7 +648,7 @@ module cnm_ra_final
           unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
           transient_pulse_r <= ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
           if (!overflow && !i_second) begin
-            retest_r[lane_r] <= ~adds_nothing;
+            retest_r[lane_r] <= ~adds_nothing | screen_change;
             first_wr_en_r <= 1'b1;
             first_wr_state_r <= first_state;
           end
@@ -637,6 +749,12 @@ module cnm_ra_final
   ) && $past(
       o_rd_lane
   ) == lane_r);
+
+  a_read_back_timed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_pipe_r[IMG_RD_LATENCY-1] |-> i_img_rsp.rvalid);
+  a_loaded_before_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fstate_r == F_WRITE |-> loaded_r);
 
   // Reads only the spare entries
   /* verilator lint_off UNUSEDSIGNAL */

@@ -114,4 +114,13 @@ package cnm_ra_pkg;
     return (sum == SUM_NONE) | (sum == excl);
   endfunction
 
+  // Row field of a spare row retired except in main column col
+  function automatic logic [ROW_W-1:0] retired_col_row(input logic [BIT_IDX_W-1:0] col);
+    logic [ROW_W-1:0] row;
+    row = '0;
+    row[RETIRE_COL_BIT] = 1'b1;
+    row[BIT_IDX_W-1:0] = col;
+    return row;
+  endfunction
+
 endpackage
