@@ -197,6 +197,12 @@ module cnm_fuse_ctrl
             result.spare[i] = '0;
           end
         end
+        // A spare row retired except in one column takes a row only under
+        // that column fused, so its map ends the retire
+        if (entry.retired[rec.spare] && !entry.spare[rec.spare].valid &&
+            entry.spare[rec.spare].row[RETIRE_COL_BIT]) begin
+          result.retired[rec.spare] = 1'b0;
+        end
         result.spare[rec.spare].valid = 1'b1;
         result.spare[rec.spare].row   = row;
         result.spare[rec.spare].fused = 1'b1;
@@ -215,6 +221,9 @@ module cnm_fuse_ctrl
         end else begin
           result.retired[rec.spare] = 1'b1;
           result.spare[rec.spare]   = '0;
+          if (rec.addr[RETIRE_COL_BIT]) begin
+            result.spare[rec.spare].row = ROW_W'(rec.addr[RETIRE_COL_BIT:0]);
+          end
         end
       end
       default: result = img_entry_t'(IMG_W'(map_word(rec)));
@@ -287,6 +296,9 @@ module cnm_fuse_ctrl
     end else if (entry_r.retired[spare]) begin
       cand_rec.kind  = FREC_RETIRE;
       cand_rec.spare = spare;
+      if (!entry_r.spare[spare].valid && entry_r.spare[spare].row[RETIRE_COL_BIT]) begin
+        cand_rec.addr = ROW_W'(entry_r.spare[spare].row[RETIRE_COL_BIT:0]);
+      end
     end else begin
       cand_rec.kind  = FREC_ROW;
       cand_rec.spare = spare;
