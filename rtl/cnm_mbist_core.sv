@@ -577,6 +577,8 @@ module cnm_mbist_core
     .i_act         (act),
     .i_run_start   (run_start),
     .i_run_second  (run_second),
+    .i_screen      (screen_run),
+    .i_drop        (session_drop),
     .o_ready       (ra_ready),
     .i_run_end     (run_end),
     .o_done        (ra_done),
