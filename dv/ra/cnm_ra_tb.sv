@@ -25,6 +25,8 @@ module cnm_ra_tb;
   logic elem_start_drv;
   logic run_start;
   logic run_second;
+  logic screen_run = 1'b0;
+  logic session_drop = 1'b0;
   logic run_end;
   act_cmd_t act_drv;
   fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] bank_rpt;
@@ -69,6 +71,8 @@ module cnm_ra_tb;
       .i_act       (act_drv),
       .i_run_start (run_start),
       .i_run_second(run_second),
+      .i_screen    (screen_run),
+      .i_drop      (session_drop),
       .o_ready     (ra_ready),
       .i_run_end   (run_end),
       .o_done      (ra_done),
@@ -890,6 +894,303 @@ module cnm_ra_tb;
     endtask
 
   endclass
+
+  // Screen runs: spares failing in a run with a low-voltage pause. The
+  // expected entries follow the specification's Spare cells, Repair image and
+  // Fuses sections.
+  localparam int unsigned SCREEN_ID = 40;
+  localparam int unsigned SCREEN_COL = 11;
+  localparam logic [ROW_W-1:0] SCREEN_RETIRED_ROW = ROW_W'(9'h08B);  // bit 7 and column 11
+
+  task automatic screen_array(int id, bit screen, img_entry_t start);
+    int ids[$];
+    ids.delete();
+    ids.push_back(id);
+    result_writes[id] = 0;
+    image[id] = start;
+    screen_run = screen;
+    run_session(array_type(ARRAY_ID_W'(id)), ids);
+    screen_run = 1'b0;
+  endtask
+
+  // Rows that need a spare row each: cells in columns 5 and 6
+  function automatic void add_wide_rows(int lane, int rows[$]);
+    foreach (rows[i]) begin
+      add_cell(lane, rows[i], 5);
+      add_cell(lane, rows[i], 6);
+    end
+  endfunction
+
+  function automatic img_entry_t retired_start(bit fused_col, int col);
+    img_entry_t e;
+    e = '0;
+    e.retired[3] = 1'b1;
+    e.spare[3].row = SCREEN_RETIRED_ROW;
+    if (fused_col) begin
+      e.col.valid = 1'b1;
+      e.col.fused = 1'b1;
+      e.col.idx = BIT_IDX_W'(col);
+    end
+    return e;
+  endfunction
+
+  task automatic expect_entry(string tag, int id, img_entry_t want);
+    if (image[id] !== want) fail($sformatf("%s: image %h, expected %h", tag, image[id], want));
+  endtask
+
+  task automatic expect_retest(string tag, int id, bit want);
+    if (had_retest[id] != want || result_writes[id] != (want ? 2 : 1))
+      fail($sformatf("%s: retest %0d with %0d results, expected %0d", tag, had_retest[id],
+                     result_writes[id], want));
+  endtask
+
+  task automatic directed_screen_spare();
+    int l;
+    int rows[$];
+    img_entry_t want;
+    l = lane_of(SCREEN_ID);
+
+    // Weak cell in unused spare row 3, both runs: retired with its column
+    map_clear(l, ARR_DAT);
+    add_cell(l, DAT_ROWS + 3, SCREEN_COL);
+    screen_array(SCREEN_ID, 1, '0);
+    expect_retest("spare row, both runs", SCREEN_ID, 1);
+    want = '0;
+    want.retired[3] = 1'b1;
+    want.spare[3].row = SCREEN_RETIRED_ROW;
+    want.spare[3].cand = 1'b1;
+    expect_entry("spare row, both runs", SCREEN_ID, want);
+    if (!results[SCREEN_ID].hard || results[SCREEN_ID].transient || results[SCREEN_ID].unrepairable ||
+        results[SCREEN_ID].spare_bad != 4'b1000 || results[SCREEN_ID].rows_used != 0)
+      fail($sformatf("spare row, both runs: result %h", results[SCREEN_ID]));
+
+    // Two columns of the spare row: retired whole
+    map_clear(l, ARR_DAT);
+    add_cell(l, DAT_ROWS + 3, SCREEN_COL);
+    add_cell(l, DAT_ROWS + 3, 40);
+    screen_array(SCREEN_ID, 1, '0);
+    expect_retest("spare row in two columns", SCREEN_ID, 1);
+    want.spare[3].row = '0;
+    expect_entry("spare row in two columns", SCREEN_ID, want);
+
+    // First run only: a transient that changes nothing
+    map_clear(l, ARR_DAT);
+    add_cell(l, DAT_ROWS + 3, SCREEN_COL, 1);
+    screen_array(SCREEN_ID, 1, '0);
+    expect_retest("spare row, first run only", SCREEN_ID, 1);
+    expect_entry("spare row, first run only", SCREEN_ID, '0);
+    if (results[SCREEN_ID].hard || results[SCREEN_ID].transient || results[SCREEN_ID].failed)
+      fail($sformatf("spare row, first run only: result %h", results[SCREEN_ID]));
+
+    // Without a screen the allocation adds nothing, so there is no retest
+    map_clear(l, ARR_DAT);
+    add_cell(l, DAT_ROWS + 3, SCREEN_COL);
+    screen_array(SCREEN_ID, 0, '0);
+    expect_retest("spare row, no screen", SCREEN_ID, 0);
+    expect_entry("spare row, no screen", SCREEN_ID, '0);
+
+    // Later power-on at nominal: spare row 3 is clean but stays retired, so
+    // row 77 goes on another spare and four such rows are one too many
+    map_clear(l, ARR_DAT);
+    rows = '{77};
+    add_wide_rows(l, rows);
+    screen_array(SCREEN_ID, 0, retired_start(0, 0));
+    expect_retest("retired spare, new row", SCREEN_ID, 1);
+    if (!image[SCREEN_ID].retired[3] || image[SCREEN_ID].spare[3].valid ||
+        image[SCREEN_ID].spare[3].row != SCREEN_RETIRED_ROW || image[SCREEN_ID].spare[3].cand ||
+        !has_row_cand(image[SCREEN_ID], 77) || results[SCREEN_ID].rows_used != 1)
+      fail($sformatf("retired spare, new row: image %h", image[SCREEN_ID]));
+    map_clear(l, ARR_DAT);
+    rows = '{10, 20, 30, 77};
+    add_wide_rows(l, rows);
+    screen_array(SCREEN_ID, 0, retired_start(0, 0));
+    if (!results[SCREEN_ID].unrepairable) fail("retired spare, four rows: not unrepairable");
+
+    // The exception: with column 11 fused the retired row serves again, and
+    // its entry is an ordinary spare from then on
+    map_clear(l, ARR_DAT);
+    rows = '{10, 20, 30, 77};
+    add_wide_rows(l, rows);
+    add_cell(l, DAT_ROWS + 3, SCREEN_COL);
+    screen_array(SCREEN_ID, 0, retired_start(1, SCREEN_COL));
+    if (results[SCREEN_ID].unrepairable || results[SCREEN_ID].rows_used != 4 ||
+        image[SCREEN_ID].retired[3] || !image[SCREEN_ID].spare[3].valid ||
+        image[SCREEN_ID].col.idx != BIT_IDX_W'(SCREEN_COL) || !image[SCREEN_ID].col.fused)
+      fail($sformatf("column exception: result %h image %h", results[SCREEN_ID], image[SCREEN_ID]));
+    foreach (rows[i])
+      if (!has_row_cand(image[SCREEN_ID], rows[i])) fail($sformatf("column exception: row %0d", rows[i]));
+
+    // Another fused column, or none, and the row stays out of use
+    map_clear(l, ARR_DAT);
+    add_wide_rows(l, rows);
+    screen_array(SCREEN_ID, 0, retired_start(1, 12));
+    if (!results[SCREEN_ID].unrepairable) fail("column exception under column 12: not unrepairable");
+
+    // Unused retired row rewritten by a retest keeps its column
+    map_clear(l, ARR_DAT);
+    rows = '{77};
+    add_wide_rows(l, rows);
+    screen_array(SCREEN_ID, 0, retired_start(1, SCREEN_COL));
+    if (!image[SCREEN_ID].retired[3] || image[SCREEN_ID].spare[3].row != SCREEN_RETIRED_ROW ||
+        image[SCREEN_ID].spare[3].valid)
+      fail($sformatf("unused exception row: image %h", image[SCREEN_ID]));
+  endtask
+
+  task automatic directed_screen_spio();
+    int id;
+    int l;
+    int spio;
+    img_entry_t want;
+    id = 41;
+    l = lane_of(id);
+    spio = spio_index(ARR_DAT);
+
+    // Spare I/O cell in both runs, spare I/O unused: retired
+    map_clear(l, ARR_DAT);
+    add_cell(l, 50, spio);
+    screen_array(id, 1, '0);
+    expect_retest("spare I/O, both runs", id, 1);
+    want = '0;
+    want.spio_retired = 1'b1;
+    want.col.cand = 1'b1;
+    expect_entry("spare I/O, both runs", id, want);
+    if (!results[id].hard || !results[id].spio_bad || results[id].transient)
+      fail($sformatf("spare I/O, both runs: result %h", results[id]));
+
+    // First run only
+    map_clear(l, ARR_DAT);
+    add_cell(l, 50, spio, 1);
+    screen_array(id, 1, '0);
+    expect_retest("spare I/O, first run only", id, 1);
+    expect_entry("spare I/O, first run only", id, '0);
+    if (results[id].hard || results[id].transient)
+      fail($sformatf("spare I/O, first run only: result %h", results[id]));
+
+    // Spare I/O in use for column 37: it stays, and row 300 takes a spare row
+    map_clear(l, ARR_DAT);
+    for (int r = 100; r < 105; r++) add_cell(l, r, 37);
+    add_cell(l, 300, spio);
+    screen_array(id, 1, '0);
+    expect_retest("spare I/O in use", id, 1);
+    if (image[id].spio_retired || !image[id].col.valid || image[id].col.idx != 37 ||
+        !image[id].col.cand || !has_row_cand(image[id], 300))
+      fail($sformatf("spare I/O in use: image %h", image[id]));
+
+    // Retired spare I/O already: nothing new
+    map_clear(l, ARR_DAT);
+    add_cell(l, 50, spio);
+    want.col.cand = 1'b0;
+    screen_array(id, 1, want);
+    expect_retest("retired spare I/O", id, 0);
+    expect_entry("retired spare I/O", id, want);
+  endtask
+
+  // Dropped sessions: a pulse in the load, in the March, with the run's end
+  // and in the drain after it, and a level held from the run's start. The
+  // session still ends with o_done but leaves no result, no image write and
+  // no retest, and the next run of the array is whole. A drop once the final
+  // allocation has started comes too late and changes nothing.
+  int done_pulses;
+
+  always @(posedge clk) if (ra_done) done_pulses++;
+
+  task automatic drive_drop(int where);
+    case (where)
+      0: begin
+        @(posedge run_start);
+        @(posedge clk);
+        session_drop <= 1'b1;
+        @(posedge clk);
+        session_drop <= 1'b0;
+      end
+      1: begin
+        @(posedge ra_ready);
+        repeat (1500) @(posedge clk);
+        session_drop <= 1'b1;
+        @(posedge clk);
+        session_drop <= 1'b0;
+      end
+      2: begin
+        @(posedge run_end);
+        session_drop <= 1'b1;
+        @(posedge clk);
+        session_drop <= 1'b0;
+      end
+      3: begin
+        @(posedge run_start);
+        session_drop <= 1'b1;
+        @(posedge ra_done);
+        @(posedge clk);
+        session_drop <= 1'b0;
+      end
+      default: begin
+        @(posedge run_end);
+        repeat (6) @(posedge clk);
+        session_drop <= 1'b1;
+        @(posedge clk);
+        session_drop <= 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic directed_drop();
+    int l;
+    int ids[$];
+    int rows[$];
+    img_entry_t start;
+    logic [NUM_LANES-1:0] retest_mask;
+    logic [NUM_LANES-1:0] overflow_mask;
+    int writes_before;
+    int done_before;
+    l = lane_of(SCREEN_ID);
+    start = '0;
+    start.spare[0].valid = 1'b1;
+    start.spare[0].fused = 1'b1;
+    start.spare[0].row = 5;
+    fused_clear(fused[SCREEN_ID]);
+    fused[SCREEN_ID].row_valid[0] = 1;
+    fused[SCREEN_ID].row[0] = 5;
+    for (int where = 0; where < 5; where++) begin
+      string tag;
+      bit late;
+      tag = $sformatf("drop %0d", where);
+      late = (where == 4);
+      map_clear(l, ARR_DAT);
+      rows = '{77, 90};
+      add_wide_rows(l, rows);
+      add_cell(l, DAT_ROWS + 3, SCREEN_COL);
+      image[SCREEN_ID] = start;
+      results[SCREEN_ID] = result_t'(32'h0000_0001);
+      result_writes[SCREEN_ID] = 0;
+      had_retest[SCREEN_ID] = 0;
+      writes_before = image_writes;
+      done_before = done_pulses;
+      ids.delete();
+      ids.push_back(SCREEN_ID);
+      screen_run = 1'b1;
+      fork
+        drive_drop(where);
+        run_once(ARR_DAT, ids, 0, retest_mask, overflow_mask);
+      join
+      screen_run = 1'b0;
+      repeat (4) @(posedge clk);
+      if (done_pulses != done_before + 1) fail($sformatf("%s: %0d done pulses", tag, done_pulses - done_before));
+      if (image_writes != writes_before || image[SCREEN_ID] !== start)
+        fail($sformatf("%s: image written", tag));
+      if (late) begin
+        if (result_writes[SCREEN_ID] != 1 || !retest_mask[l] || !results[SCREEN_ID].tested)
+          fail($sformatf("%s: late drop, %0d results, retest %0d", tag, result_writes[SCREEN_ID],
+                         retest_mask[l]));
+      end else if (result_writes[SCREEN_ID] != 0 || retest_mask != '0 ||
+                   results[SCREEN_ID] != result_t'(32'h0000_0001)) begin
+        fail($sformatf("%s: %0d results, retest mask %h", tag, result_writes[SCREEN_ID], retest_mask));
+      end
+      ra_checks::one_array(SCREEN_ID, 1, {tag, ", next run"});
+      if (!has_row_cand(image[SCREEN_ID], 77) || !has_row_cand(image[SCREEN_ID], 90))
+        fail($sformatf("%s, next run: rows not repaired", tag));
+    end
+    fused_clear(fused[SCREEN_ID]);
+  endtask
 
   // Random repairable maps
   int optimal_count;
@@ -1763,6 +2064,9 @@ module cnm_ra_tb;
       "ra_repeat": repeat_maps(maps);
       "ra_spare_row0": directed_spare_row0_count();
       "ra_fused_retire": directed_fused_retire();
+      "ra_screen_spare": directed_screen_spare();
+      "ra_screen_spio": directed_screen_spio();
+      "ra_drop": directed_drop();
       "ra_directed": begin
         directed_unrepairable();
         directed_spare_after_alloc();
