@@ -110,6 +110,10 @@ package cnm_repair_tb_pkg;
               image[id].spare[other] = '0;
             end
           end
+          // A map on a spare row retired except in one column ends the retire
+          if (image[id].retired[sp] && !image[id].spare[sp].valid && image[id].spare[sp].row[7]) begin
+            image[id].retired[sp] = 0;
+          end
           image[id].spare[sp].valid = 1;
           image[id].spare[sp].row = ROW_W'(row);
           image[id].spare[sp].fused = 1;
@@ -128,6 +132,7 @@ package cnm_repair_tb_pkg;
           end else begin
             image[id].retired[sp] = 1;
             image[id].spare[sp] = '0;
+            if (rec.addr[7]) image[id].spare[sp].row = ROW_W'(rec.addr[7:0]);
           end
         end
       endcase
@@ -165,7 +170,10 @@ package cnm_repair_tb_pkg;
       // Retire records
       for (int sp = 0; sp < NUM_SPARE_ROWS; sp++) begin
         if (image[id].spare[sp].cand && image[id].retired[sp]) begin
-          records.push_back(make_record(FREC_RETIRE, id, sp, 0, 1));
+          int unsigned addr;
+          addr = 0;
+          if (!image[id].spare[sp].valid && image[id].spare[sp].row[7]) addr = image[id].spare[sp].row[7:0];
+          records.push_back(make_record(FREC_RETIRE, id, sp, addr, 1));
           ids.push_back(id);
           elems.push_back(sp);
         end

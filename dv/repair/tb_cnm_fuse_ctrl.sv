@@ -582,6 +582,56 @@ module tb_cnm_fuse_ctrl;
       end
     endtask
 
+    // Spare row 3 of array 40 fails at bit 11 alone in both runs of a screen,
+    // so it is retired except in column 11 (row field 0x08B), and spare row 2
+    // of array 41 is retired whole. Later column 11 of array 40 is fused and
+    // row 77 goes on spare 3, whose map ends the retire at the next power-on.
+    static task retire_with_column();
+      image_t seen;
+      img_entry_t entry;
+      int unsigned used_before;
+      string what;
+      what = "retire with a column";
+      u_efuse.erase_all();
+      power_on();
+      entry = retire_candidate('0, 3);
+      entry.spare[3].row = ROW_W'(9'h08B);
+      write_entry(40, entry);
+      write_entry(41, retire_candidate('0, 2));
+      used_before = used;
+      program_and_check(what, 0);
+      if (u_efuse.peek(FUSE_ADDR_W'(used_before)) != make_record(FREC_RETIRE, 40, 3, 9'h08B, 1))
+        fail($sformatf("%s: record %h", what, u_efuse.peek(FUSE_ADDR_W'(used_before))));
+      if (u_efuse.peek(FUSE_ADDR_W'(used_before + 1)) != make_record(FREC_RETIRE, 41, 2, 0, 1))
+        fail($sformatf("%s: whole retire record %h", what, u_efuse.peek(FUSE_ADDR_W'(used_before + 1))));
+
+      power_on();
+      check_load({what, ", reload"});
+      read_image(seen);
+      if (!seen[40].retired[3] || seen[40].spare[3].valid || seen[40].spare[3].row != 9'h08B ||
+          seen[40].spare[3].cand)
+        fail($sformatf("%s: entry 40 after the load %h", what, seen[40]));
+      if (!seen[41].retired[2] || seen[41].spare[2] != '0)
+        fail($sformatf("%s: entry 41 after the load %h", what, seen[41]));
+
+      // Column 11 fused, then row 77 on spare 3 under it
+      used_before = used;
+      u_efuse.preset(FUSE_ADDR_W'(used_before), make_record(FREC_COL, 40, 0, 11, 1));
+      power_on();
+      check_load({what, ", column fused"});
+      img_access(1'b0, 40, '0, entry);
+      entry.retired[3] = 1'b0;
+      entry = row_candidate(entry, 3, 77);
+      write_entry(40, entry);
+      program_and_check({what, ", row on the spare"}, 0);
+      power_on();
+      check_load({what, ", row map after the retire"});
+      read_image(seen);
+      if (seen[40].retired[3] || !seen[40].spare[3].valid || seen[40].spare[3].row != 77 ||
+          !seen[40].spare[3].fused || !seen[40].col.valid || seen[40].col.idx != 11)
+        fail($sformatf("%s: entry 40 with row 77 on spare 3 %h", what, seen[40]));
+    endtask
+
     // Row 7 of array 51 moves from fused spare 1 to spare 2, and spare 0 holds
     // row 3. A reset after the first of the two new records is sealed must
     // leave row 7 on a good spare at the next power-on, never on its main row.
@@ -1088,6 +1138,9 @@ module tb_cnm_fuse_ctrl;
     if (case_name == "soft_repair") begin
       fuse_tests::soft_repair_cases();
       case_name = "fuse_soft_repair";
+    end else if (case_name == "retire_column") begin
+      fuse_tests::retire_with_column();
+      case_name = "fuse_retire_column";
     end else begin
       fuse_tests::load_directed_set();
       fuse_tests::load_map_set();
