@@ -102,6 +102,8 @@ module cnm_ra_final
   end
 
   // Retired spares of the lane's image entry
+  logic img_pending_r;
+  img_req_t img_req_r;
   logic [IMG_RD_LATENCY-1:0] rd_pipe_r;
   logic loaded_r;
   logic [NUM_SPARE_ROWS-1:0] old_retired_r;
@@ -473,8 +475,6 @@ module cnm_ra_final
   end
 
   // Sequencer
-  logic img_pending_r;
-  img_req_t img_req_r;
   res_wr_t res_wr_r;
   logic res_first_unrep_r;
   logic done_r;
