@@ -59,6 +59,13 @@ module cnm_field_harness
   logic       [NUM_BANKS-1:0]               lock_gnt;
   coh_evt_t   [NUM_BANKS-1:0]               coh_evt;
 
+  // Supply handshakes
+  logic                                     ret_req;
+  logic       [RET_LEVEL_W-1:0]             ret_level;
+  logic                                     ret_ack;
+  logic                                     pm_hold_req;
+  logic                                     pm_hold_ack;
+
   // Grants a test raises on its own, without a request
   logic       [NUM_BANKS-1:0]               lock_gnt_extra = '0;
   logic       [NUM_BANKS-1:0]               lock_gnt_dut;
@@ -209,6 +216,21 @@ module cnm_field_harness
       .o_rsp  (efuse_rsp)
   );
 
+  cnm_pm_bfm u_pm (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ret_req    (ret_req),
+      .i_ret_level  (ret_level),
+      .o_ret_ack    (ret_ack),
+      .o_pm_hold_req(pm_hold_req),
+      .i_pm_hold_ack(pm_hold_ack)
+  );
+
+  // The top has no supply ports yet
+  assign ret_req = 1'b0;
+  assign ret_level = '0;
+  assign pm_hold_ack = 1'b0;
+
   cnm_lock_bfm u_lock (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -259,6 +281,10 @@ module cnm_field_harness
   // Checks of the online tests only, because offline runs hold the ports
   bit online_checks = 1'b0;
 
+  // Accesses at the macros while the supply is not nominal, which only a
+  // test that breaks the power controller's contract may allow
+  bit off_nominal_allowed = 1'b0;
+
   initial u_apb.log_enable = 1'b0;
 
   function automatic void fail(input string msg);
@@ -274,7 +300,13 @@ module cnm_field_harness
     int unsigned total;
     while (u_cache.completed.size() != 0) score(u_cache.completed.pop_front());
     total = errors + u_tap.error_count + u_apb.error_count + u_evt.error_count +
-        u_efuse.error_count + u_cache.violations + u_lock.violations + read_errors;
+        u_efuse.error_count + u_cache.violations + u_lock.violations + read_errors +
+        u_pm.breaks + u_pm.tb_errors;
+    if (!off_nominal_allowed && cnm_fault_pkg::off_nominal_accesses != 0) begin
+      $display("ERROR: %s: %0d array accesses while the supply was not nominal", test_name,
+               cnm_fault_pkg::off_nominal_accesses);
+      total++;
+    end
     finished = 1'b1;
     note($sformatf("%0d reads checked, %0d not judged, %0d writes, %0d lock grants, %0d cycles",
                    reads_checked, reads_unknown, writes_taken, u_lock.grants, cycle));

@@ -11,6 +11,7 @@ dv/bfm/cnm_event_bfm.sv
 dv/bfm/cnm_cache_bfm.sv
 dv/bfm/cnm_lock_bfm.sv
 dv/bfm/cnm_online_monitor.sv
+dv/bfm/cnm_pm_bfm.sv
 dv/lbist/cnm_cc_model.sv
 dv/lbist/cnm_cc_hookup.sv
 +incdir+dv/lbist

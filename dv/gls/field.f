@@ -15,6 +15,7 @@ dv/bfm/cnm_event_bfm.sv
 dv/bfm/cnm_cache_bfm.sv
 dv/bfm/cnm_lock_bfm.sv
 dv/bfm/cnm_online_monitor.sv
+dv/bfm/cnm_pm_bfm.sv
 dv/gls/cnm_gls_known.sv
 dv/gls/bind_field.sv
 +define+CNM_NETLIST
