@@ -9,6 +9,7 @@ dv/ref/cnm_ref_field_pkg.sv
 dv/ref/cnm_ref_online_pkg.sv
 dv/ref/cnm_ref_lbist_pkg.sv
 dv/ref/cnm_ref_cc_pkg.sv
+dv/ref/cnm_ref_ret_pkg.sv
 dv/bfm/cnm_tap_bfm.sv
 dv/bfm/cnm_apb_bfm.sv
 dv/bfm/cnm_event_bfm.sv
