@@ -17,6 +17,7 @@ module tb_field;
   import cnm_ref_pkg::*;
   import cnm_ref_field_pkg::*;
   import cnm_ref_online_pkg::*;
+  import cnm_ref_ret_pkg::*;
   import cnm_cache_bfm_pkg::*;
   import cnm_apb_bfm_pkg::*;
 
@@ -313,6 +314,7 @@ module tb_field;
   `include "migrate_tests.svh"
   `include "migrate_stop_tests.svh"
   `include "spare_tests.svh"
+  `include "supply_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -436,6 +438,29 @@ module tb_field;
       "online_mig_reset": migrate_tests::test_reset();
       "online_mig_fuse": migrate_tests::test_fuse();
       "online_mig_after": migrate_tests::test_after();
+      "field_ret_rise_first": supply_tests::test_error(RET_CAUSE_RISE, supply_tests::AT_FIRST_RUN);
+      "field_ret_rise_retest": supply_tests::test_error(RET_CAUSE_RISE, supply_tests::AT_RETEST);
+      "field_ret_fall_first": supply_tests::test_error(RET_CAUSE_FALL, supply_tests::AT_FIRST_RUN);
+      "field_ret_fall_retest": supply_tests::test_error(RET_CAUSE_FALL, supply_tests::AT_RETEST);
+      "field_ret_fall_idle": supply_tests::test_error(RET_CAUSE_FALL, supply_tests::AT_IDLE);
+      "field_ret_withdraw_first":
+      supply_tests::test_error(RET_CAUSE_WITHDRAW, supply_tests::AT_FIRST_RUN);
+      "field_ret_withdraw_retest":
+      supply_tests::test_error(RET_CAUSE_WITHDRAW, supply_tests::AT_RETEST);
+      "field_ret_spurious_first":
+      supply_tests::test_error(RET_CAUSE_SPURIOUS, supply_tests::AT_FIRST_RUN);
+      "field_ret_spurious_retest":
+      supply_tests::test_error(RET_CAUSE_SPURIOUS, supply_tests::AT_RETEST);
+      "field_ret_spurious_idle": supply_tests::test_error(RET_CAUSE_SPURIOUS, supply_tests::AT_IDLE);
+      "field_ret_late_ack": supply_tests::test_late_ack();
+      "field_ret_resets": supply_tests::test_reset_phases();
+      "field_ret_poweron": supply_tests::test_poweron();
+      "field_ret_regs_pause": supply_tests::test_regs_pause();
+      "field_ret_hold_run": supply_tests::test_hold_run();
+      "field_ret_hold_screen": supply_tests::test_hold_screen();
+      "online_ret_hold_slice": supply_tests::test_hold_online();
+      "online_ret_hold_migration": supply_tests::test_hold_migration();
+      "online_ret_screen_slice": supply_tests::test_screen_in_slice();
       default: u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
