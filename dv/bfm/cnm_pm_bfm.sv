@@ -176,9 +176,11 @@ module cnm_pm_bfm
     if (i_rst_n === 1'b1) begin
       if ($isunknown({i_ret_req, i_pm_hold_ack}))
         contract_break("o_ret_req or o_pm_hold_ack unknown out of reset");
-      if (req && req_q && i_ret_level != RET_LEVEL_W'(screen_level))
+      if (req && req_q && i_ret_level != RET_LEVEL_W'(screen_level)) begin
         contract_break($sformatf("o_ret_level changed to %0d under a high request, was %0d",
                                  i_ret_level, screen_level));
+        screen_level = int'(i_ret_level);
+      end
       if (req && !req_q) begin
         if ($isunknown(i_ret_level)) contract_break("o_ret_level unknown at the request");
         if (ack_history[3]) contract_break("o_ret_req raised before the acknowledge fell");
@@ -334,8 +336,9 @@ module cnm_pm_bfm
         end
       end
 
+      // High for exactly `target` cycles
       default: begin
-        if (count + 1 >= target) begin
+        if (count >= target) begin
           set_ack(1'b0);
           close_record();
           state = ST_IDLE;
