@@ -2,6 +2,8 @@
 package cnm_fault_pkg;
   import cnm_pkg::*;
 
+  timeunit 1ns; timeprecision 1ps;
+
   // Fault semantics
   //
   // Faults live in the physical coordinates of one array (row 0 to 515 or 0 to
@@ -50,6 +52,14 @@ package cnm_fault_pkg;
   // Cycles count rising edges of the macro clock, so a retention fault keeps
   // time only while the clock runs.
   //
+  // A low-voltage retention fault (FLT_LV_RETENTION) acts only when the
+  // array supply comes back to nominal. If the supply sat at SUPPLY_LOW at
+  // `level` or deeper (a higher code) for at least `cycles` cycles in all
+  // during the excursion, a cell holding `value` flips to its inverse. Ramp
+  // cycles (SUPPLY_MOVING) do not count. With first_only set, the fault is
+  // spent once a read finds its cell still flipped, so it shows in the
+  // first run of a screen and not in its retest.
+  //
   // A fault with a write window (live_until != 0) acts only while its row
   // has taken at least live_from and fewer than live_until writes since the
   // fault was added. That makes a fault that shows in one run only: a March
@@ -60,6 +70,8 @@ package cnm_fault_pkg;
 
   typedef logic [MAX_PHYS_BITS-1:0] word_t;
 
+  localparam int unsigned NUM_LEVELS = 1 << RET_LEVEL_W;
+
   typedef enum int unsigned {
     FLT_STUCK_AT,
     FLT_TRANSITION,
@@ -69,7 +81,8 @@ package cnm_fault_pkg;
     FLT_AF_MAP,
     FLT_AF_MULTI,
     FLT_RETENTION,
-    FLT_BLOCK
+    FLT_BLOCK,
+    FLT_LV_RETENTION
   } fault_kind_e;
 
   // Fault record. (row, col) is the faulty cell or the victim, and for a
@@ -93,6 +106,10 @@ package cnm_fault_pkg;
     int unsigned rows;  // block: rows and columns covered
     int unsigned cols;
     logic garbage;  // block: a fixed pseudo-random value per cell
+    int unsigned level;  // low-voltage retention: lowest failing level code
+    bit first_only;  // low-voltage retention: spent after its first observed flip
+    bit flipped;  // low-voltage retention: the cell holds its flipped value
+    bit spent;
   } fault_t;
 
   typedef fault_t fault_q_t[$];
@@ -153,6 +170,7 @@ package cnm_fault_pkg;
   // Semantics on a behavioural array
 
   function automatic bit live(input fault_t f);
+    if (f.spent) return 0;
     return f.live_until == 0 || (f.row_writes >= f.live_from && f.row_writes < f.live_until);
   endfunction
 
@@ -242,6 +260,7 @@ package cnm_fault_pkg;
             word[flist[i].col] = 1'b1;
         end
         if (flist[i].kind == FLT_RETENTION) flist[i].stamp = cycle;
+        if (flist[i].kind == FLT_LV_RETENTION) flist[i].flipped = 0;
       end
       mem[written[w]] = word;
       new_words.push_back(word);
@@ -275,7 +294,32 @@ package cnm_fault_pkg;
     if (flist.size() == 0) return mem[row];
     target = decode_row(flist, row);
     settle(mem, flist, target, cycle);
+    foreach (flist[i]) begin
+      if (flist[i].kind == FLT_LV_RETENTION && flist[i].row == target && flist[i].flipped &&
+          flist[i].first_only)
+        flist[i].spent = 1;
+    end
     return mem[target];
+  endfunction
+
+  // Supply excursion ending now. low_cycles[l] holds the cycles the supply
+  // spent at SUPPLY_LOW with level code l. Returns the number of cells flipped.
+  function automatic int unsigned sem_excursion(ref word_t mem[], ref fault_q_t flist,
+                                                input longint unsigned low_cycles[NUM_LEVELS]);
+    longint unsigned exposure;
+    int unsigned flips;
+    flips = 0;
+    foreach (flist[i]) begin
+      if (flist[i].kind != FLT_LV_RETENTION || !live(flist[i])) continue;
+      exposure = 0;
+      for (int unsigned l = flist[i].level; l < NUM_LEVELS; l++) exposure += low_cycles[l];
+      if (exposure < flist[i].cycles) continue;
+      if (mem[flist[i].row][flist[i].col] !== flist[i].value) continue;
+      mem[flist[i].row][flist[i].col] = ~flist[i].value;
+      flist[i].flipped = 1;
+      flips++;
+    end
+    return flips;
   endfunction
 
   // Start the retention counts of a copied fault list at a cycle of the
@@ -312,6 +356,9 @@ package cnm_fault_pkg;
                          f.link != 0 ? $sformatf(" link %0d", f.link) : "");
       FLT_AF_MAP: return $sformatf("AF row %0d reaches row %0d", f.row, f.aggr_row);
       FLT_AF_MULTI: return $sformatf("AF row %0d also writes row %0d", f.row, f.aggr_row);
+      FLT_LV_RETENTION:
+        return $sformatf("LV-DRF%0d (%0d,%0d) at level %0d after %0d low cycles%s", f.value, f.row,
+                         f.col, f.level, f.cycles, f.first_only ? ", first screen only" : "");
       FLT_BLOCK:
         return $sformatf("block rows %0d to %0d, columns %0d to %0d %s", f.row, f.row + f.rows - 1,
                          f.col, f.col + f.cols - 1,
@@ -348,6 +395,10 @@ package cnm_fault_pkg;
     f.rows = 1;
     f.cols = 1;
     f.garbage = 1'b0;
+    f.level = 0;
+    f.first_only = 1'b0;
+    f.flipped = 1'b0;
+    f.spent = 1'b0;
     return f;
   endfunction
 
@@ -367,6 +418,7 @@ package cnm_fault_pkg;
     end
     if (is_decoder(f.kind)) ok &= f.aggr_row != f.row;
     if (f.kind == FLT_RETENTION) ok &= f.cycles != 0;
+    if (f.kind == FLT_LV_RETENTION) ok &= f.level < NUM_LEVELS && f.live_until == 0;
     if (f.kind == FLT_BLOCK)
       ok &= f.rows != 0 && f.cols != 0 && f.row + f.rows <= rows_of(id) &&
           f.col + f.cols <= bits_of(id);
@@ -377,6 +429,8 @@ package cnm_fault_pkg;
     end
     f.stamp = last_cycle;
     f.row_writes = 0;
+    f.flipped = 0;
+    f.spent = 0;
     faults[id].push_back(f);
     array_faulty[id] = 1'b1;
     return 1;
@@ -483,6 +537,23 @@ package cnm_fault_pkg;
     f.col = col;
     f.value = value;
     f.cycles = cycles;
+    return add_fault(id, f);
+  endfunction
+
+  // A cell that loses `value` after `cycles` cycles at supply level `level`
+  // or deeper
+  function automatic bit add_lv_retention(input int unsigned id, input int unsigned row,
+                                          input int unsigned col, input logic value,
+                                          input int unsigned level,
+                                          input longint unsigned cycles,
+                                          input bit first_only = 1'b0);
+    fault_t f = new_fault(FLT_LV_RETENTION);
+    f.row = row;
+    f.col = col;
+    f.value = value;
+    f.level = level;
+    f.cycles = cycles;
+    f.first_only = first_only;
     return add_fault(id, f);
   endfunction
 
@@ -781,6 +852,57 @@ package cnm_fault_pkg;
     return map;
   endfunction
 
+  // Array supply
+  // The power-controller model calls supply_change at a rising clock edge
+  // whenever the supply of the cache arrays changes. Every access of a cache
+  // array's macro while the supply is not nominal is reported and counted.
+  typedef enum int {
+    SUPPLY_NOMINAL,
+    SUPPLY_MOVING,
+    SUPPLY_LOW
+  } supply_e;
+
+  realtime supply_clock_period = 2.5ns;
+  supply_e supply_state = SUPPLY_NOMINAL;
+  int unsigned supply_level = 0;
+  realtime supply_since = 0;
+  longint unsigned excursion_low[NUM_LEVELS];
+  int unsigned off_nominal_accesses = 0;
+  realtime last_access_time = 0;  // edge that took the latest cache array access
+  int unsigned excursions = 0;
+  int unsigned lv_flips = 0;
+
+  function automatic longint unsigned supply_cycles(input realtime from, input realtime to);
+    return longint'((to - from) / supply_clock_period + 0.5);
+  endfunction
+
+  function automatic void supply_change(input supply_e state, input int unsigned level);
+    realtime now = $realtime;
+    if (state == supply_state && level == supply_level) return;
+    if (supply_state == SUPPLY_LOW && supply_level < NUM_LEVELS)
+      excursion_low[supply_level] += supply_cycles(supply_since, now);
+    if (supply_state == SUPPLY_NOMINAL && state != SUPPLY_NOMINAL) begin
+      foreach (excursion_low[l]) excursion_low[l] = 0;
+    end
+    if (supply_state != SUPPLY_NOMINAL && state == SUPPLY_NOMINAL) begin
+      commit();
+      excursions++;
+      for (int unsigned id = 0; id < NUM_ALL_ARRAYS; id++) begin
+        if (faults[id].size() == 0 || cells[id].size() == 0) continue;
+        lv_flips += sem_excursion(cells[id], faults[id], excursion_low);
+      end
+    end
+    supply_state = state;
+    supply_level = level;
+    supply_since = now;
+  endfunction
+
+  function automatic void supply_reset_counts();
+    off_nominal_accesses = 0;
+    excursions = 0;
+    lv_flips = 0;
+  endfunction
+
   // Every macro model, by instance path
   macro_map_t places[string];
 
@@ -929,6 +1051,7 @@ package cnm_fault_pkg;
 
     // Any access of a macro of an array at a rising edge
     static function void note(input macro_map_t map, input logic write, input logic [127:0] addr);
+      if (map.mapped) last_access_time = $realtime;
       if (map.mapped && int'(map.id) == watch_id && !$isunknown({write, addr}) && addr < map.rows &&
           (watch_ops.size() == 0 || watch_ops[$].at != $realtime))
         watch_ops.push_back('{$realtime, map.row_base + int'(addr), write});
@@ -938,6 +1061,16 @@ package cnm_fault_pkg;
         cycle_time = $realtime;
       end
       cycle_set[map.id] = 1'b1;
+    endfunction
+
+    // A chip enable that is not low while the supply is away from nominal.
+    // An unknown enable counts, because it may be an access.
+    static function void supply_check(input macro_map_t map, input logic ce, input logic we,
+                                      input logic [127:0] addr);
+      if (!map.mapped || ce === 1'b0 || supply_state == SUPPLY_NOMINAL) return;
+      off_nominal_accesses++;
+      $error("cnm_fault_pkg: array %0d accessed (ce %b we %b row %0h) with the supply %s at level %0d",
+             map.id, ce, we, addr, supply_state.name(), supply_level);
     endfunction
 
     static function void pins(input macro_map_t map, input logic ce, input logic we,

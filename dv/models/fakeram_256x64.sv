@@ -61,6 +61,7 @@ module fakeram_256x64 (
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    cnm_fault_pkg::macro_port::supply_check(map, ce_in, we_in, 128'(addr_in));
     if (ce_in === 1'b1 && $isunknown({we_in, addr_in})) begin
       for (int a = 0; a < DEPTH; a++) begin
         mem[a] <= 'x;
