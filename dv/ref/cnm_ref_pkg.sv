@@ -430,12 +430,31 @@ package cnm_ref_pkg;
   bit tested[NUM_ALL_ARRAYS];
   bit retested[NUM_ALL_ARRAYS];
 
+  // Low-voltage retention screening. A run whose algorithm has a
+  // low-voltage pause is a screen. With lv_supply set (field build) every
+  // such pause takes the array supply to lv_level for lv_low_cycles cycles
+  // at SUPPLY_LOW, as the cells see it; without it (factory build) the pause
+  // is a plain pause of the pause length.
+  bit screen_run;
+  bit lv_supply = 1;
+  int lv_level;
+  longint unsigned lv_low_cycles;
+  longint unsigned lv_pause_cycles;
+
+  // Retired spares of a screen: the failing column of a spare row that
+  // failed in one main column only, -1 for the whole row, per array and
+  // spare. retired_keep holds the same for the retire records of the fuses.
+  int retire_col[NUM_ALL_ARRAYS][NUM_SPARE_ROWS];
+  int retired_keep[NUM_ALL_ARRAYS][NUM_SPARE_ROWS];
+  bit spare_first_only[NUM_ALL_ARRAYS];  // a spare failed in the first run only
+
   // Scratch of one simulated run
   bit [MAX_PHYS_BITS-1:0] run_fails[DAT_PHYS_ROWS];
   int run_count;
 
   function automatic void clear_image();
     for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) retired_keep[id][s] = -1;
       img[id] = '0;
       img_start[id] = '0;
       kept_only_map[id] = 0;
@@ -458,6 +477,8 @@ package cnm_ref_pkg;
       fail_count_max[id] = 0;
       timing_sensitive[id] = 0;
       first_varies[id] = 0;
+      spare_first_only[id] = 0;
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) retire_col[id][s] = -1;
       for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
         fail_map[id][r] = '0;
         hard_map[id][r] = '0;
@@ -530,6 +551,7 @@ package cnm_ref_pkg;
           end else begin
             img[id].retired[sp] = 1'b1;
             img[id].spare[sp] = '0;
+            retired_keep[id][sp] = addr[7] ? int'(addr[6:0]) : -1;
           end
         end
       endcase
@@ -586,6 +608,64 @@ package cnm_ref_pkg;
     return e;
   endfunction
 
+  // Pause elements. Bit 6, the low bit of op 0, makes a pause low-voltage.
+  function automatic march_elem_t plain_pause(input int cycles);
+    march_elem_t e;
+    e = '0;
+    e.pause = 1'b1;
+    e.num_ops = 3'd1;
+    e.pause_len = PAUSE_W'(cycles);
+    return e;
+  endfunction
+
+  function automatic march_elem_t lv_pause(input int cycles = 0);
+    march_elem_t e;
+    e = plain_pause(cycles);
+    e.ops[0] = march_op_e'(2'b01);
+    return e;
+  endfunction
+
+  function automatic bit is_lv_pause(input march_elem_t e);
+    return e.pause && e.ops[0][0];
+  endfunction
+
+  // Whether a run of the algorithm is a screen: ALGO 4, or the table with a
+  // low-voltage pause among its elements in use
+  function automatic bit is_screen(input int code, input march_elem_t table_elems[MAX_ELEMS],
+                                   input int table_len);
+    if (code == ALG_RETENTION) return 1;
+    if (code != ALG_TABLE) return 0;
+    for (int e = 0; e < table_len && e < MAX_ELEMS; e++) if (is_lv_pause(table_elems[e])) return 1;
+    return 0;
+  endfunction
+
+  function automatic int lv_pauses(input int code, input march_elem_t table_elems[MAX_ELEMS],
+                                   input int table_len);
+    march_elem_t elems[MAX_ELEMS];
+    int count;
+    int num_elems;
+    num_elems = algorithm(code, table_elems, table_len, elems);
+    count = 0;
+    for (int e = 0; e < num_elems; e++) if (is_lv_pause(elems[e])) count++;
+    return count;
+  endfunction
+
+  // Pause length P of a RET_PAUSE value: count x 16^prescale
+  function automatic longint unsigned ret_pause_cycles(input logic [31:0] value);
+    return longint'(value[RET_COUNT_W-1:0]) << (4 * int'(value[RET_COUNT_W+:RET_PRESCALE_W]));
+  endfunction
+
+  // Screen settings for the runs predicted next
+  function automatic void set_screen(input bit on, input bit supply, input int level,
+                                     input longint unsigned pause_cycles,
+                                     input longint unsigned low_cycles);
+    screen_run = on;
+    lv_supply = supply;
+    lv_level = level;
+    lv_pause_cycles = pause_cycles;
+    lv_low_cycles = low_cycles;
+  endfunction
+
   // Element list of a ROM algorithm, or the table for code 7
   function automatic int algorithm(input int code, input march_elem_t table_elems[MAX_ELEMS],
                                    input int table_len, output march_elem_t elems[MAX_ELEMS]);
@@ -620,6 +700,14 @@ package cnm_ref_pkg;
         elems[2] = elem(3, DIR_UP, OP_R1, OP_W0, OP_W1);
         elems[3] = elem(4, DIR_DOWN, OP_R1, OP_W0, OP_W1, OP_W0);
         elems[4] = elem(3, DIR_DOWN, OP_R0, OP_W1, OP_W0);
+        return 5;
+      end
+      ALG_RETENTION: begin
+        elems[0] = elem(1, DIR_UP, OP_W0);
+        elems[1] = lv_pause();
+        elems[2] = elem(2, DIR_UP, OP_R0, OP_W1);
+        elems[3] = lv_pause();
+        elems[4] = elem(1, DIR_UP, OP_R1);
         return 5;
       end
       ALG_INIT: begin
@@ -690,6 +778,16 @@ package cnm_ref_pkg;
       for (int r = 0; r < DAT_PHYS_ROWS; r++) written[r] = 0;
       for (int e = 0; e < num_elems; e++) begin
         now += elem_gap;
+        if (is_lv_pause(elems[e])) begin
+          if (lv_supply) begin
+            longint unsigned low[cnm_fault_pkg::NUM_LEVELS];
+            foreach (low[l]) low[l] = 0;
+            low[lv_level] = lv_low_cycles;
+            void'(cnm_fault_pkg::sem_excursion(mem, flist, low));
+          end
+          now += lv_pause_cycles;
+          continue;
+        end
         if (elems[e].pause) begin
           now += longint'(elems[e].pause_len);
           continue;
@@ -757,7 +855,7 @@ package cnm_ref_pkg;
       end
       if (variant == 0) for (int r = 0; r < DAT_PHYS_ROWS; r++) fast_first[r] = run_fails[r];
       counts[variant] = run_count;
-      if (variant == 0) retest = needs_retest(id);
+      if (variant == 0) retest = needs_retest(id) || (screen_run && spare_failed(id));
       if (retest) begin
         march_sim(id, mem, flist, alg, bgsel, row_fast, table_elems, table_len,
                   (variant == 0) ? 1 : 4096, 0, now);
@@ -777,8 +875,85 @@ package cnm_ref_pkg;
       first_map[id][r] = retest ? first_run[r] : '0;
     end
     retested[id] = retest;
+    screen_retires(id);
     fail_count[id] = (counts[0] < counts[1]) ? counts[0] : counts[1];
     fail_count_max[id] = (counts[0] < counts[1]) ? counts[1] : counts[0];
+  endfunction
+
+  // Spare cells in a screen. After a first run (fail_map): a spare row that
+  // fails in a column of the preferred allocation, or a failing spare I/O.
+  function automatic bit spare_failed(input int id);
+    int rows;
+    int width;
+    int column;
+    bit [MAX_PHYS_BITS-1:0] included;
+    rows = logical_rows(id);
+    width = main_bits(id);
+    if (ra_preferred(id, img_start[id], 0, column) < 0) return 1;
+    included = width_mask(id);
+    included[column] = 1'b0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++)
+      if (!img_start[id].retired[s] && (fail_map[id][rows+s] & included) != '0) return 1;
+    if (!img_start[id].spio_retired)
+      for (int r = 0; r < array_rows(id); r++) if (fail_map[id][r][width]) return 1;
+    return 0;
+  endfunction
+
+  function automatic int ones(input bit [MAX_PHYS_BITS-1:0] cells);
+    int count;
+    count = 0;
+    foreach (cells[j]) if (cells[j]) count++;
+    return count;
+  endfunction
+
+  // Spares of a screened array that failed in both runs, and the column
+  // their retire records name
+  function automatic bit spare_row_both(input int id, input int s);
+    int rows;
+    rows = logical_rows(id);
+    return screen_run && retested[id] && !img_start[id].retired[s] &&
+        first_map[id][rows+s] != '0 && fail_map[id][rows+s] != '0;
+  endfunction
+
+  function automatic bit spio_both(input int id);
+    bit first;
+    bit kept;
+    int width;
+    width = main_bits(id);
+    first = 0;
+    kept = 0;
+    for (int r = 0; r < array_rows(id); r++) begin
+      first |= first_map[id][r][width];
+      kept |= fail_map[id][r][width];
+    end
+    return screen_run && retested[id] && !img_start[id].spio_retired && first && kept;
+  endfunction
+
+  function automatic void screen_retires(input int id);
+    int rows;
+    bit [MAX_PHYS_BITS-1:0] cells;
+    rows = logical_rows(id);
+    spare_first_only[id] = 0;
+    for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+      retire_col[id][s] = -1;
+      cells = first_map[id][rows+s] | fail_map[id][rows+s];
+      if (spare_row_both(id, s) && ones(cells) == 1) begin
+        for (int j = 0; j < main_bits(id); j++) if (cells[j]) retire_col[id][s] = j;
+      end
+      if (screen_run && retested[id] && first_map[id][rows+s] != '0 && fail_map[id][rows+s] == '0)
+        spare_first_only[id] = 1;
+    end
+    if (screen_run && retested[id]) begin
+      bit first;
+      bit kept;
+      first = 0;
+      kept = 0;
+      for (int r = 0; r < array_rows(id); r++) begin
+        first |= first_map[id][r][main_bits(id)];
+        kept |= fail_map[id][r][main_bits(id)];
+      end
+      if (first && !kept) spare_first_only[id] = 1;
+    end
   endfunction
 
   // Repair analysis
@@ -809,7 +984,8 @@ package cnm_ref_pkg;
     kept = 0;
     need = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
-      usable[s] = !start.retired[s] && ((run_row(id, rows + s, first) & included) == '0);
+      usable[s] = (!start.retired[s] || retired_keep[id][s] == c) &&
+          ((run_row(id, rows + s, first) & included) == '0);
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       if (!start.spare[s].valid || !start.spare[s].fused || start.retired[s]) continue;
       if (usable[s]) begin
@@ -1034,7 +1210,13 @@ package cnm_ref_pkg;
     col_used = dut.col.valid && !dut.spio_retired;
     c = col_used ? int'(dut.col.idx) : width;
     if (c > width) return $sformatf("column index %0d out of range", c);
-    if (dut.spio_retired != start.spio_retired) return "spio_retired changed";
+    if (dut.spio_retired != (start.spio_retired || spio_both(id)))
+      return $sformatf("spio_retired=%0d expected %0d", dut.spio_retired,
+                       start.spio_retired || spio_both(id));
+    if (spio_both(id)) begin
+      if (dut.col.cand != !mapped_out)
+        return $sformatf("retired spare I/O cand=%0d expected %0d", dut.col.cand, !mapped_out);
+    end
     if (start.col.valid && start.col.fused) begin
       if (!dut.col.valid || dut.col.idx != start.col.idx || !dut.col.fused || dut.col.cand)
         return "fused column entry not kept";
@@ -1064,9 +1246,23 @@ package cnm_ref_pkg;
     any_transient = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       bit bad;
+      bit both;
       bad = (fail_map[id][rows+s] & included) != '0;
       spare_bad[s] = bad;
       if (start.retired[s] && !dut.retired[s]) return $sformatf("retired spare %0d reused", s);
+
+      // a spare failing in both runs of a screen, unless it may stay in use
+      // under its one failing column
+      both = spare_row_both(id, s) && !(start.spare[s].valid && start.spare[s].fused);
+      if (both && !dut.retired[s] && !(retire_col[id][s] >= 0 && retire_col[id][s] == c))
+        return $sformatf("spare %0d failed in both runs of a screen and is not retired", s);
+      if (both && dut.retired[s]) begin
+        if (dut.spare[s].cand != !mapped_out)
+          return $sformatf("retired spare %0d cand=%0d expected %0d", s, dut.spare[s].cand,
+                           !mapped_out);
+        if (!mapped_out) any_cand = 1;
+        continue;
+      end
       if (!start.retired[s] && start.spare[s].valid && start.spare[s].fused) begin
         if (bad) begin
           if (!dut.retired[s]) return $sformatf("failing fused spare %0d not retired", s);
@@ -1142,7 +1338,9 @@ package cnm_ref_pkg;
       else any_transient = 1;
     end
 
-    if (!dut.col.valid && (dut.col.fused || dut.col.cand)) return "unused column marked fused or candidate";
+    if (!dut.col.valid && !spio_both(id) && (dut.col.fused || dut.col.cand))
+      return "unused column marked fused or candidate";
+    if (spio_both(id) && !mapped_out) any_cand = 1;
     cost = in_use + (col_used ? 1 : 0);
     if (cost != best) return $sformatf("repair uses %0d spares, minimum %0d", cost, best);
 
@@ -1169,7 +1367,8 @@ package cnm_ref_pkg;
       if (retested[id] && start.spare[s].valid && start.spare[s].fused && !start.retired[s] &&
           !dut.retired[s] && (first_map[id][rows+s] & included) != '0)
         dropped = 1;
-    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
+    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient) &&
+        !spare_first_only[id])
       return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
                        any_transient || dropped, dropped);
     return "";
@@ -1383,13 +1582,18 @@ package cnm_ref_pkg;
         recs[n] = fuse_record(FREC_ROW, id, s, int'(entries[id].spare[s].row));
         n++;
       end
-      if (entries[id].col.cand) begin
+      if (entries[id].col.cand && entries[id].col.valid && !entries[id].spio_retired) begin
         recs[n] = fuse_record(FREC_COL, id, 0, int'(entries[id].col.idx));
         n++;
       end
       for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
         if (!entries[id].spare[s].cand || !entries[id].retired[s]) continue;
-        recs[n] = fuse_record(FREC_RETIRE, id, s, 0);
+        recs[n] = fuse_record(FREC_RETIRE, id, s,
+                              (retire_col[id][s] >= 0) ? 128 + retire_col[id][s] : 0);
+        n++;
+      end
+      if (entries[id].spio_retired && entries[id].col.cand) begin
+        recs[n] = fuse_record(FREC_RETIRE, id, 0, 256);
         n++;
       end
     end
@@ -1416,7 +1620,8 @@ package cnm_ref_pkg;
     if (!fuse_slot_good(got)) return 0;
     mask = 32'hFFFF_FF00;
     if (expected[30:29] == FREC_COL) mask[20:19] = 2'b00;
-    if (expected[30:29] == FREC_RETIRE && !expected[18]) mask[17:10] = '0;
+    if (expected[30:29] == FREC_RETIRE && !expected[18] && !expected[17]) mask[16:10] = '0;
+    if (expected[30:29] == FREC_RETIRE && expected[18]) mask[20:19] = '0;
     return (got & mask) == (expected & mask);
   endfunction
 

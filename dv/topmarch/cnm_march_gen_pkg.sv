@@ -14,6 +14,7 @@ package cnm_march_gen_pkg;
     bit elem_first;  // first operation of a non-pause element
     bit bg_first;  // first operation of a background pass
     int unsigned pause_before;  // pause cycles programmed just ahead of this element
+    int unsigned lv_before;  // low-voltage pauses just ahead of this element
   } exp_op_t;
 
   typedef exp_op_t exp_q_t[$];
@@ -81,6 +82,18 @@ package cnm_march_gen_pkg;
     return elem;
   endfunction
 
+  // Low-voltage pause: bit 6, the low bit of op 0, set on a pause element
+  function automatic march_elem_t lv_pause();
+    march_elem_t elem;
+    elem = pause(0);
+    elem.ops[0] = march_op_e'(2'b01);
+    return elem;
+  endfunction
+
+  function automatic bit is_lv(input march_elem_t elem);
+    return elem.pause && elem.ops[0][0];
+  endfunction
+
   // ROM algorithms in March notation
   function automatic elem_q_t rom_algorithm(input march_alg_e alg);
     elem_q_t elems;
@@ -110,6 +123,13 @@ package cnm_march_gen_pkg;
         elems.push_back(element(DIR_UP, "r1 w0 w1"));
         elems.push_back(element(DIR_DOWN, "r1 w0 w1 w0"));
         elems.push_back(element(DIR_DOWN, "r0 w1 w0"));
+      end
+      ALG_RETENTION: begin
+        elems.push_back(element(DIR_UP, "w0"));
+        elems.push_back(lv_pause());
+        elems.push_back(element(DIR_UP, "r0 w1"));
+        elems.push_back(lv_pause());
+        elems.push_back(element(DIR_UP, "r1"));
       end
       default: begin
         elems.push_back(element(DIR_EITHER, "w0"));
@@ -171,6 +191,7 @@ package cnm_march_gen_pkg;
     word_t mask;
     exp_op_t op;
     int unsigned pending_pause;
+    int unsigned pending_lv;
     bit bg_first;
     bit elem_first;
     int unsigned addr;
@@ -182,7 +203,12 @@ package cnm_march_gen_pkg;
     foreach (codes[c]) begin
       bg_first = 1'b1;
       pending_pause = 0;
+      pending_lv = 0;
       foreach (elems[e]) begin
+        if (is_lv(elems[e])) begin
+          pending_lv++;
+          continue;
+        end
         if (elems[e].pause) begin
           pending_pause += elems[e].pause_len;
           continue;
@@ -199,12 +225,14 @@ package cnm_march_gen_pkg;
             op.elem_first = elem_first;
             op.bg_first = bg_first;
             op.pause_before = elem_first ? pending_pause : 0;
+            op.lv_before = elem_first ? pending_lv : 0;
             ops.push_back(op);
             elem_first = 1'b0;
             bg_first = 1'b0;
           end
         end
         pending_pause = 0;
+        pending_lv = 0;
       end
     end
     return ops;
