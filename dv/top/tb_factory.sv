@@ -548,6 +548,7 @@ module tb_factory;
 `include "release_tests.svh"
 `include "lbist_tests.svh"
 `include "spare_tests.svh"
+`include "screen_tests.svh"
 `endif
 
   initial begin
@@ -578,6 +579,8 @@ module tb_factory;
       lbist_tests::run(name);
     end else if (name.substr(0, 5) == "spare_") begin
       spare_tests::run(name);
+    end else if (name == "screen_factory_algo4") begin
+      screen_tests::test_algo4();
     end else begin
       top_tests::run(name);
     end
