@@ -180,18 +180,23 @@ class supply_tests;
   static task first_access(input longint unsigned limit, output longint unsigned at);
     realtime last;
     longint unsigned start;
-    cnm_fault_pkg::activity_start();
-    last = cnm_fault_pkg::cycle_time;
+    last = cnm_fault_pkg::last_access_time;
     start = u_h.cycle;
     at = 0;
     while (u_h.cycle - start < limit) begin
       @(negedge u_h.clk);
-      if (cnm_fault_pkg::cycle_time != last) begin
+      if (cnm_fault_pkg::last_access_time != last) begin
         at = u_h.cycle;
         break;
       end
     end
-    cnm_fault_pkg::activity_stop($realtime + 1ns);
+  endtask
+
+  // The model's view of a screen over `ids` at the field supply
+  static task predict_screen(input int ids[$], input int level, input int unsigned pause);
+    cnm_ref_pkg::set_screen(1'b1, 1'b1, level, pause, 0);
+    u_h.predict_run(ids, ALG_RETENTION);
+    cnm_ref_pkg::set_screen(1'b0, 1'b1, 0, 0, 0);
   endtask
 
   // Result and image entries, for arrays the RUN must leave alone
@@ -216,6 +221,7 @@ class supply_tests;
     localparam int PAUSE = 150;
     localparam int TIMEOUT = 200;
     int target;
+    int pauses;
     int all_ids[$];
     int written_ids[$];
     int kept_ids[$];
@@ -284,8 +290,8 @@ class supply_tests;
     for (int k = 0; k < MAX_ELEMS; k++) no_table[k] = '0;
     plan_run(FIRST, LAST, 2, retest, '0);
     target = 2;
-    e = run_error(cause, FIRST, LAST,
-                  session_of_pause(target, lv_pauses(ALG_RETENTION, no_table, 0), NUM_BG'(1)));
+    pauses = cnm_ref_pkg::lv_pauses(ALG_RETENTION, no_table, 0);
+    e = run_error(cause, FIRST, LAST, session_of_pause(target, pauses, NUM_BG'(1)));
     run_start(FIRST, LAST, ALG_RETENTION);
 
     case (cause)
@@ -344,7 +350,7 @@ class supply_tests;
     note($sformatf("%s: RET_STATUS id %0d, %0d arrays written, %0d kept", label, e.id,
                    written_ids.size(), kept_ids.size()));
     if (written_ids.size() != 0) begin
-      u_h.predict_run(written_ids, ALG_RETENTION);
+      predict_screen(written_ids, 1, PAUSE);
       u_h.check_arrays(written_ids, label);
     end
     read_kept(kept_ids, after_results, after_images);
@@ -556,7 +562,7 @@ class supply_tests;
     expect_register(REG_RET_PAUSE, pause_register(30), "after the RUN");
     expect_register(REG_RET_LEVEL, 32'h3, "after the RUN");
     ids = '{0, 1};
-    u_h.predict_run(ids, ALG_RETENTION);
+    predict_screen(ids, 2, PAUSE);
     u_h.check_arrays(ids, "RUN with register writes");
     func_forget(0, NUM_ALL_ARRAYS - 1);
     wait_func_ready("RUN with register writes");
@@ -647,7 +653,7 @@ class supply_tests;
     u_h.u_pm.hold_request(2);
     check_after_run(last_record(cnm_pm_bfm_pkg::HS_HOLD), "hold during a screen");
     if (screens_closed() != 2) fail($sformatf("hold during a screen: %0d pauses", screens_closed()));
-    u_h.predict_run(ids, ALG_RETENTION);
+    predict_screen(ids, 1, 100);
     u_h.check_arrays(ids, "hold during a screen");
     func_forget(0, NUM_ALL_ARRAYS - 1);
     cycles(300);
@@ -752,7 +758,7 @@ class supply_tests;
                    accept, ports_down, rec.req_rise));
     online_tests::onl_read(ONL_STATUS, data);
     if (data[STATUS_IN_SLICE]) fail($sformatf("ONL_STATUS %08h after the screen", data));
-    u_h.predict_run('{0, 1}, ALG_RETENTION);
+    predict_screen('{0, 1}, 1, 80);
     u_h.check_arrays('{0, 1}, "screen during a slice");
     func_forget(0, NUM_ALL_ARRAYS - 1);
     wait_func_ready("screen during a slice");

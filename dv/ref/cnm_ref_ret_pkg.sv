@@ -31,27 +31,10 @@ package cnm_ref_ret_pkg;
     return {6'b0, RET_PRESCALE_W'(prescale), RET_COUNT_W'(count)};
   endfunction
 
-  function automatic longint unsigned pause_cycles(input logic [31:0] value);
-    return longint'(value[RET_COUNT_W-1:0]) << (4 * value[RET_COUNT_W+:RET_PRESCALE_W]);
-  endfunction
-
   function automatic logic [31:0] timeout_readback(input logic [31:0] value);
     logic [RET_TIMEOUT_W-1:0] cycles;
     cycles = value[RET_TIMEOUT_W-1:0];
     return 32'((cycles < RET_TIMEOUT_MIN) ? RET_TIMEOUT_MIN : cycles);
-  endfunction
-
-  // Low-voltage pauses of one background pass
-  function automatic int lv_pauses(input int alg, input march_elem_t table_elems[MAX_ELEMS],
-                                   input int table_len);
-    march_elem_t elems[MAX_ELEMS];
-    int num_elems;
-    int count;
-    num_elems = algorithm(alg, table_elems, table_len, elems);
-    count = 0;
-    for (int e = 0; e < num_elems; e++)
-      if (elems[e].pause && elems[e].ops[0][0]) count++;
-    return count;
   endfunction
 
   // Backgrounds a session runs: those of BGSEL that its widest array has
