@@ -185,8 +185,9 @@ class supply_tests;
     at = 0;
     while (u_h.cycle - start < limit) begin
       @(negedge u_h.clk);
+      // the edge before this one ended the cycle of the access
       if (cnm_fault_pkg::last_access_time != last) begin
-        at = u_h.cycle;
+        at = u_h.cycle - 1;
         break;
       end
     end
