@@ -213,8 +213,10 @@ module cnm_pm_bfm
 
     count++;
     case (state)
+      // A request flop holds a random value before the first reset cycle,
+      // so only a request out of reset counts
       ST_IDLE, ST_SPURIOUS_WAIT: begin
-        if (req) begin
+        if (req && i_rst_n === 1'b1) begin
           owner_hold = 1'b0;
           close_record();
           open_record(HS_SCREEN, int'(i_ret_level));
