@@ -665,6 +665,9 @@ class supply_tests;
 
   // Hold in phases of an online slice and in a migration's copy. Reads of
   // the way return the last write, and the engine goes on after the release.
+  // A write hit late in a test pass gives a long restore (6), and a retry
+  // bound of 0 with the grant held back keeps the engine waiting for the
+  // lock (3).
   static task test_hold_online();
     int bank;
     int way;
@@ -680,15 +683,29 @@ class supply_tests;
     online_tests::traffic(bank, '1, ~(NUM_WAYS'(1) << way), 30);
     online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM);
     online_tests::onl_enable(1'b1);
-    phases = '{4, 5, 4, 5};
+    phases = '{4, 5, 6, 3};
     foreach (phases[k]) begin
       label = $sformatf("hold in state %0d", phases[k]);
+      case (phases[k])
+        6: begin
+          online_tests::wait_state(STATE_TEST, 400_000, label);
+          cycles(2000);
+          post_write(bank, way, 3, online_tests::random_word());
+        end
+        3: begin
+          u_h.u_lock.never_grant[bank] = 1'b1;
+          online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM, 16, 4, 0);
+        end
+        default: ;
+      endcase
       online_tests::wait_state(phases[k], 400_000, label);
       u_h.u_pm.hold_request(1);
       if (u_h.u_lock.open_locks() != 0) fail($sformatf("%s: a lock is held", label));
       if (u_h.func_ready !== 1'b0) fail($sformatf("%s: ports ready while held", label));
       cycles(200);
       u_h.u_pm.hold_release();
+      u_h.u_lock.never_grant[bank] = 1'b0;
+      online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM);
       online_tests::wait_slices(1, 400_000, label, took);
     end
     online_tests::traffic_stop();
