@@ -9,12 +9,14 @@ dv/ref/cnm_ref_field_pkg.sv
 dv/ref/cnm_ref_online_pkg.sv
 dv/ref/cnm_ref_lbist_pkg.sv
 dv/ref/cnm_ref_cc_pkg.sv
+dv/ref/cnm_ref_ret_pkg.sv
 dv/bfm/cnm_tap_bfm.sv
 dv/bfm/cnm_apb_bfm.sv
 dv/bfm/cnm_event_bfm.sv
 dv/bfm/cnm_cache_bfm.sv
 dv/bfm/cnm_lock_bfm.sv
 dv/bfm/cnm_online_monitor.sv
+dv/bfm/cnm_pm_bfm.sv
 dv/gls/cnm_gls_known.sv
 dv/gls/bind_field.sv
 +define+CNM_NETLIST
