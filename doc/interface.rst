@@ -1045,7 +1045,11 @@ synchronized acknowledge is high, the subsystem is settling, or
 ``o_pm_hold_ack`` is high. The scheduler, the March engine, the bank ports and
 the online engine all see one registered flag for this. While it is set, no
 array chip enable is asserted, for a functional access or a test, and no port
-is ready. RET_STATUS shows the flag.
+is ready. RET_STATUS shows the flag. The flag is set in the same cycle as a
+request, a hold acknowledge or the settling state. It follows the
+synchronized acknowledge one cycle later, which matters only for an
+acknowledge that rises unasked: under the contract the acknowledge rises only
+while a request or the hold acknowledge already holds the flag.
 
 Algorithm
 ~~~~~~~~~

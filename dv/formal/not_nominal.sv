@@ -227,11 +227,18 @@ module cnm_fml_not_nominal
     end
   end
 
-  // Checks
+  // Checks. An acknowledge that rises unasked reaches the registered flag
+  // one cycle after the synchronizer, as the specification allows, so the
+  // acknowledge is taken from the cycle after it is seen.
+  logic ack_seen;
   logic supply_away;
   logic any_ready;
 
-  assign supply_away = ret_req || ack_sync || settling || hold_ack;
+  always @(posedge clk) begin
+    ack_seen <= ack_sync;
+  end
+
+  assign supply_away = ret_req || ack_seen || settling || hold_ack;
   assign any_ready = (|dat_ready) || (|tag_ready) || (|sf_ready);
 
   always @(posedge clk) begin
