@@ -1026,8 +1026,14 @@ synchronized acknowledge therefore means a nominal supply, with two
 exceptions: the RET_ACK_MAX cycles after a request that fell before it was
 acknowledged, and the time after ``i_rst_n``, when the subsystem cannot know
 whether a request was pending. From the end of every ``i_rst_n`` and from the
-fall of every unacknowledged request, the subsystem is *settling* until the
-synchronized acknowledge has been low for RET_ACK_MAX consecutive cycles.
+fall of every request whose synchronized acknowledge is low in its last high
+cycle, the subsystem is *settling* until the synchronized acknowledge has been
+low for RET_ACK_MAX consecutive cycles. Such a request was either never
+acknowledged or had its acknowledge withdrawn, and we treat both alike
+because a power controller that withdrew its acknowledge may still be moving
+the supply. Cycle 0 of the reset case is the first cycle with ``i_rst_n``
+high, so with ``i_ret_ack`` low throughout the subsystem is nominal from
+cycle RET_ACK_MAX.
 
 Not nominal. The supply counts as not nominal while ``o_ret_req`` is high, the
 synchronized acknowledge is high, the subsystem is settling, or
@@ -1035,6 +1041,14 @@ synchronized acknowledge is high, the subsystem is settling, or
 the online engine all see one registered flag for this. While it is set, no
 array chip enable is asserted, for a functional access or a test, and no port
 is ready. RET_STATUS shows the flag.
+
+The flag is set in a cycle when ``o_ret_req`` or ``o_pm_hold_ack`` is high or
+the subsystem is settling in that cycle, or when the synchronized acknowledge
+was high in the cycle before. It therefore rises with the request and the
+hold acknowledge, and it falls one cycle after the synchronized acknowledge,
+in a plain screen in cycle *F* + 3 with *F* as below. A spurious acknowledge
+sets it one cycle after it rises. That cycle is still at nominal supply,
+because the power controller raises ``i_ret_ack`` before it moves the supply.
 
 Algorithm
 ~~~~~~~~~
@@ -1064,7 +1078,9 @@ array access of the element before it is presented at the macros:
    acknowledge is seen.
 4. The engine waits for the acknowledge to fall. If ``i_ret_ack`` is first low
    at the pin in cycle *F*, the next element presents its first access at the
-   macros in cycle *F* + 5.
+   macros in cycle *F* + 5. After many failing reads the fail lanes can still
+   be passing reports to the analysis at that point, and the access then
+   waits for them as any operation does.
 
 The acknowledge delays are counted from the change of ``o_ret_req`` to the
 change of the synchronized acknowledge, which is how RET_ACK_MAX is counted
@@ -1137,14 +1153,21 @@ Error               Cause When
 rise timeout        1     the synchronized acknowledge is still low RET_TIMEOUT
                           cycles after ``o_ret_req`` rose
 fall timeout        2     the synchronized acknowledge is still high RET_TIMEOUT
-                          cycles after ``o_ret_req`` fell, or after
-                          ``i_pm_hold_req`` fell while the hold was acknowledged
+                          cycles after ``o_ret_req`` fell, or after the
+                          synchronized ``i_pm_hold_req`` fell while the hold was
+                          acknowledged
 withdrawn           3     the synchronized acknowledge falls while ``o_ret_req``
                           is high
 spurious            4     the synchronized acknowledge rises while ``o_ret_req``
                           and ``o_pm_hold_ack`` are low and the subsystem is not
                           settling
 =================== ===== ========================================================
+
+A wait of RET_TIMEOUT cycles that starts in cycle *S* ends with the error in
+cycle *S* + RET_TIMEOUT, and an acknowledge that changes in that cycle is in
+time. A wait outside a RUN compares its cycles with the register's present
+value, so lowering RET_TIMEOUT below them ends the wait at once. A timeout is
+reported once per wait, and a spurious acknowledge once per rise.
 
 An error sets STATUS.RET_ERR and IRQ_STATUS bit 13 in the cycle after it is
 detected, whatever the acknowledge does next, and writes the cause and an
@@ -1204,7 +1227,8 @@ rises, the subsystem
 2. waits for a power-on flow or RUN in progress to end, since these access the
    arrays,
 3. drops every port's ``ready`` and keeps the online engine idle,
-4. raises ``o_pm_hold_ack``.
+4. raises ``o_pm_hold_ack`` in the next cycle in which no screen request is up,
+   the synchronized acknowledge is low and the subsystem is not settling.
 
 While the hold is acknowledged no array is accessed. A RUN accepted in that
 time raises BUSY and waits for the hold to end, as it waits for a slice. A
