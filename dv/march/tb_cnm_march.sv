@@ -2,12 +2,13 @@
 module tb_cnm_march;
   import cnm_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
 
   // Reference element, parsed from notation such as "up(r0,w1)" or "pause(12)"
   typedef struct {
     int dir;  // 0 up, 1 down, 2 either
     int pause_len;  // 0 for an operation element
+    bit lv;  // low-voltage pause
     int num_ops;
     bit wr[6];
     bit val[6];
@@ -42,6 +43,10 @@ module tb_cnm_march;
   march_elem_t [MAX_ELEMS-1:0] elems;
   logic [4:0] num_elems;
   logic hold;
+  ret_pause_t ret_pause;
+  logic lv_req;
+  logic lv_ack;
+  logic abort;
   test_op_t op;
   logic elem_start;
   logic busy;
@@ -58,11 +63,74 @@ module tb_cnm_march;
     .i_elems      (elems),
     .i_num_elems  (num_elems),
     .i_hold       (hold),
+    .i_ret_pause  (ret_pause),
+    .o_lv_req     (lv_req),
+    .i_lv_ack     (lv_ack),
+    .i_abort      (abort),
     .o_op         (op),
     .o_elem_start (elem_start),
     .o_busy       (busy),
     .o_done       (done)
   );
+
+  // Supply controllers of both builds. The field one answers the power
+  // controller model below, the factory one answers the engine by itself.
+  bit factory = 0;
+  logic ret_req;
+  logic [RET_LEVEL_W-1:0] ret_level;
+  logic [RET_LEVEL_W-1:0] lv_level;
+  logic pin_ack;
+  logic field_ack;
+  logic factory_ack;
+  logic not_nominal;
+  logic ret_err;
+  ret_cause_e ret_cause;
+
+  cnm_ret_ctrl #(
+    .BUILD (BUILD_FIELD)
+  ) u_field_ctrl (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .o_ret_req     (ret_req),
+    .o_ret_level   (ret_level),
+    .i_ret_ack     (pin_ack),
+    .i_pm_hold_req (1'b0),
+    .o_pm_hold_ack (),
+    .i_lv_req      (lv_req && !factory),
+    .i_lv_level    (lv_level),
+    .o_lv_ack      (field_ack),
+    .i_timeout     (RET_TIMEOUT_W'(24'hFFFFFF)),
+    .o_err         (ret_err),
+    .o_err_cause   (ret_cause),
+    .o_hold_req    (),
+    .i_hold_ready  (1'b0),
+    .o_not_nominal (not_nominal),
+    .o_ack_sync    ()
+  );
+
+  cnm_ret_ctrl #(
+    .BUILD (BUILD_FACTORY)
+  ) u_factory_ctrl (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .o_ret_req     (),
+    .o_ret_level   (),
+    .i_ret_ack     (1'b0),
+    .i_pm_hold_req (1'b0),
+    .o_pm_hold_ack (),
+    .i_lv_req      (lv_req && factory),
+    .i_lv_level    (lv_level),
+    .o_lv_ack      (factory_ack),
+    .i_timeout     ('0),
+    .o_err         (),
+    .o_err_cause   (),
+    .o_hold_req    (),
+    .i_hold_ready  (1'b0),
+    .o_not_nominal (),
+    .o_ack_sync    ()
+  );
+
+  assign lv_ack = factory ? factory_ack : field_ack;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -74,16 +142,50 @@ module tb_cnm_march;
   int hold_pct = 0;
   bit recording = 0;
   trace_t trace[$];
+  longint watchdog = WATCHDOG_CYCLES;
+
+  // Power controller model: the pin acknowledge rises rise_delay cycles after
+  // the request is first high and falls fall_delay cycles after the request
+  // is first low and the acknowledge has risen. Each handshake takes new
+  // delays from the ranges.
+  int rise_min = 0;
+  int rise_max = 0;
+  int fall_min = 0;
+  int fall_max = 0;
+  longint ack_rise_at = -1;
+  longint ack_fall_at = -1;
+  longint req_low_at = -1;
+  bit prev_ret_req = 0;
+  bit prev_lv_req = 0;
+
+  // Event record of a low-voltage run, in cycles of the cycle counter
+  typedef struct {
+    longint cycle;
+    test_op_t op;
+    bit elem_start;
+  } op_evt_t;
+
+  bit lv_recording = 0;
+  op_evt_t op_evts[$];
+  longint req_rise[$];  // first cycle of o_ret_req high
+  longint req_fall[$];  // first cycle of o_ret_req low
+  longint ack_rise[$];  // K, first cycle of the pin acknowledge high
+  longint ack_fall[$];  // F, first cycle of the pin acknowledge low
+  longint lv_rise[$];  // first cycle of the engine's request high
+  int level_bad = 0;
+  longint done_at = -1;
+  longint busy_low_at = -1;
 
   task automatic fail(input string msg);
     errors++;
     if (errors <= 10) $display("ERROR: %s", msg);
   endtask
 
-  // Watchdog and trace capture at the falling edge
+  // Watchdog and trace capture at the falling edge. A pin value set here is
+  // the value of this cycle, which the next rising edge samples.
   always @(negedge clk) begin
     cycles++;
-    if (cycles > WATCHDOG_CYCLES) begin
+    if (cycles > watchdog) begin
       $error("watchdog");
       $display("FAIL %s: watchdog after %0d cycles", test_name, cycles);
       $finish;
@@ -93,6 +195,54 @@ module tb_cnm_march;
     end else begin
       hold = 1'b0;
     end
+    if (!rst_n) begin
+      pin_ack = 1'b0;
+      ack_rise_at = -1;
+      ack_fall_at = -1;
+      req_low_at = -1;
+      prev_ret_req = 1'b0;
+    end else begin
+      if (ret_req && !prev_ret_req) begin
+        ack_rise_at = cycles + $urandom_range(rise_max, rise_min);
+        ack_fall_at = -1;
+        if (lv_recording) begin
+          req_rise.push_back(cycles);
+          if (ret_level !== lv_level) level_bad++;
+        end
+      end
+      if (!ret_req && prev_ret_req) begin
+        req_low_at = cycles;
+        if (lv_recording) req_fall.push_back(cycles);
+      end
+      prev_ret_req = ret_req;
+      if (ack_rise_at >= 0 && cycles >= ack_rise_at) begin
+        pin_ack = 1'b1;
+        ack_rise_at = -1;
+        if (lv_recording) ack_rise.push_back(cycles);
+      end
+      if (pin_ack && !ret_req && req_low_at >= 0 && ack_fall_at < 0) begin
+        ack_fall_at = ((req_low_at > cycles) ? req_low_at : cycles) + $urandom_range(fall_max, fall_min);
+      end
+      if (ack_fall_at >= 0 && cycles >= ack_fall_at && ack_rise_at < 0) begin
+        pin_ack = 1'b0;
+        ack_fall_at = -1;
+        req_low_at = -1;
+        if (lv_recording) ack_fall.push_back(cycles);
+      end
+    end
+    if (lv_recording) begin
+      if (op.valid) begin
+        op_evt_t e;
+        e.cycle = cycles;
+        e.op = op;
+        e.elem_start = elem_start;
+        op_evts.push_back(e);
+      end
+      if (lv_req && !prev_lv_req) lv_rise.push_back(cycles);
+      if (done && done_at < 0) done_at = cycles;
+      if (!busy && busy_low_at < 0) busy_low_at = cycles;
+    end
+    prev_lv_req = lv_req;
     if (recording) begin
       trace_t t;
       t.valid = op.valid;
@@ -129,6 +279,7 @@ module tb_cnm_march;
       i = j + 1;
       e.pause_len = 0;
       e.num_ops = 0;
+      e.lv = (name == "lv");
       e.dir = (name == "up") ? 0 : (name == "down") ? 1 : 2;
       if (name == "pause") begin
         e.pause_len = body.atoi();
@@ -150,10 +301,16 @@ module tb_cnm_march;
     tbl = '0;
     foreach (el[i]) begin
       tbl[i].dir = (el[i].dir == 0) ? DIR_UP : (el[i].dir == 1) ? DIR_DOWN : DIR_EITHER;
-      tbl[i].pause = (el[i].pause_len > 0);
+      tbl[i].pause = (el[i].pause_len > 0) || el[i].lv;
       tbl[i].pause_len = PAUSE_W'(el[i].pause_len);
       tbl[i].num_ops = 3'(el[i].num_ops);
       for (int k = 0; k < el[i].num_ops; k++) tbl[i].ops[k] = march_op_e'({el[i].wr[k], el[i].val[k]});
+      // A low-voltage pause ignores its own length and the other op bits
+      if (el[i].lv) begin
+        tbl[i] = march_elem_t'($urandom());
+        tbl[i].pause = 1'b1;
+        tbl[i][ELEM_LV_BIT] = 1'b1;
+      end
     end
   endfunction
 
@@ -358,6 +515,260 @@ module tb_cnm_march;
     return s;
   endfunction
 
+  // Pauses in front of each expected op of a run: low-voltage pauses and
+  // plain pause cycles since the op before, and those left after the last op
+  typedef struct {
+    int lv;
+    int plain;
+  } gap_t;
+
+  function automatic void gaps(input ref_elem_t el[$], input int n, input int nbg, output gap_t g[$],
+                               output gap_t tail);
+    gap_t pend;
+    g.delete();
+    pend = '{0, 0};
+    for (int b = 0; b < nbg; b++) begin
+      foreach (el[ei]) begin
+        if (el[ei].lv) begin
+          pend.lv++;
+        end else if (el[ei].pause_len > 0) begin
+          pend.plain += el[ei].pause_len;
+        end else begin
+          for (int k = 0; k < n * el[ei].num_ops; k++) begin
+            g.push_back(pend);
+            pend = '{0, 0};
+          end
+        end
+      end
+    end
+    tail = pend;
+  endfunction
+
+  task automatic wait_nominal();
+    int guard;
+    guard = 0;
+    while (!factory && (not_nominal || pin_ack || ret_req)) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 100_000) begin
+        fail("supply controller never became nominal");
+        break;
+      end
+    end
+  endtask
+
+  // One run with low-voltage pauses, checked against the op stream of the
+  // notation and the cycle relations of the pause at the pins. The access
+  // at the macros is one cycle after the engine's op register.
+  task automatic lv_run(input string name, input string notation, input march_alg_e a,
+                        input arr_type_e t, input bit rf, input bit [NUM_BG-1:0] mask,
+                        input int count, input int prescale, input bit fact,
+                        input int rmin = 0, input int rmax = 6, input int fmin = 0, input int fmax = 6);
+    ref_elem_t el[$];
+    exp_t q[$];
+    exp_t ops[$];
+    gap_t g[$];
+    gap_t tail;
+    int nbg;
+    int pauses;
+    int j;
+    longint p;
+    string ctx;
+
+    parse(notation, el);
+    expected(el, t, rf, mask, q, nbg);
+    foreach (q[i]) if (q[i].is_op) ops.push_back(q[i]);
+    gaps(el, rows_of(t), nbg, g, tail);
+    pauses = 0;
+    foreach (el[i]) if (el[i].lv) pauses++;
+    pauses *= nbg;
+    p = longint'(count) << (4 * prescale);
+    ctx = $sformatf("%s (%s) type %0d P %0d %s", name, notation, t, p, fact ? "factory" : "field");
+
+    @(negedge clk);
+    factory = fact;
+    rise_min = rmin;
+    rise_max = rmax;
+    fall_min = fmin;
+    fall_max = fmax;
+    wait_nominal();
+    ret_pause.count = RET_COUNT_W'(count);
+    ret_pause.prescale = RET_PRESCALE_W'(prescale);
+    lv_level = RET_LEVEL_W'($urandom());
+    arr_type = t;
+    alg = a;
+    row_fast = rf;
+    bg_mask = mask;
+    if (a == ALG_TABLE) begin
+      march_elem_t [MAX_ELEMS-1:0] tbl;
+      encode(el, tbl);
+      elems = tbl;
+      num_elems = 5'(el.size());
+    end
+    op_evts.delete();
+    req_rise.delete();
+    req_fall.delete();
+    ack_rise.delete();
+    ack_fall.delete();
+    lv_rise.delete();
+    level_bad = 0;
+    done_at = -1;
+    busy_low_at = -1;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    lv_recording = 1;
+    while (done_at < 0) @(negedge clk);
+    @(negedge clk);
+    lv_recording = 0;
+    runs++;
+
+    // Op stream
+    if (op_evts.size() != ops.size()) begin
+      fail($sformatf("%s: %0d ops, expected %0d", ctx, op_evts.size(), ops.size()));
+      return;
+    end
+    foreach (ops[i]) begin
+      if (op_evts[i].op.write != ops[i].write || op_evts[i].op.value != ops[i].value ||
+          op_evts[i].op.cmp != ops[i].cmp || int'(op_evts[i].op.bg) != ops[i].bg ||
+          int'(op_evts[i].op.addr) != ops[i].addr || op_evts[i].elem_start != ops[i].elem_start) begin
+        fail($sformatf("%s: op %0d got %s", ctx, i, show(op_evts[i].op, op_evts[i].elem_start)));
+        return;
+      end
+    end
+    if (busy_low_at != done_at) fail($sformatf("%s: busy fell in %0d, done in %0d", ctx, busy_low_at, done_at));
+
+    // Handshakes
+    if (fact) begin
+      if (lv_rise.size() != pauses || req_rise.size() != 0) begin
+        fail($sformatf("%s: %0d engine requests, %0d pin requests, expected %0d and 0", ctx,
+                       lv_rise.size(), req_rise.size(), pauses));
+        return;
+      end
+    end else begin
+      if (req_rise.size() != pauses || req_fall.size() != pauses || ack_rise.size() != pauses ||
+          ack_fall.size() != pauses || lv_rise.size() != pauses) begin
+        fail($sformatf("%s: %0d/%0d requests, %0d/%0d acknowledges, expected %0d", ctx, req_rise.size(),
+                       req_fall.size(), ack_rise.size(), ack_fall.size(), pauses));
+        return;
+      end
+      if (level_bad != 0) fail($sformatf("%s: level differs at %0d requests", ctx, level_bad));
+      for (int k = 0; k < pauses; k++) begin
+        if (req_fall[k] != ack_rise[k] + 3 + p) begin
+          fail($sformatf("%s: pause %0d request fell in %0d, K + 3 + P = %0d", ctx, k, req_fall[k],
+                         ack_rise[k] + 3 + p));
+        end
+        if (k > 0 && req_rise[k] < ack_fall[k-1] + 3) begin
+          fail($sformatf("%s: pause %0d requested in %0d before the acknowledge of the one before fell", ctx, k,
+                         req_rise[k]));
+        end
+      end
+    end
+
+    // Gaps between accesses
+    j = 0;
+    foreach (ops[i]) begin
+      longint a_prev;
+      longint at;
+      at = op_evts[i].cycle + 1;
+      a_prev = (i > 0) ? op_evts[i-1].cycle + 1 : -1;
+      if (g[i].lv == 0) begin
+        if (i > 0 && at != a_prev + 1 + g[i].plain) begin
+          fail($sformatf("%s: op %0d at the macros in %0d, expected %0d", ctx, i, at, a_prev + 1 + g[i].plain));
+        end
+      end else if (fact) begin
+        if (i > 0 && g[i].lv == 1 && at != a_prev + 1 + p + 8) begin
+          fail($sformatf("%s: op %0d after a pause at the macros in %0d, A + 1 + P + 8 = %0d", ctx, i, at,
+                         a_prev + 1 + p + 8));
+        end
+        if (i > 0 && g[i].lv > 0 && lv_rise[j] <= a_prev) fail($sformatf("%s: pause %0d before its drain", ctx, j));
+      end else begin
+        longint last_f;
+        last_f = ack_fall[j+g[i].lv-1];
+        if (i > 0 && req_rise[j] != a_prev + 5) begin
+          fail($sformatf("%s: pause %0d requested in %0d, A + 5 = %0d", ctx, j, req_rise[j], a_prev + 5));
+        end
+        if (at != last_f + 5) begin
+          fail($sformatf("%s: op %0d at the macros in %0d, F + 5 = %0d", ctx, i, at, last_f + 5));
+        end
+        if (i > 0 && g[i].lv == 1) begin
+          longint r;
+          longint d;
+          r = ack_rise[j] + 2 - (a_prev + 5);
+          d = ack_fall[j] + 2 - (ack_rise[j] + 3 + p);
+          if (at != a_prev + 1 + p + r + d + 8) begin
+            fail($sformatf("%s: op %0d at the macros in %0d, A + 1 + P + R + D + 8 = %0d", ctx, i, at,
+                           a_prev + 1 + p + r + d + 8));
+          end
+        end
+      end
+      j += g[i].lv;
+    end
+    if (j + tail.lv != pauses) fail($sformatf("%s: pause count %0d + %0d of %0d", ctx, j, tail.lv, pauses));
+    if (tail.lv > 0 && !fact && done_at <= ack_fall[pauses-1] + 2) begin
+      fail($sformatf("%s: done in %0d before the last acknowledge fell", ctx, done_at));
+    end
+  endtask
+
+  // Abort in a phase: 0 ops, 1 drain, 2 waiting for the acknowledge, 3 pause,
+  // 4 waiting for the acknowledge to fall, 5 the cycle before done
+  task automatic abort_run(input int phase, input bit fact);
+    string ctx;
+    int seen;
+    int guard;
+    ctx = $sformatf("abort in phase %0d %s", phase, fact ? "factory" : "field");
+    @(negedge clk);
+    factory = fact;
+    rise_min = 4;
+    rise_max = 4;
+    fall_min = 4;
+    fall_max = 4;
+    wait_nominal();
+    ret_pause.count = RET_COUNT_W'(40);
+    ret_pause.prescale = '0;
+    arr_type = ARR_SF;
+    alg = (phase == 5) ? ALG_MATS_PLUS : ALG_RETENTION;
+    row_fast = 1'b0;
+    bg_mask = 13'h1;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    seen = 0;
+    guard = 0;
+    forever begin
+      bit hit;
+      if (op.valid) seen++;
+      case (phase)
+        0: hit = (seen == 20);
+        1: hit = (seen == 132 && !op.valid && !lv_req);
+        2: hit = lv_req && !lv_ack;
+        3: hit = lv_req && lv_ack;
+        4: hit = !lv_req && lv_ack;
+        default: hit = (seen == 5 * 132);
+      endcase
+      if (hit) break;
+      @(negedge clk);
+      guard++;
+      if (guard > 10_000) begin
+        fail({ctx, ": phase not reached"});
+        return;
+      end
+    end
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    for (int c = 0; c < 300; c++) begin
+      if (busy || op.valid || lv_req || done) begin
+        fail($sformatf("%s: busy %0d op %0d request %0d done %0d %0d cycles after the abort", ctx, busy,
+                       op.valid, lv_req, done, c + 1));
+        break;
+      end
+      @(negedge clk);
+    end
+    runs++;
+  endtask
+
+  localparam string RETENTION = "up(w0) lv() up(r0,w1) lv() up(r1)";
   localparam string MATS_PLUS = "either(w0) up(r0,w1) down(r1,w0)";
   localparam string MARCH_X = "either(w0) up(r0,w1) down(r1,w0) either(r0)";
   localparam string MARCH_CM = "either(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) either(r0)";
@@ -366,9 +777,7 @@ module tb_cnm_march;
   localparam string INIT = "either(w0)";
 
   initial begin
-    arr_type_e types[3];
     int seed;
-    types = '{ARR_DAT, ARR_TAG, ARR_SF};
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("TEST=%s", test_name));
     rst_n = 1'b0;
@@ -380,9 +789,98 @@ module tb_cnm_march;
     bg_mask = '0;
     elems = '0;
     num_elems = '0;
+    abort = 1'b0;
+    ret_pause = '0;
+    lv_level = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    if (busy || op.valid || done) fail("outputs active after reset");
+    if (busy || op.valid || done || lv_req) fail("outputs active after reset");
+
+    if (test_name == "march_lv") begin
+      march_lv();
+    end else if (test_name == "march_lv_longest") begin
+      // Largest count at prescale 0, about 16.8 M cycles
+      watchdog = 64'd20_000_000;
+      lv_run("largest count", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 24'hFFFFFF, 0, 1'b0, 3, 9, 3, 9);
+    end else if (test_name == "march_lv_1ms") begin
+      // 1 ms at prescale 1, the short form of the 100 ms pause
+      watchdog = 64'd1_000_000;
+      lv_run("1 ms", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 25_000, 1, 1'b0, 3, 9, 3, 9);
+    end else if (test_name == "march_lv_100ms") begin
+      // 100 ms at 400 MHz, 40 M cycles
+      watchdog = 64'd45_000_000;
+      lv_run("100 ms", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 2_500_000, 1, 1'b0, 3, 9, 3, 9);
+    end else begin
+      march_engine();
+    end
+
+    if (errors == 0) begin
+      $display("PASS %s (%0d runs, %0d cycles)", test_name, runs, cycles);
+    end else begin
+      $error("%0d errors", errors);
+      $display("FAIL %s: %0d errors in %0d runs", test_name, errors, runs);
+    end
+    $finish;
+  end
+
+  // Low-voltage pauses at short lengths
+  task automatic march_lv();
+    arr_type_e types[3];
+    types = '{ARR_DAT, ARR_TAG, ARR_SF};
+
+    // ROM retention algorithm, every type, both builds
+    foreach (types[ti]) begin
+      lv_run("retention", RETENTION, ALG_RETENTION, types[ti], 1'b0, 13'h1, 20, 0, 1'b0);
+      lv_run("retention", RETENTION, ALG_RETENTION, types[ti], 1'b1, 13'h1, 20, 0, 1'b1);
+    end
+    lv_run("retention backgrounds", RETENTION, ALG_RETENTION, ARR_DAT, 1'b1, 13'h13, 3, 1, 1'b0);
+    lv_run("retention backgrounds", RETENTION, ALG_RETENTION, ARR_TAG, 1'b0, 13'h6, 3, 1, 1'b1);
+
+    // Pause length: each prescale at small counts, P = 0 and 1
+    for (int f = 0; f < 2; f++) begin
+      lv_run("count 7", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 7, 0, 1'(f));
+      lv_run("prescale 1", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 5, 1, 1'(f));
+      lv_run("prescale 2", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 3, 2, 1'(f));
+      lv_run("prescale 3", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 2, 3, 1'(f));
+      lv_run("P 0", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 0, 0, 1'(f));
+      lv_run("P 0 prescale 3", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 0, 3, 1'(f));
+      lv_run("P 1", "up(w0) lv() up(r0)", ALG_TABLE, ARR_SF, 1'b0, 13'h1, 1, 0, 1'(f));
+    end
+    lv_run("P 0 at once", "up(w0) lv() up(r0)", ALG_TABLE, ARR_TAG, 1'b0, 13'h1, 0, 0, 1'b0, 0, 0, 0, 0);
+    lv_run("P 1 at once", "up(w0) lv() up(r0)", ALG_TABLE, ARR_TAG, 1'b0, 13'h1, 1, 0, 1'b0, 0, 0, 0, 0);
+    lv_run("slow acknowledge", "up(w0) lv() up(r0)", ALG_TABLE, ARR_TAG, 1'b0, 13'h1, 9, 0, 1'b0, 20, 60, 30, 90);
+
+    // Pauses first, last and back to back, across backgrounds
+    for (int f = 0; f < 2; f++) begin
+      lv_run("first", "lv() up(w0) down(r0,w1) up(r1)", ALG_TABLE, ARR_SF, 1'b0, 13'h5, 4, 0, 1'(f));
+      lv_run("last", "up(w0) down(r0,w1) up(r1) lv()", ALG_TABLE, ARR_SF, 1'b0, 13'h5, 4, 0, 1'(f));
+      lv_run("first and last", "lv() up(w1) lv()", ALG_TABLE, ARR_TAG, 1'b0, 13'h7, 0, 0, 1'(f));
+      lv_run("back to back", "up(w0) lv() lv() up(r0) lv() lv() lv() down(r0,w1) lv() lv()", ALG_TABLE,
+             ARR_SF, 1'b0, 13'h3, 2, 1, 1'(f));
+      lv_run("only pauses", "lv() lv()", ALG_TABLE, ARR_SF, 1'b0, 13'h3, 1, 0, 1'(f));
+      lv_run("with plain pauses", "up(w0) pause(5) up(r0) lv() up(r0,w1) pause(3) down(r1) lv() either(r1,w0)",
+             ALG_TABLE, ARR_DAT, 1'b1, 13'h1, 6, 0, 1'(f));
+    end
+    for (int i = 0; i < 4; i++) begin
+      lv_run("random", RETENTION, ALG_RETENTION, types[$urandom_range(2)], 1'($urandom()),
+             NUM_BG'($urandom()) & 13'h7, $urandom_range(0, 30), $urandom_range(0, 1), 1'($urandom()));
+    end
+
+    // Abort in each phase, both builds
+    for (int f = 0; f < 2; f++) begin
+      for (int ph = 0; ph < 6; ph++) begin
+        abort_run(ph, 1'(f));
+      end
+    end
+
+    // A clean run after the aborts, and the other algorithms untouched
+    lv_run("after aborts", RETENTION, ALG_RETENTION, ARR_SF, 1'b0, 13'h1, 10, 0, 1'b0);
+    run("march c- after aborts", MARCH_CM, ALG_MARCH_CM, ARR_TAG, 1'b0, 13'h1, 10, 0);
+  endtask
+
+  task automatic march_engine();
+    arr_type_e types[3];
+    types = '{ARR_DAT, ARR_TAG, ARR_SF};
 
     // ROM algorithms, every type, both orders, solid
     foreach (types[ti]) begin
@@ -483,14 +981,6 @@ module tb_cnm_march;
     repeat (3) @(negedge clk);
     if (busy || op.valid || done) fail("engine ran on after reset");
     run("after reset", MARCH_X, ALG_MARCH_X, ARR_SF, 1'b0, 13'h6, 6, 20);
-
-    if (errors == 0) begin
-      $display("PASS %s (%0d runs, %0d cycles)", test_name, runs, cycles);
-    end else begin
-      $error("%0d errors", errors);
-      $display("FAIL %s: %0d errors in %0d runs", test_name, errors, runs);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule
