@@ -109,8 +109,11 @@ module cnm_ret_ctrl
 
     // Screen request. After an error it stays low until the engine has
     // dropped its request and the supply is nominal again, because the
-    // engine is stopped a little later than the error.
-    assign req_nxt = i_lv_req && !block_q && !err_any;
+    // engine is stopped a little later than the error. It also stays low
+    // while the subsystem is settling or the hold is acknowledged, because
+    // an acknowledge seen then may answer an older request or the hold, and
+    // the one wait counter is timing that.
+    assign req_nxt = i_lv_req && !block_q && !err_any && !settling_q && !hold_ack_q;
     assign block_nxt = (block_q || err_any) && (i_lv_req || not_nominal_q);
 
     // Settling, from a request that falls while the acknowledge is low
