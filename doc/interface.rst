@@ -1046,6 +1046,12 @@ the supply. Cycle 0 of the reset case is the first cycle with ``i_rst_n``
 high, so with ``i_ret_ack`` low throughout the subsystem is nominal from
 cycle RET_ACK_MAX.
 
+``o_ret_req`` is raised only from a cycle in which the subsystem is not
+settling and ``o_pm_hold_ack`` is low, so a settling time never starts while
+another runs. An engine request that comes earlier waits, and after a reset
+with ``i_lv_req`` high from cycle 0 and ``i_ret_ack`` low, ``o_ret_req`` rises
+in cycle RET_ACK_MAX + 1.
+
 Not nominal. The supply counts as not nominal while ``o_ret_req`` is high, the
 synchronized acknowledge is high, the subsystem is settling, or
 ``o_pm_hold_ack`` is high. The scheduler, the March engine, the bank ports and
