@@ -575,6 +575,27 @@ module tb_cnm_ret_ctrl;
     expect_errors("reset under a hold", none);
     if (not_nominal) fail("not nominal after the hold and reset");
 
+    // An engine request held through a reset waits for the settling
+    tick();
+    rst_n = 1'b0;
+    lv_req = 1'b1;
+    tick(3);
+    rst_n = 1'b1;
+    r0 = now();
+    while (now() < r0 + RET_ACK_MAX + 1) begin
+      if (ret_req) fail("request while settling after a reset");
+      tick();
+    end
+    tick(2);
+    expect_eq("request held through a reset: request rise", req_rise, r0 + RET_ACK_MAX + 1);
+    ret_ack = 1'b1;
+    tick(5);
+    lv_req = 1'b0;
+    tick(5);
+    ret_ack = 1'b0;
+    wait_nominal("after the request held through a reset");
+    expect_errors("request held through a reset", none);
+
     if (errors == 0) begin
       $display("PASS %s (%0d cycles)", test_name, cyc);
     end else begin
