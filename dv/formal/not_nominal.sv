@@ -180,50 +180,39 @@ module cnm_fml_not_nominal
   );
 
   // Settling as the specification gives it: from the end of every reset and
-  // from the fall of a request that the synchronized acknowledge never
-  // answered, until that acknowledge has been low for RET_ACK_MAX
-  // consecutive cycles
+  // from the fall of a request whose synchronized acknowledge was low in its
+  // last high cycle, until that acknowledge has been low for RET_ACK_MAX
+  // consecutive cycles. A new start restarts the count.
   logic req_before;
-  logic answered;
+  logic ack_before;
   logic settle_q;
   logic [6:0] low_cycles;
+  logic [6:0] low_count;
   logic settle_start;
   logic settling;
 
-  assign settle_start = rst_n && req_before && !ret_req && !answered;
+  assign settle_start = rst_n && req_before && !ret_req && !ack_before;
   assign settling = settle_q || settle_start;
+  assign low_count = settle_start ? 7'd0 : low_cycles;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_before <= 1'b0;
-      answered <= 1'b0;
+      ack_before <= 1'b0;
       settle_q <= 1'b1;
       low_cycles <= '0;
     end else begin
       req_before <= ret_req;
-      answered <= ret_req && (answered || ack_sync);
+      ack_before <= ack_sync;
       if (settling) begin
         if (ack_sync) begin
           settle_q <= 1'b1;
           low_cycles <= '0;
         end else begin
-          settle_q <= low_cycles != 7'(RET_ACK_MAX - 1);
-          low_cycles <= low_cycles + 7'd1;
+          settle_q <= low_count != 7'(RET_ACK_MAX - 1);
+          low_cycles <= low_count + 7'd1;
         end
       end
-    end
-  end
-
-  // The engine is in reset with the subsystem, and raises no new pause
-  // request while the subsystem is settling, because the scheduler lets it
-  // reach the arrays only at the nominal supply
-  logic lv_req_before;
-
-  always @(posedge clk) begin
-    lv_req_before <= lv_req;
-    if (started) begin
-      if (!rst_n) assume (!lv_req);
-      if (lv_req && !lv_req_before) assume (!settling);
     end
   end
 
