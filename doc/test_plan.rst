@@ -683,6 +683,13 @@ cycle. The memory macros are replaced by formal views that hold their first
      - Scheduler and controller as in the core, one field-build bank port with 2
        data ways of 8 words, every other input free
      - k-induction, depth 8 steps (4 cycles)
+   * - ``not_nominal``
+     - While the supply is not nominal, no array chip enable is asserted and
+       no port is ready. This is checked against the controller's flag and
+       against the settling time as the specification defines it.
+     - Supply handshake controller and one field-build bank pair with 8-word
+       data arrays, every input free
+     - pdr, unbounded
 
 The remap proof lets the repair chain shift any bits while the ports are
 off, and takes the registers as a checked load of the repair image when the

@@ -17,27 +17,34 @@ TOOLS = ("sby", "yosys", "yosys-smtbmc", "yices-smt2", "bitwuzla")
 
 
 def proof_options(sby_file):
-    """Mode and depth from the [options] section, as the proof runs them."""
+    """Mode, engine and depth from the .sby file, as the proof runs them."""
     options = {}
+    engines = []
     section = None
     for line in sby_file.read_text().splitlines():
         line = line.strip()
         if line.startswith("["):
             section = line.strip("[]")
             continue
-        if section == "options" and line and not line.startswith("#"):
+        if not line or line.startswith("#"):
+            continue
+        if section == "options":
             key, _, value = line.partition(" ")
             options[key] = value.strip()
+        elif section == "engines":
+            engines.append(line)
     depth = options.get("depth", "?")
     if options.get("multiclock") == "on" and depth.isdigit():
         # The formal clock takes one solver step per edge
         depth = f"{depth} steps ({int(depth) // 2} cycles)"
-    return options.get("mode", "?"), depth
+    # pdr takes no depth and proves without a bound
+    method = "pdr" if engines and engines[0].split()[:2] == ["abc", "pdr"] else "k-induction"
+    return options.get("mode", "?"), method, depth
 
 
 def run_proof(sby_file, build, timeout):
     name = sby_file.stem
-    mode, depth = proof_options(sby_file)
+    mode, method, depth = proof_options(sby_file)
     work = build / name
     if work.exists():
         shutil.rmtree(work)
@@ -61,7 +68,9 @@ def run_proof(sby_file, build, timeout):
 
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
     status = done[-1][0] if done else None
-    if mode == "prove":
+    if mode == "prove" and method == "pdr":
+        how = "pdr, unbounded"
+    elif mode == "prove":
         how = f"k-induction, depth {depth}"
     elif mode == "bmc":
         how = f"bounded, depth {depth}"
