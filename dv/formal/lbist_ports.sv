@@ -358,6 +358,7 @@ module cnm_fml_lbist_ports
   // another module's enum constants.
   localparam logic [4:0] SCHED_IDLE = 5'd0;
   localparam logic [4:0] SCHED_ONL_STOP = 5'd22;
+  localparam logic [4:0] SCHED_HOLD_WAIT = 5'd25;
 
   // Functional accesses the bank port passes to its collars
   logic [WAYS-1:0] dat_taken;
@@ -383,10 +384,17 @@ module cnm_fml_lbist_ports
       assert (u_sched.state_q == SCHED_IDLE || u_sched.state_q == SCHED_ONL_STOP);
     end
 
+    // The same for the enable ahead of the supply and hold gates, which a
+    // RUN waiting for the end of a hold keeps
+    if (started && u_sched.func_en_q) begin
+      assert (u_sched.state_q == SCHED_IDLE || u_sched.state_q == SCHED_ONL_STOP ||
+              u_sched.state_q == SCHED_HOLD_WAIT);
+    end
+
     // Both encodings are checked against the scheduler's own decodes, so a
     // change in its state order fails the proof
     if (started) begin
-      assert (onl_stop == (u_sched.state_q == SCHED_ONL_STOP));
+      assert (onl_stop == (u_sched.state_q == SCHED_ONL_STOP || u_sched.hold_stop));
       if (accept && !poweron) assert (u_sched.state_q == SCHED_IDLE);
     end
   end
