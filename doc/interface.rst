@@ -1241,6 +1241,12 @@ up in the next cycle. The online engine goes on with its next slice. If
 waiting, never raises ``o_pm_hold_ack`` and goes on as before, with a slice
 that was ended counted as ended.
 
+A hold is not a RUN. The arrays keep their words, so the ``ONL_INIT`` bits
+are kept through it, and so they are while the supply is not nominal for any
+other reason. A RELOAD or logic BIST session in progress touches no array,
+so a hold can be acknowledged under it once no slice runs, and its end leaves
+the ports down until the hold ends.
+
 Resets and commands
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1273,6 +1279,14 @@ RELOAD while the hold is acknowledged                 runs, ports stay down unti
 ``i_pm_hold_req`` during an online slice              the slice ends as for a RUN, then the hold
                                                       is acknowledged
 Error in the cycle a RUN is accepted                  the RUN is stopped before its first session
+Error while a RUN waits for an online slice to end    the RUN is stopped before its first session.
+                                                      Allocation and the chain load start when
+                                                      the slice has ended.
+Error while a RUN waits for the end of a hold         the RUN is stopped before its first session.
+                                                      Allocation and the chain load run at once,
+                                                      and the ports stay down until the hold ends.
+``i_pm_hold_req`` during a RELOAD or logic BIST       acknowledged once no slice runs, the ports
+session                                               stay down until the hold ends
 ``i_rst_n`` with ``o_ret_req`` high                   request dropped, settling, no array access
                                                       until the acknowledge has been low for
                                                       RET_ACK_MAX cycles
