@@ -136,7 +136,12 @@ module cnm_field_harness
       .o_irq           (irq),
       .o_lock_req      (lock_req),
       .i_lock_gnt      (lock_gnt_dut),
-      .i_coh_evt       (coh_evt)
+      .i_coh_evt       (coh_evt),
+      .o_ret_req       (),
+      .o_ret_level     (),
+      .i_ret_ack       (1'b0),
+      .i_pm_hold_req   (1'b0),
+      .o_pm_hold_ack   ()
   );
 
   cnm_tap_bfm u_tap (
