@@ -5,8 +5,8 @@
 // column). Rows then go to usable spares one per cycle, each on its own slot's
 // spare where it can. A retest run judges its new allocations against the
 // first run's failures and looks for the first run's allocations in its own.
-// Each lane's image entry is read again beside the costing, for the retired
-// spares, which the lane state keeps only as unusable.
+// Each lane's image entry is read again so that it arrives with the write, for
+// the retired spares, which the lane state keeps only as unusable.
 module cnm_ra_final
   import cnm_pkg::*;
   import cnm_ra_pkg::*;
@@ -102,46 +102,43 @@ module cnm_ra_final
   end
 
   // Retired spares of the lane's image entry
+  // The entry is read during F_CLASS and used straight from the read port in
+  // F_WRITE, which waits for it, so none of its fields is held here.
+  localparam int unsigned IMG_RD_STEP = NUM_SPARE_ROWS - 1 - IMG_RD_LATENCY;
+
   logic img_pending_r;
   img_req_t img_req_r;
   logic [IMG_RD_LATENCY-1:0] rd_pipe_r;
-  logic loaded_r;
-  logic [NUM_SPARE_ROWS-1:0] old_retired_r;
-  logic [NUM_SPARE_ROWS-1:0] old_exception_r;
-  logic [NUM_SPARE_ROWS-1:0][BIT_IDX_W-1:0] old_col_r;
-  logic [NUM_SPARE_ROWS-1:0] old_cand_r;
-  logic old_spio_cand_r;
+  logic old_valid;
+  logic [NUM_SPARE_ROWS-1:0] old_retired;
+  logic [NUM_SPARE_ROWS-1:0] old_exception;
+  logic [NUM_SPARE_ROWS-1:0][BIT_IDX_W-1:0] old_col;
+  logic [NUM_SPARE_ROWS-1:0] old_cand;
+  logic old_spio_cand;
   /* verilator lint_off UNUSEDSIGNAL */
   img_entry_t old_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign old_entry = img_entry_t'(i_img_rsp.rdata);
+  assign old_valid = rd_pipe_r[IMG_RD_LATENCY-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_pipe_r <= '0;
-      loaded_r  <= 1'b0;
     end else begin
       rd_pipe_r <= {rd_pipe_r[IMG_RD_LATENCY-2:0], img_req_r.valid & ~img_req_r.write & i_img_rsp.gnt};
-      if (fstate_r == F_READ) begin
-        loaded_r <= 1'b0;
-      end else if (rd_pipe_r[IMG_RD_LATENCY-1]) begin
-        loaded_r <= 1'b1;
-      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (rd_pipe_r[IMG_RD_LATENCY-1]) begin
-      for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-        old_retired_r[i] <= old_entry.retired[i];
-        old_exception_r[i] <= old_entry.retired[i] & ~old_entry.spare[i].valid &
-                              old_entry.spare[i].row[RETIRE_COL_BIT];
-        old_col_r[i] <= old_entry.spare[i].row[BIT_IDX_W-1:0];
-        old_cand_r[i] <= old_entry.retired[i] & old_entry.spare[i].cand;
-      end
-      old_spio_cand_r <= old_entry.spio_retired & old_entry.col.cand;
+  always_comb begin
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      old_retired[i] = old_entry.retired[i];
+      old_exception[i] = old_entry.retired[i] & ~old_entry.spare[i].valid &
+                         old_entry.spare[i].row[RETIRE_COL_BIT];
+      old_col[i] = old_entry.spare[i].row[BIT_IDX_W-1:0];
+      old_cand[i] = old_entry.retired[i] & old_entry.spare[i].cand;
     end
+    old_spio_cand = old_entry.spio_retired & old_entry.col.cand;
   end
 
   // Candidate exclusion of this step
@@ -368,7 +365,7 @@ module cnm_ra_final
     end
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       spare_failing[i] = ~usable[i] & ~(ws.slot[i].valid & ws.slot[i].fused) &
-                         (~old_retired_r[i] | (ws.spare_cols[i] != SUM_RETIRED));
+                         (~old_retired[i] | (ws.spare_cols[i] != SUM_RETIRED));
       first_spare_failing[i] = first_coarse |
                                (~first_run.slot[i].valid & ~sum_usable(first_run.spare_cols[i], excl));
       screen_retire[i] = i_screen & i_second & ~unrep & spare_failing[i] & first_spare_failing[i];
@@ -429,9 +426,9 @@ module cnm_ra_final
     // column, and its entry reads as an ordinary spare from then on
     image = '0;
     image.spio_retired = spio_retired_now | spio_retire;
-    image.col.cand = spio_retire | (spio_retired_now & old_spio_cand_r);
+    image.col.cand = spio_retire | (spio_retired_now & old_spio_cand);
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
-      image.retired[i] = (old_retired_r[i] & ~map_valid_r[i]) | retire_r[i] | screen_retire[i];
+      image.retired[i] = (old_retired[i] & ~map_valid_r[i]) | retire_r[i] | screen_retire[i];
       image.spare[i].valid = map_valid_r[i];
       image.spare[i].fused = map_fused_r[i];
       image.spare[i].cand = cand_r[i] | retire_cand_r[i] | screen_retire[i];
@@ -439,9 +436,9 @@ module cnm_ra_final
         image.spare[i].row = map_row_r[i];
       end else if (screen_retire[i]) begin
         if (retire_one_col[i]) image.spare[i].row = retired_col_row(ws.spare_cols[i][BIT_IDX_W-1:0]);
-      end else if (old_retired_r[i]) begin
-        image.spare[i].cand = old_cand_r[i];
-        if (old_exception_r[i]) image.spare[i].row = retired_col_row(old_col_r[i]);
+      end else if (old_retired[i]) begin
+        image.spare[i].cand = old_cand[i];
+        if (old_exception[i]) image.spare[i].row = retired_col_row(old_col[i]);
       end
     end
     if (excl != spio) begin
@@ -542,24 +539,15 @@ module cnm_ra_final
           end else begin
             lane_r <= next_lane;
             remaining_r[next_lane] <= 1'b0;
-            img_pending_r <= 1'b1;
-            img_req_r <= '0;
-            img_req_r.valid <= 1'b1;
-            img_req_r.id <= lane_array(i_type, i_window[next_lane], next_lane);
             fstate_r <= F_LATCH;
           end
         end
 
-        // The image read must be back before the next lane's can start
         F_LATCH: begin
           best_valid_r <= 1'b0;
           pcand_valid_r <= 1'b0;
           step_r <= '0;
-          if (!overflow) begin
-            fstate_r <= F_CAND;
-          end else if (loaded_r) begin
-            fstate_r <= F_WRITE;
-          end
+          fstate_r <= overflow ? F_WRITE : F_CAND;
         end
 
         F_CAND: begin
@@ -574,10 +562,8 @@ module cnm_ra_final
 
           // One step past the last candidate costs it
           if (int'(step_r) == NUM_CAND) begin
-            if (loaded_r) begin
-              step_r   <= '0;
-              fstate_r <= F_MAP;
-            end
+            step_r   <= '0;
+            fstate_r <= F_MAP;
           end else begin
             step_r <= step_r + 1'b1;
           end
@@ -623,6 +609,12 @@ module cnm_ra_final
         end
 
         F_CLASS: begin
+          if (int'(step_r) == IMG_RD_STEP) begin
+            img_pending_r <= 1'b1;
+            img_req_r <= '0;
+            img_req_r.valid <= 1'b1;
+            img_req_r.id <= lane_id;
+          end
           if (i_second && map_valid_r[class_spare] && !map_fused_r[class_spare]) begin
             cand_r[class_spare] <= row_hard;
             if (!row_hard) transient_r <= 1'b1;
@@ -641,25 +633,27 @@ module cnm_ra_final
         end
 
         F_WRITE: begin
-          res_wr_r.valid <= 1'b1;
-          res_wr_r.id <= lane_id;
-          res_wr_r.data <= result;
-          res_first_unrep_r <= i_second & (first_run.excl_state == EXCL_UNREP);
-          unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
-          transient_pulse_r <= ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
-          if (!overflow && !i_second) begin
-            retest_r[lane_r] <= ~adds_nothing | screen_change;
-            first_wr_en_r <= 1'b1;
-            first_wr_state_r <= first_state;
+          if (overflow || old_valid) begin
+            res_wr_r.valid <= 1'b1;
+            res_wr_r.id <= lane_id;
+            res_wr_r.data <= result;
+            res_first_unrep_r <= i_second & (first_run.excl_state == EXCL_UNREP);
+            unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
+            transient_pulse_r <= ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
+            if (!overflow && !i_second) begin
+              retest_r[lane_r] <= ~adds_nothing | screen_change;
+              first_wr_en_r <= 1'b1;
+              first_wr_state_r <= first_state;
+            end
+            if (!overflow && i_second && !unrep) begin
+              img_pending_r <= 1'b1;
+              img_req_r.valid <= 1'b1;
+              img_req_r.write <= 1'b1;
+              img_req_r.id <= lane_id;
+              img_req_r.wdata <= image;
+            end
+            fstate_r <= F_READ;
           end
-          if (!overflow && i_second && !unrep) begin
-            img_pending_r <= 1'b1;
-            img_req_r.valid <= 1'b1;
-            img_req_r.write <= 1'b1;
-            img_req_r.id <= lane_id;
-            img_req_r.wdata <= image;
-          end
-          fstate_r <= F_READ;
         end
 
         F_DONE: begin
@@ -710,7 +704,7 @@ module cnm_ra_final
   logic lane_held;
 
   assign lane_held = (fstate_r == F_LATCH) | (fstate_r == F_CAND) | (fstate_r == F_MAP) |
-                     (fstate_r == F_CLASS);
+                     (fstate_r == F_CLASS) | ((fstate_r == F_WRITE) & ~overflow & ~old_valid);
   assign o_rd_en = ((fstate_r == F_READ) & ~img_pending_r & (remaining_r != '0)) | lane_held;
   assign o_rd_lane = lane_held ? lane_r : next_lane;
   assign o_first_wr_en = first_wr_en_r;
@@ -753,8 +747,12 @@ module cnm_ra_final
   a_read_back_timed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_pipe_r[IMG_RD_LATENCY-1] |-> i_img_rsp.rvalid);
-  a_loaded_before_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fstate_r == F_WRITE |-> loaded_r);
+  a_read_back_in_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_pipe_r[IMG_RD_LATENCY-1] |-> fstate_r == F_WRITE && !overflow);
+  a_write_waits_for_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fstate_r == F_WRITE && !overflow && !rd_pipe_r[IMG_RD_LATENCY-1] |=> fstate_r == F_WRITE);
 
   // Reads only the spare entries
   /* verilator lint_off UNUSEDSIGNAL */
