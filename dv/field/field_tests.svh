@@ -223,7 +223,7 @@ class field_tests;
     end
 
     // unknown registers, over the APB and the TAP
-    unknown = '{12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A0, 12'h100, 12'h7FF, 12'hFFF};
+    unknown = '{12'h00E, 12'h00F, 12'h022, 12'h03F, 12'h0A4, 12'h0BF, 12'h100, 12'h7FF, 12'hFFF};
     for (int a = REG_REC_BASE + REC_NUM_REGS; a < REG_REC_BASE + 32; a++)
       unknown.push_back(REG_ADDR_W'(a));
     for (int a = REG_LBIST_BASE + LBIST_STATUS + 1; a < REG_LBIST_BASE + 32; a++)
