@@ -8,8 +8,9 @@ the shared compare slots and gated repair registers added R18 to R20. A review
 of three later changes (failing cells in the repeat-run rule, offline commands
 during an online slice, and soft repair next to fuse programming) added R21 to
 R28. The proof of the online slice bound raised R29 and R30, the review
-of the logic BIST plan added R31 to R35, and the review of the shared spare
-arrays added R36 to R40. Each row gives
+of the logic BIST plan added R31 to R35, the review of the shared spare
+arrays added R36 to R40, and the review of low-voltage retention screening
+added R41 to R46. Each row gives
 the failing case, its severity, the fix now in the design (or the reason there
 is none) and the test or run that covers it. Where that test does not exist
 yet, the row says so.
@@ -524,3 +525,83 @@ Findings
      - ``make synth BUILD=field`` with a shared-spare row in the area by
        unit and both percentages: 494 um2 against 600, and 4.88% of the
        base with the spare arrays, 5.01% of the 176 cache arrays alone.
+   * - R41
+     - The engine raises ``o_ret_req`` and the power controller starts to
+       lower the supply. A ``rst_n`` pulse 5 us later drops the request while
+       the acknowledge is still low, so the subsystem takes the supply as
+       nominal and the power-on flow writes the arrays on a falling supply.
+       A rise timeout answered late does the same.
+     - high
+     - The power controller raises the acknowledge within RET_ACK_MAX cycles
+       and before it moves the supply, and drops it only at nominal. After
+       every ``rst_n`` and after a request that falls unacknowledged the
+       subsystem is settling: no array is accessed and no port is ready
+       until the synchronized acknowledge has been low for RET_ACK_MAX
+       cycles, and no new request is raised meanwhile. RET_PAUSE counts from
+       the acknowledge.
+     - ``field_ret_resets`` (``rst_n`` with the request high and the
+       acknowledge low, with both high, and with the request low and the
+       acknowledge high, then an access in the first cycle after ready),
+       ``field_ret_late_ack``, ``field_ret_poweron``, ``ret_ctrl`` and the
+       ``not_nominal`` proof.
+   * - R42
+     - A slice of bank 4 way 9 is in its test pass when the chip enters an
+       idle state at level 1. Unannounced, the read-invert-write runs at the
+       retention level and a good row is soft-repaired and fused. Announced
+       by an acknowledge, every idle state is an error and the slice freezes
+       with the lock held.
+     - high
+     - A hold handshake (``i_pm_hold_req``, ``o_pm_hold_ack``). The
+       subsystem ends a slice or migration as for a RUN, waits for a
+       power-on flow or RUN to end, drops every port's ready, keeps the
+       online engine idle and then acknowledges. The supply moves only then.
+     - ``online_ret_hold_slice`` (a hold in each phase of a slice),
+       ``online_ret_hold_migration``, ``field_ret_hold_run``,
+       ``field_ret_hold_screen``, with reads checked against the last write
+       and no access at the macros off nominal, and the online unit tests of
+       the not-nominal flag.
+   * - R43
+     - After a pause the request falls and the acknowledge never does. The
+       plan waited for it before RET_ERR and RUN_DONE, so BUSY stayed set
+       and no interrupt came.
+     - medium
+     - Every timeout sets RET_ERR and the interrupt at once. The run's
+       ending parts that touch no array (allocation, chain load and check)
+       run and RUN_DONE is set. Only array access and port ready wait for
+       the acknowledge.
+     - ``field_ret_rise_first``, ``field_ret_fall_first``,
+       ``field_ret_fall_idle``, ``field_ret_withdraw_first``,
+       ``field_ret_spurious_first``, ``field_ret_spurious_idle`` (the
+       interrupt within RET_TIMEOUT plus a few cycles), and the same four
+       errors in a retest (``field_ret_*_retest``, known issues, see the
+       README).
+   * - R44
+     - A screen finds a weak cell in unused spare row 3 of id 40. The
+       allocation adds nothing, so there is no retest and no record. The
+       next power-on at nominal finds the row clean and gives it row 77,
+       which loses data at the next idle state.
+     - medium
+     - A spare failing in a screen's first run counts as a change (retest).
+       Failing in both runs it is retired with a retire record that names
+       its column when it failed in one column only, and it is never used
+       again after the fuse load.
+     - ``field_screen_r44``, ``ra_screen_spare``, ``ra_screen_spio`` and
+       ``fuse_retire_column``.
+   * - R45
+     - A screen is accepted at RET_LEVEL 2. A write of RET_LEVEL 0 during a
+       pause changes ``o_ret_level`` under a high request, and the retest
+       runs at level 0, where the weak cell holds, so a hard cell is called
+       transient. RET_TIMEOUT has the same fault.
+     - medium
+     - RET_PAUSE, RET_LEVEL and RET_TIMEOUT are copied at RUN accept.
+     - ``field_ret_regs_pause`` (writes during a pause and between a first
+       run and its retest) and ``sched_screen``.
+   * - R46
+     - The largest pause is at least 40,000,000 cycles. A top-level test
+       with a pause first and last at that length simulates 80 M cycles of
+       the field top, more than CI's whole budget.
+     - low
+     - The largest pause and the prescaler are tested in the March engine's
+       unit testbench, and top-level pauses stay short.
+     - ``march_lv_longest`` (count 0xFFFFFF), ``march_lv_1ms`` and
+       ``march_lv_100ms`` (in ``make regress``), ``march_lv``.
