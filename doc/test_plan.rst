@@ -324,6 +324,71 @@ field_spare_records       Preset records in the field build, SPARE_MAP over both
 budgets, the spares split below a budget of 4, the load of array-map records
 and the allocation cases of R38 on the model alone.
 
+Low-voltage retention screening
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The field testbench places a power-controller model (``dv/bfm/cnm_pm_bfm.sv``)
+on the supply ports. It keeps the contract of the specification with
+programmable acknowledge delays and a supply ramp of 1,000 cycles, longer than
+the fuse load, and it can break the contract on purpose: no acknowledge, a
+late one, an early withdrawal, an acknowledge stuck high and a spurious pulse.
+It tells the SRAM models the supply state, and every macro model of the 180
+cache arrays counts and reports an access while the supply is not nominal.
+The models add a low-voltage retention fault: a cell with the value it loses,
+the lowest level code at which it fails and the shortest time at that level
+that flips it, optionally in the first screen only. The reference model
+predicts the pauses, the weak cells' effect, the spare-cell rules of a screen
+and the outcome of every handshake error (``dv/ref/cnm_ref_ret_pkg.sv``).
+Every test below also checks that no array was accessed off nominal.
+
+========================= ===========================================================
+Test                      What it shows
+========================= ===========================================================
+march_lv                  Exact cycles of a low-voltage pause in the March engine:
+                          drain, request, pause from the synchronized acknowledge
+                          at every prescale, P of 0 and 1, pauses first, last and
+                          back to back, aborts in every phase, the factory form
+march_lv_longest,         The largest count (0xFFFFFF) and 1 ms; 100 ms runs in
+march_lv_1ms              ``make regress`` (``march_lv_100ms``)
+ret_ctrl                  The handshake controller alone: each error at its boundary
+                          cycle, settling after reset and after a late answer, the
+                          flag in every cycle, the hold
+sched_screen              Copies at RUN accept, the screen flag, the RUN stopped by
+                          each error, settling at power-on and the hold
+ra_screen_spare,          A spare failing in a screen forces the retest and is
+ra_screen_spio            retired after both runs, with the column exception
+fuse_retire_column        Retire records with a column, their load, a row map after
+field_screen_algo4        ALGO 4 at budgets 16 and 32 with weak cells in every array
+                          type, spare rows and the spare I/O, both polarities, two
+                          levels (ids 0 to 179 in ``make regress``)
+field_screen_hard         A hard weak cell through FUSE_PROG to a power-on without
+                          BIST, and a transient one
+field_screen_r44          A weak cell in unused spare row 3 retired with its column,
+                          FUSE_PROG, then a power-on with a new fault (R44)
+field_screen_beyond       Weak cells beyond an array's spares taken by the pair's
+                          spare array
+field_screen_table        Table algorithms with a low-voltage pause first and last,
+                          RET_PAUSE of 0 and 1
+field_screen_overhead     The request and access cycles of every pause (8 cycles of
+                          overhead) and the screen length at budget 16 against the
+                          same RUN without pauses
+screen_factory_algo4      ALGO 4 in the factory build as a plain pause, and the
+                          screening registers refused there
+field_ret_*_first,        Each error in a first run, in a retest and outside a RUN:
+field_ret_*_retest,       RET_STATUS, RET_ERR and the interrupt within RET_TIMEOUT
+field_ret_*_idle          plus a few cycles, and the run's end (R43)
+field_ret_late_ack,       A rise timeout answered late, ``rst_n`` in each handshake
+field_ret_resets,         phase with an access in the first cycle after ready, and
+field_ret_poweron         the power-on wait (R41)
+field_ret_regs_pause      Register writes during a pause and between a run and its
+                          retest, and reads during the pause (R45)
+field_ret_hold_run,       A hold during a RUN and a screen, in each phase of a slice
+field_ret_hold_screen,    and during a migration's copy, with reads checked against
+online_ret_hold_slice,    the last write (R42)
+online_ret_hold_migration
+online_ret_screen_slice   A screen accepted during an online slice
+========================= ===========================================================
+
 Online test
 ~~~~~~~~~~~
 
