@@ -361,12 +361,15 @@ class spare_tests;
 
   // R36: RUNs of MATS+ at budgets 12, 20, 24, 28 and 30 over ids 0 to 179
   // and at 16 over 4 to 179 find a stuck-at-0 in id 108 (bank 6 way 12,
-  // lane 24) and a stuck-at-1 in spare 179 (lane 24) each time
+  // lane 24) and a stuck-at-1 in spare 179 (lane 24) each time. +SHORT runs
+  // the first and the last of these RUNs only.
   static task test_r36();
     int budgets[6];
     int ids[$];
+    bit short_run;
     result_t results[NUM_ALL_ARRAYS];
     img_entry_t images[NUM_ALL_ARRAYS];
+    short_run = $test$plusargs("SHORT");
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
     top_tests::power_on(1'b0, "R36");
@@ -378,6 +381,7 @@ class spare_tests;
     foreach (budgets[i]) begin
       string label;
       int first;
+      if (short_run && i != 0 && i != $size(budgets) - 1) continue;
       first = (budgets[i] == 16) ? 4 : 0;
       label = $sformatf("R36 budget %0d over %0d to 179", budgets[i], first);
       run_range(first, NUM_ALL_ARRAYS - 1, budgets[i], ALG_MATS_PLUS, label);
@@ -511,7 +515,7 @@ class spare_tests;
       "spare_own_repair": test_spare_repair();
       "spare_fuse_records": test_fuse_records();
       "spare_range_only": test_range_spares();
-      "spare_r36_budgets": test_r36();
+      "spare_r36_budgets", "spare_r36_short": test_r36();
       "spare_poweron_cycles": test_poweron_cycles();
       "spare_beyond_maps": test_beyond_maps();
       default: fail($sformatf("unknown test %s", name));
