@@ -138,7 +138,7 @@ ci-coverage: ci-test
 # Measured targets: power-on cycles at budget 16 with two fault
 # populations, and the 10,000 seeded fault maps of the analysis
 poweron:
-	python3 scripts/run_tests.py --tests 'dv/top/tests.txt' --build $(BUILD_DIR)/poweron \
+	python3 scripts/run_tests.py --tests 'dv/top/tests.txt dv/top/regress.txt' --build $(BUILD_DIR)/poweron \
 	  --jobs $(TEST_JOBS) --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
 	  --only top_poweron_cycles --only top_poweron_cycles_column --only top_poweron_cycles_lbist \
   --only spare_poweron_cycles
@@ -163,13 +163,15 @@ synth:
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	python3 scripts/synth_summary.py $(SYNTH_DIR) $($(BUILD)_AREA_TARGET)
 
-# Mutants: each row of the table applied to a copy of rtl/ and run against its test
+# Mutants: each row of the table applied to a copy of rtl/ and run against its test.
+# A row's test may sit in regress.txt, as chain_top does. Its baseline run on
+# the unchanged RTL must pass, so CI still runs it once.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table $(MUTANT_TABLE) \
 	  --build $(BUILD_DIR)/mutants --seed $(SEED) --timeout $(TEST_TIMEOUT) \
-	  --jobs $(TEST_JOBS) $(MUTANT_ARGS)
+	  --tests 'dv/*/tests.txt dv/*/regress.txt' --jobs $(TEST_JOBS) $(MUTANT_ARGS)
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py --operators dv/mutants/operators.tsv \

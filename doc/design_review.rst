@@ -468,8 +468,9 @@ Findings
        asserts that a session never holds two arrays of one lane.
      - ``spare_r36_budgets`` (MATS+ RUNs at those budgets and ranges, each
        finding the stuck-at-0 in id 108 and a stuck-at-1 in spare 179, the
-       sessions checked at the macros for shared lanes) and the plans of
-       ``ref_check`` at every budget.
+       sessions checked at the macros for shared lanes, in ``make regress``),
+       its short form ``spare_r36_short`` in CI (budget 12 over ids 0 to 179
+       and 16 over 4 to 179), and the plans of ``ref_check`` at every budget.
    * - R37
      - A slice pins the true word 200 of id 54 after its read-back fails, the
        retests call the fault hard and soft repair finds no spare row. The

@@ -6,10 +6,10 @@ Every test is self-checking. Expected values come from the reference model in
 the interface specification, never from the design. Each test runs with
 assertions on, from a random initial state and on a fixed seed, and has a
 cycle watchdog. The lists ``dv/*/tests.txt`` name the tests that ``make test``
-runs and the simulators each runs in. ``make regress`` runs them together
-with the lines of ``dv/*/regress.txt``, the long runs that CI leaves out:
-``vinfra_faults_4state``, the simulator run of ``field_offline`` and
-``online_march_b``.
+and CI run and the simulators each runs in. ``make regress`` runs them
+together with the lines of ``dv/*/regress.txt``: the top-level tests that CI
+leaves out, the four-state runs of top-level tests in the simulator, and
+``chain_top``. Every test below is in one of the two.
 
 Unit tests
 ----------
@@ -314,7 +314,9 @@ spare_r36_budgets         MATS+ RUNs at budgets 12, 20, 24, 28 and 30 over ids 0
                           179 and 16 over 4 to 179, each finding the stuck-at-0 of id
                           108 and the stuck-at-1 of spare 179 on lane 24, with no
                           session seen at the macros holding two arrays of one lane
-                          (R36). The longest test of the feature.
+                          (R36). The longest test of the feature. Its short form
+                          ``spare_r36_short`` (``+SHORT``) runs the first and the
+                          last of these RUNs.
 field_spare_r38           R38 in the field build, programming over the APB
 field_spare_records       Preset records in the field build, SPARE_MAP over both ports,
                           routing, and the fused maps through a power-on with BIST
