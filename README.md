@@ -55,7 +55,8 @@ comes from the make target named beside it, run on this version's sources.
 The targets that this release misses are in the known issues at the end:
 the factory build's area, the field build's area over the 176 cache arrays
 alone, the area lines of two units, the layout of the field bank port as a
-single block and of a whole build in one run, and CI's time on two cores.
+single block and of a whole build in one run. CI's time on two cores with
+the test list of this version is an estimate so far.
 
 ## Features
 
@@ -211,124 +212,46 @@ The same holds for the proofs listed in `dv/formal/known.tsv`, the coverage
 gaps in `dv/coverage/known_gaps.tsv` and the planted-bug survivors in
 `dv/mutants/known.tsv`. `make regress` runs the lists of CI together with
 the lines of `dv/*/regress.txt`, which have the same form. A test may sit
-in both with other simulators on each line, as `field_offline` does.
+in both with other simulators on each line, as `field_rec_basic` does.
 
-### Runs outside CI
+### What CI runs
 
-| Run | Make target | Why | What CI keeps |
-|---|---|---|---|
-| `vinfra_faults_4state` | `make regress` | about 10 minutes in the simulator | the same checks in Verilator (`vinfra_faults`) |
-| `top_main_short` in the simulator | `make regress` | about 5 minutes | the test in Verilator, the four-state power-on with BIST and traffic of `lbist_4state`, and the unit tests in four states |
-| `online_respare` in the simulator | `make regress` | about 3 minutes | the test in Verilator, and the online engine and way lock unit tests in four states |
-| `field_offline` in the simulator | `make regress` | about 7 minutes | the test in Verilator, and `field_rec_basic` in four states |
-| `online_march_b` | `make regress` | about 5 minutes | R1 in `online_unit_marchb_hits_a`, `online_unit_marchb_hits_b` and `online_cx_snoop_march_b` |
-| `online_clean_all` | `make online-all` | a slice on each of the 128 data arrays | `online_clean_banks`, one array per bank |
-| stuck-at fault grading | `make lbist-faults` | about 11 minutes on three processes | the sample `lbist_faults_sample` |
-| Murphi models | `make model` | kept outside CI by the requirements | |
-| synthesis, layout, equivalence, gate level | `make synth`, `make pnr equivalence gls` | release sign-off | `make elab` |
+CI runs every unit test, and at the top level of each build the tests of
+each feature above, of each review finding that names a top-level test, of
+each reset case (`rst_n` alone, `trst_n` alone, in mid-traffic, and an
+access in the first cycle after), and of the measured targets: the three
+power-on populations at budget 16, the snoop latency, and the 10,000 seeded
+fault maps (`ra_random_full`, a unit test). The long R36 test
+`spare_r36_budgets` runs in CI as its short form `spare_r36_short`, two of
+its six RUNs. Coverage is measured on these runs alone.
 
-The simulator counts no coverage, so the four-state runs add checks but
-no coverage figure. The two that left CI last were the longest of its
-simulator runs (263 s and 153 s in the timing table). `make poweron`,
-`make repair-maps` and `make snoop-latency` run tests that are also in CI,
-on their own, to print their figures. Merged into the coverage of a CI run,
-the Verilator run of `online_march_b` changed no line or branch figure and
-left every cover point hit.
+`make regress` adds the other 68 top-level tests, among them
+`vinfra_faults`, the full `spare_r36_budgets` and `online_march_b`, the
+four-state runs of top-level tests in the simulator, and `chain_top`. CI
+still runs `chain_top` as the baseline of planted bugs m23 and m59, which
+the planted-bug check needs to pass. `make regress` must pass in full
+before a release.
+
+| Run | Make target | What CI keeps |
+|---|---|---|
+| top-level tests beyond those above, `dv/*/regress.txt` | `make regress` | a test per feature, review finding, reset case and target |
+| four-state top-level runs in the simulator | `make regress` | the unit tests in four states |
+| `online_clean_all` | `make online-all` | slices on a few arrays in the online tests |
+| stuck-at fault grading | `make lbist-faults` | the sample `lbist_faults_sample` |
+| Murphi models | `make model` | |
+| synthesis, layout, equivalence, gate level | `make synth`, `make pnr equivalence gls` | `make elab` |
+
+The simulator counts no coverage, so the four-state runs add checks but no
+coverage figure. `make poweron`, `make repair-maps` and `make snoop-latency`
+run their tests on their own to print their figures, `make poweron` from
+both lists of `dv/top`.
 
 ### CI time
 
-CI must finish within 60 minutes on two cores, and its own limit is 120.
-The time is measured from a clean clone with an empty HOME, on two pinned
-cores and on every core of the machine:
-
-```
-git clone <this repository> /tmp/ci2core && cd /tmp/ci2core
-env -i PATH=$PATH HOME=$(mktemp -d) CI=true NPROC=2 taskset -c 6,7 bash .ci/run
-env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run
-```
-
-The run prints a line `CI minutes:` with the minutes of each check and of
-the whole run. The checks run side by side, so the whole run is about as
-long as `test`.
-
-On this version's final sources, the all-core command with NPROC=6 on six
-pinned cores, while the other two cores ran the two-core run, took 46.0
-minutes (lint 0.9, elab 0.2, formal 8.2, mutants 20.9, test 45.8, coverage
-0.1) and ended 414 passed, 0 failed. Its test jobs took 13,840 s of their
-slots (3,182 s of model builds, 10,658 s of runs), and its planted bugs
-1,259 s on two slots. Two cores therefore need about 140 minutes for the
-whole run, past CI's own limit of 120. The two-core command, started on
-the sources just before the last changes of the bank pair's spare path and
-of the planted-bug lines (the same tests and checks), was stopped after
-103 minutes for the end of the session, with its formal proofs, lint,
-elaboration and planted bugs (20.4 minutes) done and 114 of about 440
-test jobs ended. Its planted-bug check failed on five rows whose lines had
-moved and on the m59 proofs, which did not read the pair module, both
-mended in the final sources.
-
-Before the spare arrays, one such run on two cores of a host that other
-jobs shared (load average 10 to 16 on its 8 cores) took 97.4 minutes
-(lint 0.9, elab 0.1, formal 4.7, mutants 17.4, test 97.2, coverage 0.1).
-That run was bound by compute, not by its order of jobs. The jobs of
-`test` took 9,984 s on the two slots (3,115 s of model builds, 6,868 s of
-runs), and the runs of the two top-level models in Verilator alone
-5,322 s. The spare arrays then added about 25 top-level tests and made
-`read_write_bank` a proof of 6 to 7 minutes on one core. For the lists of
-CI, the timing table `dv/test_times.tsv` now sums to about 13,000 s of one
-core (3,800 s of model builds, 9,200 s of runs), most of it timed on shared
-hosts. Two cores give 7,200 s in 60 minutes, of which the planted bugs and
-the proofs took about 2,700 s in the run above, so the tests must lose well
-over half of their compute before a two-core run can finish in time. The
-runner starts the job that heads the longest chain of work first (a model
-build counts with its longest test), with the times of that table.
-
-Where the build time went, measured with the Makefile's build command on
-two cores (`taskset -c 2,3`), in CPU seconds where the host was shared:
-
-| Model | Before | After |
-|---|---|---|
-| `tb_field` | 892 s: front end 57 s, then 185 files (96 MB) compiled one at a time | every compile slot of the jobserver |
-| `tb_factory` | 550 s: front end 52 s, RTL 183 s, test classes 149 s, macro models 85 s, cold code 76 s, precompiled headers 23 s | every compile slot of the jobserver |
-| `tb_cnm_lbist`, `tb_cnm_lbist_defaults` | 484 s each, a 12 MB file with the tests inlined into one 160,000-line coroutine | one model of 2.4 MB, 25 s |
-| `cnm_ra_tb` | 235 s, a 108,000-line coroutine | 3.9 MB, 38 s |
-| `tb_bank_port`, `tb_bank_port_load` | 105 s each, 19 MB | 7 MB, 45 s each |
-
-Verilator's `--build` runs make with `-j 1`, so every model used to
-compile one file at a time. Verilator also copies a module's task or
-function into every call, so tests that call a session or check task dozens
-of times gave coroutines of 100,000 lines and more. Every file loads a
-precompiled header of about 100 MB (0.9 s), which is why one unit saves 8%
-(`tb_cnm_online_bank`, 14 MB) to 49% (`tb_bank_port`) on the unit
-testbenches. `-O0` compiles a file of RTL in a quarter of the time of
-`-O1` (3.9 s against 15 s, `-O2` 33 s), but runs 5 times slower
-(`ra_random` 125 s against 26 s), so every model keeps `-O1`.
-`--output-split-cfuncs 2000` saved 7% of the factory build and cost 4 to
-11% of its run time, and `--output-split` of 5,000 or 500,000 cost 13% and
-100% more on the bank port, so both stay at Verilator's default. The
-compiler cache starts empty in CI and is hit only by the Verilator runtime,
-once per model after the first. Coverage counters sit in rtl/ and the cover
-modules only (`dv/coverage/rtl_only.vlt`), and the cache controller model
-gives one function of 10,000 lines (4 s). The top-level runs spend their
-time in the RTL: in `field_regs`, the bank ports' combinational logic in
-Verilator's active region takes 21% and the macro models 7%.
-
-The calls of the bus models and the reference model's functions were
-inlined the same way into every test step of the top-level models. Each
-fault population, fuse CRC or APB transfer that a test called gave another
-copy, and `test_offline` of the field tests was a coroutine of 56,600
-lines. With those calls out of line, Verilator's front end gives these
-sizes:
-
-| Model | C++ | Test classes | Largest test function |
-|---|---|---|---|
-| `tb_field` | 128.0 MB before, 106.5 MB after | 37.8 MB before, 17.3 MB after | 56,600 lines before, 19,850 after |
-| `tb_factory` | 103.7 MB before, 89.3 MB after | 26.8 MB before, 13.4 MB after | 51,762 lines before, 20,970 after |
-
-Compiled one file at a time at `-O1` without the precompiled header, the
-test classes of `tb_factory` took 406 s of CPU before and 350 s after (14%
-less), so the gain is far smaller than the size suggests. The whole
-`tb_field` build took 1,221 s on one core of a host with a load average of
-about 14 on its 8 cores, a figure not comparable with the ones above.
+CI must end within 60 minutes on two cores, and its own limit is 120. The
+commands that measure it, how the list of CI was chosen, the estimate of
+this version and the timings of earlier versions are in
+[doc/signoff.rst](doc/signoff.rst).
 
 ## Measured results
 
@@ -349,10 +272,12 @@ about 14 on its 8 cores, a figure not comparable with the ones above.
 | Seeded maps beyond an array's spares, one data array per pair, taken by the pair's spare | none stated (each as the reference model predicts) | 24 of 24 taken by the spare, as the reference model predicts (six power-ons, a quarter of the spares carrying a repairable map of their own) | `make repair-beyond` (`spare_beyond_maps`, six rounds) |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | 99.2% (4,385 of 4,419) merged over 259 passing Verilator runs | `make coverage` (in a `.ci/run` with NPROC=6) |
-| Branch coverage of the RTL, both builds | at least 90% | 98.1% (1,864 of 1,901); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv` | `make coverage` (in a `.ci/run` with NPROC=6) |
+| Line coverage of the RTL, both builds | at least 90% | 99.2% (4,385 of 4,419) merged over the 193 passing Verilator runs of the CI lists alone | `make test`, then `make coverage` (test lists of commit a00fdad) |
+| Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,863 of 1,901); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit | `make test`, then `make coverage` (test lists of commit a00fdad) |
 | Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in a `.ci/run` with NPROC=6, 1,259 s on its two job slots) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | missed: stopped after 103 minutes with 114 of about 440 test jobs ended; about 140 minutes by the job times of the all-core run (see CI time) | `.ci/run` with NPROC=2 |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | estimate: about 51 minutes from the CPU time of CI's jobs ([doc/signoff.rst](doc/signoff.rst)), not yet timed on two cores | `.ci/run` with NPROC=2 (test lists of commit a00fdad) |
+| CI time on every core | none (reported beside the two-core figure) | estimate: about 21 minutes, set by the planted bugs on their own two threads, not yet timed | `.ci/run` (test lists of commit a00fdad) |
+| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | 416 of 416 runs passed: the 341 of the CI lists (`make test`), then the 75 of `dv/*/regress.txt` alone, one after the other with four and three job slots on the test lists of commit a00fdad | `make regress` |
 
 The snoop-latency and power-on figures come from the same tests
 (`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
@@ -362,7 +287,9 @@ with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
-changed). The whole-design coverage comes from the same `.ci/run`. The
+changed). The coverage rows come from the CI lists alone, run by `make
+test` with four job slots on this version's final RTL (341 runs, all
+passing), and every module meets both targets. The
 logic BIST figures of the coverage rows come from `make test` and
 `make coverage` of the `dv/lbist` and `dv/ccmodel` tests alone, which is a
 lower bound of the merged figure, with every logic BIST cover point of the
@@ -729,7 +656,7 @@ detects is not detected.
   column is judged by row or by cell depending on the order of its fails,
   and the specification allows either.
 - `online_clean_all` (a slice on every data array) is left out of CI and
-  run by `make online-all`, in the simulator only. CI runs
+  run by `make online-all`, in the simulator only. `make regress` runs
   `online_clean_banks`, one array per bank covering every value of way
   mod 4 and way div 4.
 - The online monitor at the macros sees a snoop inside a read-invert-write,
@@ -831,17 +758,10 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- CI misses its 60 minutes on two cores, and by the job times of this
-  version's all-core run it would take about 140 minutes, past CI's own
-  limit of 120. A two-core run of this version was stopped after 103
-  minutes with 114 of about 440 test jobs ended (see CI time). The last
-  two-core run that ended, before the spare arrays, took 97.4 minutes on a
-  shared host. The cuts of
-  this version (one logic BIST unit model, test steps and model calls as
-  class methods, compile jobs from the jobserver, small models as one unit,
-  and the long runs of `make regress`) leave most of the compute in the
-  runs of the two top-level models in Verilator, whose time goes into the
-  RTL itself.
+- CI's time on two cores with this version's test list is an estimate
+  (about 51 minutes from the CPU time of its jobs, `doc/signoff.rst`) until a
+  two-core run of the final sources is timed. The former list would have
+  taken about 140 minutes.
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
@@ -887,10 +807,11 @@ detects is not detected.
   ports only. The other banks' ports are checked not ready and returning
   zero read data in every session, but no controller request reaches them.
   The power-on session with both straps set runs in the factory build only
-  (`top_poweron_cycles_lbist`).
+  (`top_poweron_cycles_lbist`, in `make regress` and `make poweron`).
 - Both field-build logic BIST tests that meet an online slice or the
   recorder run in Verilator only. The four-state run of a session with the
-  model's X sources unknown is the factory test `lbist_4state`.
+  model's X sources unknown is the factory test `lbist_4state`, in
+  `make regress`.
 - The stock layout flow bars the integrated clock-gate cells. The layout
   config marks the repair registers' gate instances untouchable, and every
   one survives, but the flow never sizes them either.
