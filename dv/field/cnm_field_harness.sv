@@ -143,7 +143,12 @@ module cnm_field_harness
       .o_irq           (irq),
       .o_lock_req      (lock_req),
       .i_lock_gnt      (lock_gnt_dut),
-      .i_coh_evt       (coh_evt)
+      .i_coh_evt       (coh_evt),
+      .o_ret_req       (ret_req),
+      .o_ret_level     (ret_level),
+      .i_ret_ack       (ret_ack),
+      .i_pm_hold_req   (pm_hold_req),
+      .o_pm_hold_ack   (pm_hold_ack)
   );
 
   cnm_tap_bfm u_tap (
@@ -225,11 +230,6 @@ module cnm_field_harness
       .o_pm_hold_req(pm_hold_req),
       .i_pm_hold_ack(pm_hold_ack)
   );
-
-  // The top has no supply ports yet
-  assign ret_req = 1'b0;
-  assign ret_level = '0;
-  assign pm_hold_ack = 1'b0;
 
   cnm_lock_bfm u_lock (
       .i_clk       (clk),
