@@ -75,8 +75,10 @@ module cnm_pm_bfm
 
   // Records and counts
   pm_rec_t history[$];
-  pm_rec_t open_rec;
+  pm_rec_t open_rec;  // screen or spurious acknowledge
   bit rec_open = 1'b0;
+  pm_rec_t hold_rec;  // a hold may overlap a screen, so it has a record of its own
+  bit hold_open = 1'b0;
   int unsigned breaks = 0;  // contract breaks of the subsystem
   int unsigned tb_errors = 0;  // settings or task calls that cannot be kept
   int unsigned level_now = 0;
@@ -131,6 +133,17 @@ module cnm_pm_bfm
     rec_open = 1'b0;
   endfunction
 
+  function automatic void open_hold(input int unsigned level);
+    hold_rec = '{kind: HS_HOLD, level: level, req_rise: cycle, default: 0};
+    hold_open = 1'b1;
+  endfunction
+
+  function automatic void close_hold();
+    if (!hold_open) return;
+    history.push_back(hold_rec);
+    hold_open = 1'b0;
+  endfunction
+
   function automatic void clear_history();
     history.delete();
   endfunction
@@ -138,9 +151,13 @@ module cnm_pm_bfm
   // The pin rises or falls in the cycle after the call
   function automatic void set_ack(input bit value);
     o_ret_ack <= value;
-    if (!rec_open) return;
-    if (value && open_rec.ack_rise == 0) open_rec.ack_rise = cycle + 1;
-    if (!value) open_rec.ack_fall = cycle + 1;
+    if (owner_hold && hold_open) begin
+      if (value && hold_rec.ack_rise == 0) hold_rec.ack_rise = cycle + 1;
+      if (!value) hold_rec.ack_fall = cycle + 1;
+    end else if (!owner_hold && rec_open) begin
+      if (value && open_rec.ack_rise == 0) open_rec.ack_rise = cycle + 1;
+      if (!value) open_rec.ack_fall = cycle + 1;
+    end
   endfunction
 
   // Cycles from the request to the pin in KEEP mode, kept so that the
@@ -198,18 +215,22 @@ module cnm_pm_bfm
     if (req && !req_q) screen_level = int'(i_ret_level);
 
     if (rec_open && i_rst_n !== 1'b1) open_rec.reset_seen = 1'b1;
+    if (hold_open && i_rst_n !== 1'b1) hold_rec.reset_seen = 1'b1;
     if (rec_open && open_rec.kind == HS_SCREEN && !req && req_q && open_rec.req_fall == 0) begin
       open_rec.req_fall = cycle;
       if (state == ST_RISE_WAIT) open_rec.withdrawn = 1'b1;
     end
-    if (rec_open && open_rec.kind == HS_HOLD) begin
-      if (hold_ack && !hold_ack_q && open_rec.hold_ack_rise == 0) open_rec.hold_ack_rise = cycle;
+    if (hold_open) begin
+      if (hold_ack && !hold_ack_q && hold_rec.hold_ack_rise == 0) hold_rec.hold_ack_rise = cycle;
       if (!hold_ack && hold_ack_q) begin
-        open_rec.hold_ack_fall = cycle;
-        if (state == ST_IDLE && !o_ret_ack) close_record();
+        hold_rec.hold_ack_fall = cycle;
+        if (!(owner_hold && state != ST_IDLE)) close_hold();
       end
     end
-    if (supply == cnm_fault_pkg::SUPPLY_LOW && rec_open) open_rec.low_cycles++;
+    if (supply == cnm_fault_pkg::SUPPLY_LOW) begin
+      if (owner_hold && hold_open) hold_rec.low_cycles++;
+      else if (!owner_hold && rec_open) open_rec.low_cycles++;
+    end
 
     count++;
     case (state)
@@ -324,7 +345,8 @@ module cnm_pm_bfm
           if (mode == PM_SPURIOUS && !owner_hold) begin
             state = ST_SPURIOUS_WAIT;
           end else begin
-            if (!owner_hold || open_rec.hold_ack_fall != 0) close_record();
+            if (!owner_hold) close_record();
+            else if (hold_rec.hold_ack_fall != 0) close_hold();
             state = ST_IDLE;
           end
         end
@@ -367,8 +389,8 @@ module cnm_pm_bfm
   task automatic hold_raise();
     @(negedge i_clk);
     if (o_pm_hold_req) tb_error("hold raised twice");
-    close_record();
-    open_record(HS_HOLD, hold_level);
+    close_hold();
+    open_hold(hold_level);
     o_pm_hold_req = 1'b1;
   endtask
 
@@ -378,7 +400,7 @@ module cnm_pm_bfm
     longint unsigned start;
     hold_level = level;
     if (!o_pm_hold_req) hold_raise();
-    open_rec.level = level;
+    hold_rec.level = level;
     start = cycle;
     while (i_pm_hold_ack !== 1'b1 && cycle - start < wait_limit) @(posedge i_clk);
     if (i_pm_hold_ack !== 1'b1) begin
@@ -399,14 +421,14 @@ module cnm_pm_bfm
     hold_lower = 1'b0;
     if (req_first) begin
       o_pm_hold_req = 1'b0;
-      if (rec_open) open_rec.req_fall = cycle;
+      if (hold_open) hold_rec.req_fall = cycle;
       return;
     end
     start = cycle;
     while ((state != ST_IDLE || o_ret_ack) && cycle - start < wait_limit) @(posedge i_clk);
     @(negedge i_clk);
     o_pm_hold_req = 1'b0;
-    if (rec_open) open_rec.req_fall = cycle;
+    if (hold_open) hold_rec.req_fall = cycle;
     while (i_pm_hold_ack === 1'b1 && cycle - start < wait_limit) @(posedge i_clk);
     if (i_pm_hold_ack === 1'b1)
       tb_error($sformatf("o_pm_hold_ack still high %0d cycles after the release", wait_limit));
@@ -419,11 +441,11 @@ module cnm_pm_bfm
     @(negedge i_clk);
     hold_lower = 1'b0;
     o_pm_hold_req = 1'b0;
-    if (!rec_open || open_rec.kind != HS_HOLD) return;
-    open_rec.req_fall = cycle;
-    if (open_rec.hold_ack_rise == 0) begin
-      open_rec.withdrawn = 1'b1;
-      close_record();
+    if (!hold_open) return;
+    hold_rec.req_fall = cycle;
+    if (hold_rec.hold_ack_rise == 0) begin
+      hold_rec.withdrawn = 1'b1;
+      close_hold();
     end
   endtask
 

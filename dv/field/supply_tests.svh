@@ -135,6 +135,7 @@ class supply_tests;
 
   static function cnm_pm_bfm_pkg::pm_rec_t last_record(input cnm_pm_bfm_pkg::pm_kind_e kind);
     cnm_pm_bfm_pkg::pm_rec_t none;
+    if (kind == cnm_pm_bfm_pkg::HS_HOLD && u_h.u_pm.hold_open) return u_h.u_pm.hold_rec;
     if (u_h.u_pm.rec_open && u_h.u_pm.open_rec.kind == kind) return u_h.u_pm.open_rec;
     for (int i = u_h.u_pm.history.size() - 1; i >= 0; i--)
       if (u_h.u_pm.history[i].kind == kind) return u_h.u_pm.history[i];
@@ -380,6 +381,7 @@ class supply_tests;
     ret_config(100, 2, 64);
     u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_LATE;
     u_h.u_pm.late_delay = LATE;
+    plan_run(0, 1, 2, '0, '0);
     run_start(0, 1, ALG_RETENTION);
     wait_screens(1, 1'b1, "late acknowledge");
     u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
@@ -681,7 +683,7 @@ class supply_tests;
     u_h.power_on(1'b0, "power-on");
     online_tests::fill_way(bank, way);
     online_tests::traffic(bank, '1, ~(NUM_WAYS'(1) << way), 30);
-    online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM);
+    online_tests::onl_configure('{dat_id(bank, way)}, ALG_MATS_PLUS);
     online_tests::onl_enable(1'b1);
     phases = '{4, 5, 6, 3};
     foreach (phases[k]) begin
@@ -694,7 +696,7 @@ class supply_tests;
         end
         3: begin
           u_h.u_lock.never_grant[bank] = 1'b1;
-          online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM, 16, 4, 0);
+          online_tests::onl_configure('{dat_id(bank, way)}, ALG_MATS_PLUS, 16, 4, 0);
         end
         default: ;
       endcase
@@ -705,7 +707,7 @@ class supply_tests;
       cycles(200);
       u_h.u_pm.hold_release();
       u_h.u_lock.never_grant[bank] = 1'b0;
-      online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM);
+      online_tests::onl_configure('{dat_id(bank, way)}, ALG_MATS_PLUS);
       online_tests::wait_slices(1, 400_000, label, took);
     end
     online_tests::traffic_stop();
