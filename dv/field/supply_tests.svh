@@ -154,14 +154,11 @@ class supply_tests;
     if (!data[IRQ_RET_ERR]) fail($sformatf("%s: IRQ_STATUS %08h without bit 13", label, data));
   endtask
 
-  static function void check_irq(input longint unsigned earliest, input longint unsigned latest,
-                                 input string label);
+  static function void check_irq(input longint unsigned want, input string label);
     if (irq_cycle == 0) fail($sformatf("%s: no interrupt", label));
-    else if (irq_cycle < earliest || irq_cycle > latest)
-      fail($sformatf("%s: interrupt in cycle %0d, expected %0d to %0d", label, irq_cycle,
-                     earliest, latest));
-    else note($sformatf("%s: interrupt in cycle %0d, window %0d to %0d", label, irq_cycle,
-                        earliest, latest));
+    else if (irq_cycle != want)
+      fail($sformatf("%s: interrupt in cycle %0d, expected %0d", label, irq_cycle, want));
+    else note($sformatf("%s: interrupt in cycle %0d", label, irq_cycle));
   endfunction
 
   // A written word read back through a bank port
@@ -231,8 +228,7 @@ class supply_tests;
     ret_error_t e;
     march_elem_t no_table[MAX_ELEMS];
     cnm_pm_bfm_pkg::pm_rec_t rec;
-    longint unsigned earliest;
-    longint unsigned latest;
+    longint unsigned want_irq;
     result_t before_results[NUM_ALL_ARRAYS];
     img_entry_t before_images[NUM_ALL_ARRAYS];
     result_t after_results[NUM_ALL_ARRAYS];
@@ -260,7 +256,7 @@ class supply_tests;
         cycles(u_h.u_pm.ramp_cycles + 20);
         u_h.u_pm.hold_release(1'b1);
         rec = last_record(cnm_pm_bfm_pkg::HS_HOLD);
-        fall_timeout_window(rec.req_fall, TIMEOUT, 1'b1, earliest, latest);
+        want_irq = fall_timeout_irq(rec.req_fall, TIMEOUT, 1'b1);
         cycles(TIMEOUT + 100);
         if (u_h.func_ready !== 1'b0) fail($sformatf("%s: ports up with the acknowledge high", label));
         if (u_h.pm_hold_ack !== 1'b1)
@@ -269,10 +265,10 @@ class supply_tests;
       end else begin
         u_h.u_pm.spurious_ack(6);
         rec = last_record(cnm_pm_bfm_pkg::HS_SPURIOUS);
-        pin_window(rec.ack_rise, earliest, latest);
+        want_irq = pin_irq(rec.ack_rise);
       end
       wait_func_ready(label);
-      check_irq(earliest, latest, label);
+      check_irq(want_irq, label);
       check_ret_status(idle_error(cause), label);
       u_h.reg_read(REG_STATUS, data);
       if (data[ST_BUSY] || data[ST_RUN_DONE])
@@ -302,7 +298,7 @@ class supply_tests;
         u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_NO_ACK;
         wait_screens(target + 1, 1'b1, label);
         rec = screen_record(target);
-        rise_timeout_window(rec.req_rise, TIMEOUT, earliest, latest);
+        want_irq = rise_timeout_irq(rec.req_rise, TIMEOUT);
       end
       RET_CAUSE_FALL: begin
         wait_screens(target, 1'b1, label);
@@ -311,7 +307,7 @@ class supply_tests;
         while (u_h.ret_req === 1'b1) @(posedge u_h.clk);
         cycles(2);
         rec = screen_record(target);
-        fall_timeout_window(rec.req_fall, TIMEOUT, 1'b0, earliest, latest);
+        want_irq = fall_timeout_irq(rec.req_fall, TIMEOUT, 1'b0);
         // RUN_DONE comes while the acknowledge is still high
         wait_status(ST_RUN_DONE, label, TIMEOUT + 40_000);
         if (u_h.ret_ack !== 1'b1) fail($sformatf("%s: the acknowledge fell on its own", label));
@@ -324,7 +320,7 @@ class supply_tests;
         wait_screens(target + 1, 1'b1, label);
         u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
         rec = screen_record(target);
-        pin_window(rec.ack_fall, earliest, latest);
+        want_irq = pin_irq(rec.ack_fall);
       end
       default: begin
         // the bounce follows the acknowledge of the target pause and meets
@@ -334,12 +330,12 @@ class supply_tests;
         while (last_record(cnm_pm_bfm_pkg::HS_SPURIOUS).ack_fall == 0) @(posedge u_h.clk);
         u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
         rec = last_record(cnm_pm_bfm_pkg::HS_SPURIOUS);
-        pin_window(rec.ack_rise, earliest, latest);
+        want_irq = pin_irq(rec.ack_rise);
       end
     endcase
 
     wait_status(ST_RUN_DONE, label);
-    check_irq(earliest, latest, label);
+    check_irq(want_irq, label);
     check_ret_status(e, label);
     if (screens_seen() != target + 1)
       fail($sformatf("%s: %0d screen handshakes, the RUN should stop at %0d", label, screens_seen(),
@@ -370,8 +366,6 @@ class supply_tests;
   static task test_late_ack();
     localparam int LATE = 90;
     cnm_pm_bfm_pkg::pm_rec_t rec;
-    longint unsigned earliest;
-    longint unsigned latest;
     longint unsigned ready_at;
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
@@ -389,8 +383,7 @@ class supply_tests;
     if (rec.ack_rise <= rec.req_fall || rec.req_fall == 0)
       fail($sformatf("late acknowledge: request %0d to %0d, acknowledge from %0d", rec.req_rise,
                      rec.req_fall, rec.ack_rise));
-    rise_timeout_window(rec.req_rise, 64, earliest, latest);
-    check_irq(earliest, latest, "late acknowledge");
+    check_irq(rise_timeout_irq(rec.req_rise, 64), "late acknowledge");
     check_ret_status(run_error(RET_CAUSE_RISE, 0, 1, 0), "late acknowledge");
     wait_status(ST_RUN_DONE, "late acknowledge");
     while (u_h.func_ready !== 1'b1 && u_h.cycle < rec.ack_fall + 20_000) @(posedge u_h.clk);

@@ -4,11 +4,6 @@ package cnm_ref_ret_pkg;
   import cnm_pkg::*;
   import cnm_ref_pkg::*;
 
-  // Cycles after the event that the interrupt may take beyond the cycle the
-  // specification gives, for the register and synchronizer stages we do not
-  // see from outside
-  localparam int unsigned IRQ_SLACK = 4;
-
   // RET_STATUS fields
   localparam int unsigned RS_ID_LSB = 0;
   localparam int unsigned RS_CAUSE_LSB = 8;
@@ -122,35 +117,27 @@ package cnm_ref_ret_pkg;
     return {3'(e.cause), 8'(e.id)};
   endfunction
 
-  // First cycle in which IRQ_STATUS bit 13 and an enabled o_irq may be seen,
-  // and the last, from the pin events of the power-controller model.
-  // Rise timeout: RET_TIMEOUT cycles after the request rose (r).
-  function automatic void rise_timeout_window(input longint unsigned request_rise,
-                                              input longint unsigned timeout,
-                                              output longint unsigned earliest,
-                                              output longint unsigned latest);
-    earliest = request_rise + timeout;
-    latest = earliest + IRQ_SLACK;
+  // Cycle in which IRQ_STATUS bit 13 and an enabled o_irq rise, the cycle
+  // after the error is detected, from the pin events of the power-controller
+  // model. A timeout that starts in cycle s is detected in s + RET_TIMEOUT.
+  // Rise timeout: s is the first cycle of the request.
+  function automatic longint unsigned rise_timeout_irq(input longint unsigned request_rise,
+                                                       input longint unsigned timeout);
+    return request_rise + timeout + 1;
   endfunction
 
-  // Fall timeout: RET_TIMEOUT cycles after the request fell, or after the
-  // synchronized hold request fell (pin plus two cycles)
-  function automatic void fall_timeout_window(input longint unsigned request_fall,
-                                              input longint unsigned timeout,
-                                              input bit hold,
-                                              output longint unsigned earliest,
-                                              output longint unsigned latest);
-    earliest = request_fall + timeout + (hold ? 2 : 0);
-    latest = earliest + IRQ_SLACK;
+  // Fall timeout: s is the first cycle with the request low, or with the
+  // synchronized hold request low (pin plus two cycles)
+  function automatic longint unsigned fall_timeout_irq(input longint unsigned request_fall,
+                                                       input longint unsigned timeout,
+                                                       input bit hold);
+    return request_fall + (hold ? 2 : 0) + timeout + 1;
   endfunction
 
-  // Withdrawn and spurious: the synchronized acknowledge changes two cycles
-  // after the pin, and the bit is set in the cycle after that
-  function automatic void pin_window(input longint unsigned pin_cycle,
-                                     output longint unsigned earliest,
-                                     output longint unsigned latest);
-    earliest = pin_cycle + 3;
-    latest = earliest + IRQ_SLACK;
+  // Withdrawn and spurious: detected when the synchronized acknowledge
+  // changes, two cycles after the pin
+  function automatic longint unsigned pin_irq(input longint unsigned pin_cycle);
+    return pin_cycle + 3;
   endfunction
 
   // Settling: the first array access after a reset or an unacknowledged
