@@ -631,6 +631,61 @@ class supply_tests;
     port_access("withdrawn hold");
   endtask
 
+  // A fall timeout of a hold while a RUN waits for it: the RUN stops before
+  // its first session, ends at once and leaves the ports down until the
+  // acknowledge falls
+  static task test_error_held_run();
+    localparam int TIMEOUT = 300;
+    int ids[$];
+    longint unsigned first;
+    logic [31:0] data;
+    result_t before_results[NUM_ALL_ARRAYS];
+    img_entry_t before_images[NUM_ALL_ARRAYS];
+    result_t after_results[NUM_ALL_ARRAYS];
+    img_entry_t after_images[NUM_ALL_ARRAYS];
+    cnm_pm_bfm_pkg::pm_rec_t rec;
+    string label;
+    label = "fall timeout under a waiting RUN";
+    cnm_fault_pkg::clear_all_faults();
+    u_h.u_efuse.erase_all();
+    pm_defaults();
+    u_h.power_on(1'b0, "power-on");
+    ids = '{0, 1, 2, 3};
+    read_kept(ids, before_results, before_images);
+    ret_config(100, 1, TIMEOUT);
+    u_h.u_pm.hold_request(1);
+    run_start(0, 3, ALG_RETENTION);
+    u_h.reg_read(REG_STATUS, data);
+    if (!data[ST_BUSY]) fail($sformatf("%s: STATUS %08h, the RUN was not taken", label, data));
+    u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_STUCK_HIGH;
+    cycles(u_h.u_pm.ramp_cycles + 20);
+    fork
+      first_access(TIMEOUT + 30_000, first);
+      begin
+        u_h.u_pm.hold_release(1'b1);
+        wait_status(ST_RUN_DONE, label, TIMEOUT + 40_000);
+      end
+    join_any
+    disable fork;
+    rec = last_record(cnm_pm_bfm_pkg::HS_HOLD);
+    check_irq(fall_timeout_irq(rec.req_fall, TIMEOUT, 1'b1), label);
+    check_ret_status(idle_error(RET_CAUSE_FALL), label);
+    if (first != 0) fail($sformatf("%s: array access in cycle %0d", label, first));
+    if (screens_seen() != 0) fail($sformatf("%s: %0d screen requests", label, screens_seen()));
+    if (u_h.func_ready !== 1'b0 || u_h.pm_hold_ack !== 1'b1)
+      fail($sformatf("%s: ports %b, hold acknowledge %b with the acknowledge high", label,
+                     u_h.func_ready, u_h.pm_hold_ack));
+    u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
+    wait_func_ready(label);
+    read_kept(ids, after_results, after_images);
+    foreach (ids[i])
+      if (after_results[ids[i]] !== before_results[ids[i]] ||
+          after_images[ids[i]] !== before_images[ids[i]])
+        fail($sformatf("%s: array %0d changed: result %08h image %016h", label, ids[i],
+                       after_results[ids[i]], after_images[ids[i]]));
+    port_access(label);
+  endtask
+
   // Hold during a screen: acknowledged after the RUN, never with the request
   static task test_hold_screen();
     int ids[$];

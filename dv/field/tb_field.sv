@@ -458,6 +458,7 @@ module tb_field;
       "field_ret_regs_pause": supply_tests::test_regs_pause();
       "field_ret_hold_run": supply_tests::test_hold_run();
       "field_ret_hold_screen": supply_tests::test_hold_screen();
+      "field_ret_fall_held_run": supply_tests::test_error_held_run();
       "online_ret_hold_slice": supply_tests::test_hold_online();
       "online_ret_hold_migration": supply_tests::test_hold_migration();
       "online_ret_screen_slice": supply_tests::test_screen_in_slice();
