@@ -135,6 +135,7 @@ class supply_tests;
 
   static function cnm_pm_bfm_pkg::pm_rec_t last_record(input cnm_pm_bfm_pkg::pm_kind_e kind);
     cnm_pm_bfm_pkg::pm_rec_t none;
+    if (kind == cnm_pm_bfm_pkg::HS_HOLD && u_h.u_pm.hold_open) return u_h.u_pm.hold_rec;
     if (u_h.u_pm.rec_open && u_h.u_pm.open_rec.kind == kind) return u_h.u_pm.open_rec;
     for (int i = u_h.u_pm.history.size() - 1; i >= 0; i--)
       if (u_h.u_pm.history[i].kind == kind) return u_h.u_pm.history[i];
@@ -153,14 +154,11 @@ class supply_tests;
     if (!data[IRQ_RET_ERR]) fail($sformatf("%s: IRQ_STATUS %08h without bit 13", label, data));
   endtask
 
-  static function void check_irq(input longint unsigned earliest, input longint unsigned latest,
-                                 input string label);
+  static function void check_irq(input longint unsigned want, input string label);
     if (irq_cycle == 0) fail($sformatf("%s: no interrupt", label));
-    else if (irq_cycle < earliest || irq_cycle > latest)
-      fail($sformatf("%s: interrupt in cycle %0d, expected %0d to %0d", label, irq_cycle,
-                     earliest, latest));
-    else note($sformatf("%s: interrupt in cycle %0d, window %0d to %0d", label, irq_cycle,
-                        earliest, latest));
+    else if (irq_cycle != want)
+      fail($sformatf("%s: interrupt in cycle %0d, expected %0d", label, irq_cycle, want));
+    else note($sformatf("%s: interrupt in cycle %0d", label, irq_cycle));
   endfunction
 
   // A written word read back through a bank port
@@ -230,8 +228,7 @@ class supply_tests;
     ret_error_t e;
     march_elem_t no_table[MAX_ELEMS];
     cnm_pm_bfm_pkg::pm_rec_t rec;
-    longint unsigned earliest;
-    longint unsigned latest;
+    longint unsigned want_irq;
     result_t before_results[NUM_ALL_ARRAYS];
     img_entry_t before_images[NUM_ALL_ARRAYS];
     result_t after_results[NUM_ALL_ARRAYS];
@@ -259,7 +256,7 @@ class supply_tests;
         cycles(u_h.u_pm.ramp_cycles + 20);
         u_h.u_pm.hold_release(1'b1);
         rec = last_record(cnm_pm_bfm_pkg::HS_HOLD);
-        fall_timeout_window(rec.req_fall, TIMEOUT, 1'b1, earliest, latest);
+        want_irq = fall_timeout_irq(rec.req_fall, TIMEOUT, 1'b1);
         cycles(TIMEOUT + 100);
         if (u_h.func_ready !== 1'b0) fail($sformatf("%s: ports up with the acknowledge high", label));
         if (u_h.pm_hold_ack !== 1'b1)
@@ -268,10 +265,10 @@ class supply_tests;
       end else begin
         u_h.u_pm.spurious_ack(6);
         rec = last_record(cnm_pm_bfm_pkg::HS_SPURIOUS);
-        pin_window(rec.ack_rise, earliest, latest);
+        want_irq = pin_irq(rec.ack_rise);
       end
       wait_func_ready(label);
-      check_irq(earliest, latest, label);
+      check_irq(want_irq, label);
       check_ret_status(idle_error(cause), label);
       u_h.reg_read(REG_STATUS, data);
       if (data[ST_BUSY] || data[ST_RUN_DONE])
@@ -301,7 +298,7 @@ class supply_tests;
         u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_NO_ACK;
         wait_screens(target + 1, 1'b1, label);
         rec = screen_record(target);
-        rise_timeout_window(rec.req_rise, TIMEOUT, earliest, latest);
+        want_irq = rise_timeout_irq(rec.req_rise, TIMEOUT);
       end
       RET_CAUSE_FALL: begin
         wait_screens(target, 1'b1, label);
@@ -310,7 +307,7 @@ class supply_tests;
         while (u_h.ret_req === 1'b1) @(posedge u_h.clk);
         cycles(2);
         rec = screen_record(target);
-        fall_timeout_window(rec.req_fall, TIMEOUT, 1'b0, earliest, latest);
+        want_irq = fall_timeout_irq(rec.req_fall, TIMEOUT, 1'b0);
         // RUN_DONE comes while the acknowledge is still high
         wait_status(ST_RUN_DONE, label, TIMEOUT + 40_000);
         if (u_h.ret_ack !== 1'b1) fail($sformatf("%s: the acknowledge fell on its own", label));
@@ -323,7 +320,7 @@ class supply_tests;
         wait_screens(target + 1, 1'b1, label);
         u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
         rec = screen_record(target);
-        pin_window(rec.ack_fall, earliest, latest);
+        want_irq = pin_irq(rec.ack_fall);
       end
       default: begin
         // the bounce follows the acknowledge of the target pause and meets
@@ -333,12 +330,12 @@ class supply_tests;
         while (last_record(cnm_pm_bfm_pkg::HS_SPURIOUS).ack_fall == 0) @(posedge u_h.clk);
         u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
         rec = last_record(cnm_pm_bfm_pkg::HS_SPURIOUS);
-        pin_window(rec.ack_rise, earliest, latest);
+        want_irq = pin_irq(rec.ack_rise);
       end
     endcase
 
     wait_status(ST_RUN_DONE, label);
-    check_irq(earliest, latest, label);
+    check_irq(want_irq, label);
     check_ret_status(e, label);
     if (screens_seen() != target + 1)
       fail($sformatf("%s: %0d screen handshakes, the RUN should stop at %0d", label, screens_seen(),
@@ -369,8 +366,6 @@ class supply_tests;
   static task test_late_ack();
     localparam int LATE = 90;
     cnm_pm_bfm_pkg::pm_rec_t rec;
-    longint unsigned earliest;
-    longint unsigned latest;
     longint unsigned ready_at;
     cnm_fault_pkg::clear_all_faults();
     u_h.u_efuse.erase_all();
@@ -380,6 +375,7 @@ class supply_tests;
     ret_config(100, 2, 64);
     u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_LATE;
     u_h.u_pm.late_delay = LATE;
+    plan_run(0, 1, 2, '0, '0);
     run_start(0, 1, ALG_RETENTION);
     wait_screens(1, 1'b1, "late acknowledge");
     u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
@@ -387,8 +383,7 @@ class supply_tests;
     if (rec.ack_rise <= rec.req_fall || rec.req_fall == 0)
       fail($sformatf("late acknowledge: request %0d to %0d, acknowledge from %0d", rec.req_rise,
                      rec.req_fall, rec.ack_rise));
-    rise_timeout_window(rec.req_rise, 64, earliest, latest);
-    check_irq(earliest, latest, "late acknowledge");
+    check_irq(rise_timeout_irq(rec.req_rise, 64), "late acknowledge");
     check_ret_status(run_error(RET_CAUSE_RISE, 0, 1, 0), "late acknowledge");
     wait_status(ST_RUN_DONE, "late acknowledge");
     while (u_h.func_ready !== 1'b1 && u_h.cycle < rec.ack_fall + 20_000) @(posedge u_h.clk);
@@ -636,6 +631,61 @@ class supply_tests;
     port_access("withdrawn hold");
   endtask
 
+  // A fall timeout of a hold while a RUN waits for it: the RUN stops before
+  // its first session, ends at once and leaves the ports down until the
+  // acknowledge falls
+  static task test_error_held_run();
+    localparam int TIMEOUT = 300;
+    int ids[$];
+    longint unsigned first;
+    logic [31:0] data;
+    result_t before_results[NUM_ALL_ARRAYS];
+    img_entry_t before_images[NUM_ALL_ARRAYS];
+    result_t after_results[NUM_ALL_ARRAYS];
+    img_entry_t after_images[NUM_ALL_ARRAYS];
+    cnm_pm_bfm_pkg::pm_rec_t rec;
+    string label;
+    label = "fall timeout under a waiting RUN";
+    cnm_fault_pkg::clear_all_faults();
+    u_h.u_efuse.erase_all();
+    pm_defaults();
+    u_h.power_on(1'b0, "power-on");
+    ids = '{0, 1, 2, 3};
+    read_kept(ids, before_results, before_images);
+    ret_config(100, 1, TIMEOUT);
+    u_h.u_pm.hold_request(1);
+    run_start(0, 3, ALG_RETENTION);
+    u_h.reg_read(REG_STATUS, data);
+    if (!data[ST_BUSY]) fail($sformatf("%s: STATUS %08h, the RUN was not taken", label, data));
+    u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_STUCK_HIGH;
+    cycles(u_h.u_pm.ramp_cycles + 20);
+    fork
+      first_access(TIMEOUT + 30_000, first);
+      begin
+        u_h.u_pm.hold_release(1'b1);
+        wait_status(ST_RUN_DONE, label, TIMEOUT + 40_000);
+      end
+    join_any
+    disable fork;
+    rec = last_record(cnm_pm_bfm_pkg::HS_HOLD);
+    check_irq(fall_timeout_irq(rec.req_fall, TIMEOUT, 1'b1), label);
+    check_ret_status(idle_error(RET_CAUSE_FALL), label);
+    if (first != 0) fail($sformatf("%s: array access in cycle %0d", label, first));
+    if (screens_seen() != 0) fail($sformatf("%s: %0d screen requests", label, screens_seen()));
+    if (u_h.func_ready !== 1'b0 || u_h.pm_hold_ack !== 1'b1)
+      fail($sformatf("%s: ports %b, hold acknowledge %b with the acknowledge high", label,
+                     u_h.func_ready, u_h.pm_hold_ack));
+    u_h.u_pm.mode = cnm_pm_bfm_pkg::PM_KEEP;
+    wait_func_ready(label);
+    read_kept(ids, after_results, after_images);
+    foreach (ids[i])
+      if (after_results[ids[i]] !== before_results[ids[i]] ||
+          after_images[ids[i]] !== before_images[ids[i]])
+        fail($sformatf("%s: array %0d changed: result %08h image %016h", label, ids[i],
+                       after_results[ids[i]], after_images[ids[i]]));
+    port_access(label);
+  endtask
+
   // Hold during a screen: acknowledged after the RUN, never with the request
   static task test_hold_screen();
     int ids[$];
@@ -681,7 +731,7 @@ class supply_tests;
     u_h.power_on(1'b0, "power-on");
     online_tests::fill_way(bank, way);
     online_tests::traffic(bank, '1, ~(NUM_WAYS'(1) << way), 30);
-    online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM);
+    online_tests::onl_configure('{dat_id(bank, way)}, ALG_MATS_PLUS);
     online_tests::onl_enable(1'b1);
     phases = '{4, 5, 6, 3};
     foreach (phases[k]) begin
@@ -694,7 +744,7 @@ class supply_tests;
         end
         3: begin
           u_h.u_lock.never_grant[bank] = 1'b1;
-          online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM, 16, 4, 0);
+          online_tests::onl_configure('{dat_id(bank, way)}, ALG_MATS_PLUS, 16, 4, 0);
         end
         default: ;
       endcase
@@ -705,7 +755,7 @@ class supply_tests;
       cycles(200);
       u_h.u_pm.hold_release();
       u_h.u_lock.never_grant[bank] = 1'b0;
-      online_tests::onl_configure('{dat_id(bank, way)}, ALG_MARCH_CM);
+      online_tests::onl_configure('{dat_id(bank, way)}, ALG_MATS_PLUS);
       online_tests::wait_slices(1, 400_000, label, took);
     end
     online_tests::traffic_stop();
