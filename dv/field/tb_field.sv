@@ -313,6 +313,7 @@ module tb_field;
   `include "migrate_tests.svh"
   `include "migrate_stop_tests.svh"
   `include "spare_tests.svh"
+  `include "screen_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -436,7 +437,10 @@ module tb_field;
       "online_mig_reset": migrate_tests::test_reset();
       "online_mig_fuse": migrate_tests::test_fuse();
       "online_mig_after": migrate_tests::test_after();
-      default: u_h.fail($sformatf("unknown test %s", test_name));
+      default:
+        if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
+          screen_field_tests::run(test_name);
+        else u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
       u_h.fail("a lock is still held at the end");
