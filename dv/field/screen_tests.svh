@@ -15,7 +15,6 @@ class screen_field_tests;
     u_h.note(msg);
   endfunction
 
-`ifdef CNM_SUPPLY_PORTS
   // Handshake and array access, cycle by cycle: cycle k is the one after
   // rising edge k, and an access taken at edge k was presented in cycle k - 1
   static bit monitor_on = 1'b0;
@@ -50,13 +49,13 @@ class screen_field_tests;
             seen = cnm_fault_pkg::last_access_time;
             access_cycles.push_back(now_cycle - 1);
           end
-          if (u_h.u_dut.o_ret_req !== req) begin
-            req = u_h.u_dut.o_ret_req;
+          if (u_h.ret_req !== req) begin
+            req = u_h.ret_req;
             if (req) req_rise.push_back(now_cycle);
             else req_fall.push_back(now_cycle);
           end
-          if (u_h.u_dut.i_ret_ack !== ack) begin
-            ack = u_h.u_dut.i_ret_ack;
+          if (u_h.ret_ack !== ack) begin
+            ack = u_h.ret_ack;
             if (ack) ack_rise.push_back(now_cycle);
             else ack_fall.push_back(now_cycle);
           end
@@ -77,7 +76,6 @@ class screen_field_tests;
     u_h.u_pm.ack_rise_delay = 8;
     u_h.u_pm.ack_fall_delay = 4;
   endtask
-`endif
 
   // One RUN with the run's settings, and the reference model's prediction
   static task screen(input int ids[$], input int alg, input int budget, input int first,
@@ -186,9 +184,7 @@ class screen_field_tests;
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
     u_h.power_on(1'b0, "screen power-on");
-`ifdef CNM_SUPPLY_PORTS
     supply_setup(RAMP);
-`endif
     place_weak(first, last, ids);
     foreach (budgets[b]) begin
       for (int level = 1; level <= 2; level++) begin
@@ -238,9 +234,7 @@ class screen_field_tests;
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
     u_h.power_on(1'b0, "hard and transient");
-`ifdef CNM_SUPPLY_PORTS
     supply_setup(RAMP);
-`endif
     void'(cnm_fault_pkg::add_lv_retention(40, 77, 12, 1'b1, 1, WEAK));
     void'(cnm_fault_pkg::add_lv_retention(41, 300, 99, 1'b0, 1, WEAK, 1'b1));
     ids = '{40, 41};
@@ -258,9 +252,7 @@ class screen_field_tests;
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
     u_h.power_on(1'b0, "R44");
-`ifdef CNM_SUPPLY_PORTS
     supply_setup(RAMP);
-`endif
     void'(cnm_fault_pkg::add_lv_retention(40, DAT_ROWS + 3, 9, 1'b0, 1, WEAK));
     ids = '{40};
     screen(ids, ALG_RETENTION, 16, 40, 40, 32'd300, 1, none, 0, "R44 screen");
@@ -287,9 +279,7 @@ class screen_field_tests;
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
     u_h.power_on(1'b0, "beyond the spares");
-`ifdef CNM_SUPPLY_PORTS
     supply_setup(RAMP);
-`endif
     for (int row = 0; row < 5; row++)
       void'(cnm_fault_pkg::add_lv_retention(66, 100 + row, 10 + 20 * row, 1'(row % 2), 1, WEAK));
     ids = '{66};
@@ -320,9 +310,7 @@ class screen_field_tests;
     u_h.u_efuse.erase_all();
     cnm_fault_pkg::clear_all_faults();
     u_h.power_on(1'b0, "table");
-`ifdef CNM_SUPPLY_PORTS
     supply_setup(RAMP);
-`endif
     void'(cnm_fault_pkg::add_lv_retention(160, 5, 5, 1'b0, 0, WEAK));
     ids = '{160};
     for (int pause = 0; pause < 2; pause++) begin
@@ -341,7 +329,6 @@ class screen_field_tests;
 
   // Per-pause overhead and the screen length at budget 16 over every array
   static task test_overhead();
-`ifdef CNM_SUPPLY_PORTS
     int ids[$];
     march_elem_t none[MAX_ELEMS];
     march_elem_t plain[MAX_ELEMS];
@@ -407,16 +394,9 @@ class screen_field_tests;
                      screen_span, screen_span - plain_span, gaps));
     else note($sformatf("screen of %0d cycles, %0d more than the plain walk", screen_span,
                         screen_span - plain_span));
-`else
-    fail("the build has no supply ports");
-`endif
   endtask
 
   static task run(input string name);
-`ifndef CNM_SUPPLY_PORTS
-    fail("the build has no supply ports or power-controller model (CNM_SUPPLY_PORTS)");
-    return;
-`endif
     cnm_fault_pkg::supply_reset_counts();
     case (name)
       "field_screen_algo4": test_algo4();
