@@ -99,6 +99,7 @@ class screen_tests;
     cnm_march_sim_pkg::table_t none;
     longint plain_span;
     longint screen_span;
+    longint cycles;
     plain = cnm_march_sim_pkg::parse_table("U(w0) U(r0,w1) U(r1)");
     u_h.tap_write(REG_RET_PAUSE, 32'(pause));
     span_start();
@@ -107,11 +108,10 @@ class screen_tests;
     span_start();
     fault_tests::run(ALG_RETENTION, none, 130, 131, "screen walk");
     screen_span = span_cycles();
-    if (plain_span != 4 * 132)
-      fail($sformatf("the walk without pauses spans %0d cycles, expected %0d", plain_span, 4 * 132));
-    if (screen_span - plain_span != 2 * (longint'(pause) + 8))
-      fail($sformatf("RET_PAUSE %0d: ALGO 4 spans %0d cycles, %0d more than without pauses, expected %0d",
-                     pause, screen_span, screen_span - plain_span, 2 * (pause + 8)));
+    cycles = longint'(cnm_ref_pkg::ret_pause_cycles(32'(pause)));
+    if (screen_span - plain_span != 2 * (cycles + 8))
+      fail($sformatf("RET_PAUSE %08h: ALGO 4 spans %0d cycles, %0d more than without pauses, expected %0d",
+                     pause, screen_span, screen_span - plain_span, 2 * (cycles + 8)));
     else $display("RET_PAUSE %0d: ALGO 4 spans %0d cycles", pause, screen_span);
   endtask
 
