@@ -446,7 +446,6 @@ package cnm_ref_pkg;
   // spare. retired_keep holds the same for the retire records of the fuses.
   int retire_col[NUM_ALL_ARRAYS][NUM_SPARE_ROWS];
   int retired_keep[NUM_ALL_ARRAYS][NUM_SPARE_ROWS];
-  bit spare_first_only[NUM_ALL_ARRAYS];  // a spare failed in the first run only
 
   // Scratch of one simulated run
   bit [MAX_PHYS_BITS-1:0] run_fails[DAT_PHYS_ROWS];
@@ -477,7 +476,6 @@ package cnm_ref_pkg;
       fail_count_max[id] = 0;
       timing_sensitive[id] = 0;
       first_varies[id] = 0;
-      spare_first_only[id] = 0;
       for (int s = 0; s < NUM_SPARE_ROWS; s++) retire_col[id][s] = -1;
       for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
         fail_map[id][r] = '0;
@@ -907,18 +905,34 @@ package cnm_ref_pkg;
   endfunction
 
   // Spares of a screened array that failed in both runs, and the column
-  // their retire records name
-  function automatic bit spare_row_both(input int id, input int s);
+  // their retire records name. A spare row whose only failing cells lie in
+  // the spare I/O column fails in a run only when that run's repair uses the
+  // spare I/O, as for the analysis. A main column counts always, because a
+  // retire record can name it.
+  function automatic bit [MAX_PHYS_BITS-1:0] spare_row_cells(input int id, input int s,
+                                                             input bit first);
     int rows;
+    int column;
+    bit [MAX_PHYS_BITS-1:0] cells;
     rows = logical_rows(id);
-    return screen_run && retested[id] && !img_start[id].retired[s] &&
-        first_map[id][rows+s] != '0 && fail_map[id][rows+s] != '0;
+    cells = run_row(id, rows + s, first);
+    if (ra_preferred(id, img_start[id], first, column) < 0 || column == main_bits(id))
+      cells[main_bits(id)] = 1'b0;
+    return cells;
   endfunction
 
+  function automatic bit spare_row_both(input int id, input int s);
+    return screen_run && retested[id] && !img_start[id].retired[s] &&
+        spare_row_cells(id, s, 1) != '0 && spare_row_cells(id, s, 0) != '0;
+  endfunction
+
+  // A spare I/O that replaces a column is never retired. Its failing cells
+  // take spare rows of the kept repair instead.
   function automatic bit spio_both(input int id);
     bit first;
     bit kept;
     int width;
+    int column;
     width = main_bits(id);
     first = 0;
     kept = 0;
@@ -926,6 +940,7 @@ package cnm_ref_pkg;
       first |= first_map[id][r][width];
       kept |= fail_map[id][r][width];
     end
+    if (ra_preferred(id, img_start[id], 0, column) >= 0 && column != width) return 0;
     return screen_run && retested[id] && !img_start[id].spio_retired && first && kept;
   endfunction
 
@@ -933,26 +948,12 @@ package cnm_ref_pkg;
     int rows;
     bit [MAX_PHYS_BITS-1:0] cells;
     rows = logical_rows(id);
-    spare_first_only[id] = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       retire_col[id][s] = -1;
       cells = first_map[id][rows+s] | fail_map[id][rows+s];
       if (spare_row_both(id, s) && ones(cells) == 1) begin
         for (int j = 0; j < main_bits(id); j++) if (cells[j]) retire_col[id][s] = j;
       end
-      if (screen_run && retested[id] && first_map[id][rows+s] != '0 && fail_map[id][rows+s] == '0)
-        spare_first_only[id] = 1;
-    end
-    if (screen_run && retested[id]) begin
-      bit first;
-      bit kept;
-      first = 0;
-      kept = 0;
-      for (int r = 0; r < array_rows(id); r++) begin
-        first |= first_map[id][r][main_bits(id)];
-        kept |= fail_map[id][r][main_bits(id)];
-      end
-      if (first && !kept) spare_first_only[id] = 1;
     end
   endfunction
 
@@ -1367,8 +1368,9 @@ package cnm_ref_pkg;
       if (retested[id] && start.spare[s].valid && start.spare[s].fused && !start.retired[s] &&
           !dut.retired[s] && (first_map[id][rows+s] & included) != '0)
         dropped = 1;
-    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient) &&
-        !spare_first_only[id])
+    // A spare that failed in the first run only changes nothing and leaves
+    // the flag alone
+    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
       return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
                        any_transient || dropped, dropped);
     return "";
