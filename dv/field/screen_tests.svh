@@ -261,17 +261,21 @@ class screen_field_tests;
     if (!img_start[40].retired[3] || retired_keep[40][3] != 9)
       fail("model: the retire record of spare row 3 was not loaded");
 
-    // New faults at nominal: spare row 3 tests clean and must stay unused
+    // New faults at nominal: spare row 3 tests clean and must stay unused.
+    // Five rows in five columns other than 9 need the spare I/O and four
+    // spare rows, one more than the array has left.
     cnm_fault_pkg::clear_all_faults();
-    for (int row = 70; row < 74; row++) void'(cnm_fault_pkg::add_stuck_at(40, row, 2 * row, 1'b1));
+    for (int row = 70; row < 75; row++)
+      void'(cnm_fault_pkg::add_stuck_at(40, row, 20 * (row - 69), 1'b1));
     u_h.power_on(1'b1, "R44 power-on with BIST");
     spare_field_tests::check_pass(ids, 1'b1, "R44 power-on with BIST");
     if (!kept_unrepairable(40)) fail("model: array 40 is repairable with its retired spare row");
     check_supply("R44");
   endtask
 
-  // Weak cells in five rows of array 66, beyond its spares: the pair's spare
-  // array takes the way as a fuse candidate
+  // Weak cells in six rows and six columns of array 66, one more than its
+  // spare rows and spare I/O cover: the pair's spare array takes the way as
+  // a fuse candidate
   static task test_beyond();
     int ids[$];
     march_elem_t none[MAX_ELEMS];
@@ -280,7 +284,7 @@ class screen_field_tests;
     cnm_fault_pkg::clear_all_faults();
     u_h.power_on(1'b0, "beyond the spares");
     supply_setup(RAMP);
-    for (int row = 0; row < 5; row++)
+    for (int row = 0; row < 6; row++)
       void'(cnm_fault_pkg::add_lv_retention(66, 100 + row, 10 + 20 * row, 1'(row % 2), 1, WEAK));
     ids = '{66};
     screen(ids, ALG_RETENTION, 16, 64, 67, 32'd300, 1, none, 0, "beyond the spares, range");
