@@ -531,6 +531,11 @@ package cnm_ref_pkg;
           for (int i = 0; i < NUM_SPARE_ROWS; i++)
             if (i != sp && img[id].spare[i].valid && img[id].spare[i].row == row_field(id, addr))
               img[id].spare[i] = '0;
+          // a row retired with its column comes back as an ordinary spare
+          if (img[id].retired[sp] && !img[id].spare[sp].valid && img[id].spare[sp].row[7]) begin
+            img[id].retired[sp] = 1'b0;
+            retired_keep[id][sp] = -1;
+          end
           img[id].spare[sp].valid = 1'b1;
           img[id].spare[sp].row = row_field(id, addr);
           img[id].spare[sp].fused = 1'b1;
@@ -549,6 +554,7 @@ package cnm_ref_pkg;
           end else begin
             img[id].retired[sp] = 1'b1;
             img[id].spare[sp] = '0;
+            if (addr[7]) img[id].spare[sp].row = ROW_W'(addr[7:0]);
             retired_keep[id][sp] = addr[7] ? int'(addr[6:0]) : -1;
           end
         end
@@ -985,7 +991,8 @@ package cnm_ref_pkg;
     kept = 0;
     need = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
-      usable[s] = (!start.retired[s] || retired_keep[id][s] == c) &&
+      usable[s] = (!start.retired[s] ||
+                   (retired_keep[id][s] == c && start.col.valid && start.col.fused)) &&
           ((run_row(id, rows + s, first) & included) == '0);
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       if (!start.spare[s].valid || !start.spare[s].fused || start.retired[s]) continue;
@@ -1253,10 +1260,14 @@ package cnm_ref_pkg;
       if (start.retired[s] && !dut.retired[s]) return $sformatf("retired spare %0d reused", s);
 
       // a spare failing in both runs of a screen, unless it may stay in use
-      // under its one failing column
+      // under its one failing column, which must be the fused column
       both = spare_row_both(id, s) && !(start.spare[s].valid && start.spare[s].fused);
-      if (both && !dut.retired[s] && !(retire_col[id][s] >= 0 && retire_col[id][s] == c))
+      if (both && !dut.retired[s] && !(retire_col[id][s] >= 0 && retire_col[id][s] == c && fused_col))
         return $sformatf("spare %0d failed in both runs of a screen and is not retired", s);
+      if (both && dut.retired[s] && !dut.spare[s].valid &&
+          int'(dut.spare[s].row) != ((retire_col[id][s] >= 0) ? 128 + retire_col[id][s] : 0))
+        return $sformatf("retired spare %0d keeps row %03h, expected %03h", s, dut.spare[s].row,
+                         (retire_col[id][s] >= 0) ? 128 + retire_col[id][s] : 0);
       if (both && dut.retired[s]) begin
         if (dut.spare[s].cand != !mapped_out)
           return $sformatf("retired spare %0d cand=%0d expected %0d", s, dut.spare[s].cand,
