@@ -1258,6 +1258,8 @@ package cnm_ref_pkg;
       bad = (fail_map[id][rows+s] & included) != '0;
       spare_bad[s] = bad;
       if (start.retired[s] && !dut.retired[s]) return $sformatf("retired spare %0d reused", s);
+      if (start.retired[s] && start.spare[s].cand && !dut.spare[s].cand)
+        return $sformatf("retire candidate of spare %0d from an earlier pass dropped", s);
 
       // a spare failing in both runs of a screen, unless it may stay in use
       // under its one failing column, which must be the fused column
@@ -1350,7 +1352,10 @@ package cnm_ref_pkg;
       else any_transient = 1;
     end
 
-    if (!dut.col.valid && !spio_both(id) && (dut.col.fused || dut.col.cand))
+    if (start.spio_retired && start.col.cand && !dut.col.cand)
+      return "retire candidate of the spare I/O from an earlier pass dropped";
+    if (!dut.col.valid && !spio_both(id) && !(start.spio_retired && start.col.cand) &&
+        (dut.col.fused || dut.col.cand))
       return "unused column marked fused or candidate";
     if (spio_both(id) && !mapped_out) any_cand = 1;
     cost = in_use + (col_used ? 1 : 0);
@@ -1391,6 +1396,29 @@ package cnm_ref_pkg;
   // A kept result is unrepairable when the analysis finds no valid repair.
   // The need of such a data array is hard when its first run was
   // unrepairable too.
+  // Retire candidates of a screen stay in the image through later passes
+  // until the next power-on, so a later pass starts from them as retired
+  // spares that are still candidates
+  function automatic void carry_retires();
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+      if (!tested[id]) continue;
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+        if (!spare_row_both(id, s) || (img_start[id].spare[s].valid && img_start[id].spare[s].fused))
+          continue;
+        img_start[id].retired[s] = 1'b1;
+        img_start[id].spare[s] = '0;
+        img_start[id].spare[s].cand = !pass_replaced(id);
+        if (retire_col[id][s] >= 0) img_start[id].spare[s].row = ROW_W'(128 + retire_col[id][s]);
+        retired_keep[id][s] = retire_col[id][s];
+      end
+      if (spio_both(id)) begin
+        img_start[id].spio_retired = 1'b1;
+        img_start[id].col = '0;
+        img_start[id].col.cand = !pass_replaced(id);
+      end
+    end
+  endfunction
+
   function automatic bit kept_unrepairable(input int id);
     return tested[id] && ra_min_cost(id, img_start[id]) < 0;
   endfunction
