@@ -64,9 +64,12 @@ class screen_field_tests;
     join_none
   endtask
 
+  // The monitor must see the flag low before the next start sets it again,
+  // or two of them count every cycle
   static task monitor_stop();
     repeat (2) @(posedge u_h.clk);
     monitor_on = 1'b0;
+    repeat (2) @(posedge u_h.clk);
   endtask
 
   // Supply model settings: short ramps, so that a pause of a few hundred
@@ -133,6 +136,7 @@ class screen_field_tests;
     note($sformatf("%s: run took about %0d cycles", label, u_h.cycle - start));
     u_h.check_arrays(ids, label);
     spare_field_tests::check_maps(label);
+    carry_retires();
     set_screen(1'b0, 1'b1, 0, 0, 0);
     check_supply(label);
   endtask
