@@ -1046,6 +1046,12 @@ the supply. Cycle 0 of the reset case is the first cycle with ``i_rst_n``
 high, so with ``i_ret_ack`` low throughout the subsystem is nominal from
 cycle RET_ACK_MAX.
 
+``o_ret_req`` is raised only from a cycle in which the subsystem is not
+settling and ``o_pm_hold_ack`` is low, so a settling time never starts while
+another runs. An engine request that comes earlier waits, and after a reset
+with ``i_lv_req`` high from cycle 0 and ``i_ret_ack`` low, ``o_ret_req`` rises
+in cycle RET_ACK_MAX + 1.
+
 Not nominal. The supply counts as not nominal while ``o_ret_req`` is high, the
 synchronized acknowledge is high, the subsystem is settling, or
 ``o_pm_hold_ack`` is high. The scheduler, the March engine, the bank ports and
@@ -1272,6 +1278,12 @@ up in the next cycle. The online engine goes on with its next slice. If
 waiting, never raises ``o_pm_hold_ack`` and goes on as before, with a slice
 that was ended counted as ended.
 
+A hold is not a RUN. The arrays keep their words, so the ``ONL_INIT`` bits
+are kept through it, and so they are while the supply is not nominal for any
+other reason. A RELOAD or logic BIST session in progress touches no array,
+so a hold can be acknowledged under it once no slice runs, and its end leaves
+the ports down until the hold ends.
+
 Resets and commands
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1304,6 +1316,14 @@ RELOAD while the hold is acknowledged                 runs, ports stay down unti
 ``i_pm_hold_req`` during an online slice              the slice ends as for a RUN, then the hold
                                                       is acknowledged
 Error in the cycle a RUN is accepted                  the RUN is stopped before its first session
+Error while a RUN waits for an online slice to end    the RUN is stopped before its first session.
+                                                      Allocation and the chain load start when
+                                                      the slice has ended.
+Error while a RUN waits for the end of a hold         the RUN is stopped before its first session.
+                                                      Allocation and the chain load run at once,
+                                                      and the ports stay down until the hold ends.
+``i_pm_hold_req`` during a RELOAD or logic BIST       acknowledged once no slice runs, the ports
+session                                               stay down until the hold ends
 ``i_rst_n`` with ``o_ret_req`` high                   request dropped, settling, no array access
                                                       until the acknowledge has been low for
                                                       RET_ACK_MAX cycles

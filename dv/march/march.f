@@ -3,5 +3,4 @@ rtl/cnm_march_rom.sv
 rtl/cnm_sync.sv
 rtl/cnm_ret_ctrl.sv
 rtl/cnm_march.sv
-rtl/cnm_ret_ctrl.sv
 dv/march/tb_cnm_march.sv
