@@ -314,6 +314,7 @@ module tb_field;
   `include "migrate_tests.svh"
   `include "migrate_stop_tests.svh"
   `include "spare_tests.svh"
+  `include "screen_tests.svh"
   `include "supply_tests.svh"
 
   typedef enum int {
@@ -462,7 +463,10 @@ module tb_field;
       "online_ret_hold_slice": supply_tests::test_hold_online();
       "online_ret_hold_migration": supply_tests::test_hold_migration();
       "online_ret_screen_slice": supply_tests::test_screen_in_slice();
-      default: u_h.fail($sformatf("unknown test %s", test_name));
+      default:
+        if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
+          screen_field_tests::run(test_name);
+        else u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
       u_h.fail("a lock is still held at the end");

@@ -446,7 +446,6 @@ package cnm_ref_pkg;
   // spare. retired_keep holds the same for the retire records of the fuses.
   int retire_col[NUM_ALL_ARRAYS][NUM_SPARE_ROWS];
   int retired_keep[NUM_ALL_ARRAYS][NUM_SPARE_ROWS];
-  bit spare_first_only[NUM_ALL_ARRAYS];  // a spare failed in the first run only
 
   // Scratch of one simulated run
   bit [MAX_PHYS_BITS-1:0] run_fails[DAT_PHYS_ROWS];
@@ -477,7 +476,6 @@ package cnm_ref_pkg;
       fail_count_max[id] = 0;
       timing_sensitive[id] = 0;
       first_varies[id] = 0;
-      spare_first_only[id] = 0;
       for (int s = 0; s < NUM_SPARE_ROWS; s++) retire_col[id][s] = -1;
       for (int r = 0; r < DAT_PHYS_ROWS; r++) begin
         fail_map[id][r] = '0;
@@ -533,6 +531,11 @@ package cnm_ref_pkg;
           for (int i = 0; i < NUM_SPARE_ROWS; i++)
             if (i != sp && img[id].spare[i].valid && img[id].spare[i].row == row_field(id, addr))
               img[id].spare[i] = '0;
+          // a row retired with its column comes back as an ordinary spare
+          if (img[id].retired[sp] && !img[id].spare[sp].valid && img[id].spare[sp].row[7]) begin
+            img[id].retired[sp] = 1'b0;
+            retired_keep[id][sp] = -1;
+          end
           img[id].spare[sp].valid = 1'b1;
           img[id].spare[sp].row = row_field(id, addr);
           img[id].spare[sp].fused = 1'b1;
@@ -551,6 +554,7 @@ package cnm_ref_pkg;
           end else begin
             img[id].retired[sp] = 1'b1;
             img[id].spare[sp] = '0;
+            if (addr[7]) img[id].spare[sp].row = ROW_W'(addr[7:0]);
             retired_keep[id][sp] = addr[7] ? int'(addr[6:0]) : -1;
           end
         end
@@ -907,18 +911,34 @@ package cnm_ref_pkg;
   endfunction
 
   // Spares of a screened array that failed in both runs, and the column
-  // their retire records name
-  function automatic bit spare_row_both(input int id, input int s);
+  // their retire records name. A spare row whose only failing cells lie in
+  // the spare I/O column fails in a run only when that run's repair uses the
+  // spare I/O, as for the analysis. A main column counts always, because a
+  // retire record can name it.
+  function automatic bit [MAX_PHYS_BITS-1:0] spare_row_cells(input int id, input int s,
+                                                             input bit first);
     int rows;
+    int column;
+    bit [MAX_PHYS_BITS-1:0] cells;
     rows = logical_rows(id);
-    return screen_run && retested[id] && !img_start[id].retired[s] &&
-        first_map[id][rows+s] != '0 && fail_map[id][rows+s] != '0;
+    cells = run_row(id, rows + s, first);
+    if (ra_preferred(id, img_start[id], first, column) < 0 || column == main_bits(id))
+      cells[main_bits(id)] = 1'b0;
+    return cells;
   endfunction
 
+  function automatic bit spare_row_both(input int id, input int s);
+    return screen_run && retested[id] && !img_start[id].retired[s] &&
+        spare_row_cells(id, s, 1) != '0 && spare_row_cells(id, s, 0) != '0;
+  endfunction
+
+  // A spare I/O that replaces a column is never retired. Its failing cells
+  // take spare rows of the kept repair instead.
   function automatic bit spio_both(input int id);
     bit first;
     bit kept;
     int width;
+    int column;
     width = main_bits(id);
     first = 0;
     kept = 0;
@@ -926,6 +946,7 @@ package cnm_ref_pkg;
       first |= first_map[id][r][width];
       kept |= fail_map[id][r][width];
     end
+    if (ra_preferred(id, img_start[id], 0, column) >= 0 && column != width) return 0;
     return screen_run && retested[id] && !img_start[id].spio_retired && first && kept;
   endfunction
 
@@ -933,26 +954,12 @@ package cnm_ref_pkg;
     int rows;
     bit [MAX_PHYS_BITS-1:0] cells;
     rows = logical_rows(id);
-    spare_first_only[id] = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       retire_col[id][s] = -1;
       cells = first_map[id][rows+s] | fail_map[id][rows+s];
       if (spare_row_both(id, s) && ones(cells) == 1) begin
         for (int j = 0; j < main_bits(id); j++) if (cells[j]) retire_col[id][s] = j;
       end
-      if (screen_run && retested[id] && first_map[id][rows+s] != '0 && fail_map[id][rows+s] == '0)
-        spare_first_only[id] = 1;
-    end
-    if (screen_run && retested[id]) begin
-      bit first;
-      bit kept;
-      first = 0;
-      kept = 0;
-      for (int r = 0; r < array_rows(id); r++) begin
-        first |= first_map[id][r][main_bits(id)];
-        kept |= fail_map[id][r][main_bits(id)];
-      end
-      if (first && !kept) spare_first_only[id] = 1;
     end
   endfunction
 
@@ -984,7 +991,8 @@ package cnm_ref_pkg;
     kept = 0;
     need = 0;
     for (int s = 0; s < NUM_SPARE_ROWS; s++)
-      usable[s] = (!start.retired[s] || retired_keep[id][s] == c) &&
+      usable[s] = (!start.retired[s] ||
+                   (retired_keep[id][s] == c && start.col.valid && start.col.fused)) &&
           ((run_row(id, rows + s, first) & included) == '0);
     for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
       if (!start.spare[s].valid || !start.spare[s].fused || start.retired[s]) continue;
@@ -1250,12 +1258,18 @@ package cnm_ref_pkg;
       bad = (fail_map[id][rows+s] & included) != '0;
       spare_bad[s] = bad;
       if (start.retired[s] && !dut.retired[s]) return $sformatf("retired spare %0d reused", s);
+      if (start.retired[s] && start.spare[s].cand && !dut.spare[s].cand)
+        return $sformatf("retire candidate of spare %0d from an earlier pass dropped", s);
 
       // a spare failing in both runs of a screen, unless it may stay in use
-      // under its one failing column
+      // under its one failing column, which must be the fused column
       both = spare_row_both(id, s) && !(start.spare[s].valid && start.spare[s].fused);
-      if (both && !dut.retired[s] && !(retire_col[id][s] >= 0 && retire_col[id][s] == c))
+      if (both && !dut.retired[s] && !(retire_col[id][s] >= 0 && retire_col[id][s] == c && fused_col))
         return $sformatf("spare %0d failed in both runs of a screen and is not retired", s);
+      if (both && dut.retired[s] && !dut.spare[s].valid &&
+          int'(dut.spare[s].row) != ((retire_col[id][s] >= 0) ? 128 + retire_col[id][s] : 0))
+        return $sformatf("retired spare %0d keeps row %03h, expected %03h", s, dut.spare[s].row,
+                         (retire_col[id][s] >= 0) ? 128 + retire_col[id][s] : 0);
       if (both && dut.retired[s]) begin
         if (dut.spare[s].cand != !mapped_out)
           return $sformatf("retired spare %0d cand=%0d expected %0d", s, dut.spare[s].cand,
@@ -1338,7 +1352,10 @@ package cnm_ref_pkg;
       else any_transient = 1;
     end
 
-    if (!dut.col.valid && !spio_both(id) && (dut.col.fused || dut.col.cand))
+    if (start.spio_retired && start.col.cand && !dut.col.cand)
+      return "retire candidate of the spare I/O from an earlier pass dropped";
+    if (!dut.col.valid && !spio_both(id) && !(start.spio_retired && start.col.cand) &&
+        (dut.col.fused || dut.col.cand))
       return "unused column marked fused or candidate";
     if (spio_both(id) && !mapped_out) any_cand = 1;
     cost = in_use + (col_used ? 1 : 0);
@@ -1367,8 +1384,9 @@ package cnm_ref_pkg;
       if (retested[id] && start.spare[s].valid && start.spare[s].fused && !start.retired[s] &&
           !dut.retired[s] && (first_map[id][rows+s] & included) != '0)
         dropped = 1;
-    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient) &&
-        !spare_first_only[id])
+    // A spare that failed in the first run only changes nothing and leaves
+    // the flag alone
+    if (res.transient != (any_transient || dropped) && !(first_varies[id] && !any_transient))
       return $sformatf("transient=%0d expected %0d (%0d from the first run)", res.transient,
                        any_transient || dropped, dropped);
     return "";
@@ -1378,6 +1396,29 @@ package cnm_ref_pkg;
   // A kept result is unrepairable when the analysis finds no valid repair.
   // The need of such a data array is hard when its first run was
   // unrepairable too.
+  // Retire candidates of a screen stay in the image through later passes
+  // until the next power-on, so a later pass starts from them as retired
+  // spares that are still candidates
+  function automatic void carry_retires();
+    for (int id = 0; id < NUM_ALL_ARRAYS; id++) begin
+      if (!tested[id]) continue;
+      for (int s = 0; s < NUM_SPARE_ROWS; s++) begin
+        if (!spare_row_both(id, s) || (img_start[id].spare[s].valid && img_start[id].spare[s].fused))
+          continue;
+        img_start[id].retired[s] = 1'b1;
+        img_start[id].spare[s] = '0;
+        img_start[id].spare[s].cand = !pass_replaced(id);
+        if (retire_col[id][s] >= 0) img_start[id].spare[s].row = ROW_W'(128 + retire_col[id][s]);
+        retired_keep[id][s] = retire_col[id][s];
+      end
+      if (spio_both(id)) begin
+        img_start[id].spio_retired = 1'b1;
+        img_start[id].col = '0;
+        img_start[id].col.cand = !pass_replaced(id);
+      end
+    end
+  endfunction
+
   function automatic bit kept_unrepairable(input int id);
     return tested[id] && ra_min_cost(id, img_start[id]) < 0;
   endfunction
