@@ -49,7 +49,7 @@ module tb_ref_check;
     img_entry_t image;
     int retest_ids[$];
     int num_seeds;
-    int lengths[5];
+    int lengths[6];
 
     errors = 0;
     maps = 0;
@@ -61,9 +61,9 @@ module tb_ref_check;
     // LFSR worked example
     if (!signature_selftest()) fail("LFSR x^4 + x^3 + 1 from 1000 does not give the worked example");
 
-    // ROM lengths 5n, 6n, 10n, 17n and 1n
-    lengths = '{5, 6, 10, 17, 1};
-    for (int alg = 0; alg < 5; alg++) begin
+    // ROM lengths 5n, 6n, 10n, 17n, 4n and 1n
+    lengths = '{5, 6, 10, 17, 4, 1};
+    for (int alg = 0; alg <= ALG_INIT; alg++) begin
       int num;
       num = algorithm(alg, none, 0, elems);
       if (march_ops(0, elems, num) != lengths[alg] * DAT_PHYS_ROWS)
