@@ -25,20 +25,13 @@ module cnm_march_rom
     return e;
   endfunction
 
-  function automatic march_elem_t lv_pause();
-    march_elem_t e;
-    e = '0;
-    e.pause = 1'b1;
-    e[ELEM_LV_BIT] = 1'b1;
-    return e;
-  endfunction
-
   // Common elements
   localparam march_elem_t E_W0 = elem(DIR_EITHER, 3'd1, OP_W0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_R0 = elem(DIR_EITHER, 3'd1, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_UP_W0 = elem(DIR_UP, 3'd1, OP_W0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_UP_R1 = elem(DIR_UP, 3'd1, OP_R1, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0);
-  localparam march_elem_t E_LV = lv_pause();
+  // Low-voltage pause: the pause bit and bit 6, the low bit of op 0
+  localparam march_elem_t E_LV = march_elem_t'((32'd1 << ELEM_LV_BIT) | 32'h20);
   localparam march_elem_t E_UP_R0W1 = elem(DIR_UP, 3'd2, OP_R0, OP_W1, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_UP_R1W0 = elem(DIR_UP, 3'd2, OP_R1, OP_W0, OP_R0, OP_R0, OP_R0, OP_R0);
   localparam march_elem_t E_DN_R0W1 = elem(DIR_DOWN, 3'd2, OP_R0, OP_W1, OP_R0, OP_R0, OP_R0, OP_R0);

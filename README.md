@@ -45,18 +45,15 @@ its 32 scan paths.
                                     (PRPG, phase shifter, masks, MISR)
 ```
 
-This is release 1.2. It adds shared spare arrays to both builds: four
-spare data arrays, one per pair of banks, that replace a data array whose
-defects exceed its own spare rows and spare I/O, with migration of a live
-way to its spare in the field build. Version 1.1 added the logic BIST of
-the cache controller and made the SRAM models no looser than the platform's.
-Both builds hold every feature below, and every measured figure in this file
-comes from the make target named beside it, run on this version's sources.
-The targets that this release misses are in the known issues at the end:
-the factory build's area, the field build's area over the 176 cache arrays
-alone, the area lines of two units, the layout of the field bank port as a
-single block and of a whole build in one run. CI's time on two cores with
-the test list of this version is an estimate so far.
+This version is release 1.2 with low-voltage retention screening added to
+both builds. Release 1.2 added shared spare arrays: four spare data arrays,
+one per pair of banks, that replace a data array whose defects exceed its own
+spare rows and spare I/O, with migration of a live way to its spare in the
+field build. Version 1.1 added the logic BIST of the cache controller. The
+screening is not yet a release: its layout, gate-level run and planted bugs
+are still to be done, and the known issues at the end list what it misses.
+Every measured figure in this file comes from the make target named beside
+it, and the text says which sources it ran on.
 
 ## Features
 
@@ -102,6 +99,20 @@ the test list of this version is an estimate so far.
   The bank ports, the online engine and the recorder stay quiet during a
   session. Control and observation point cells (`cnm_tp_ctrl`,
   `cnm_tp_obs`) are supplied for the controller's netlist.
+- Low-voltage retention screening. A pause element can be a low-voltage
+  pause, and ALGO 4 is the retention algorithm ⇑(w0) LV ⇑(r0,w1) LV ⇑(r1)
+  (4n). In the field build the March engine asks the chip's power
+  controller for a retention level through a four-phase handshake
+  (`o_ret_req`, `o_ret_level`, `i_ret_ack`), counts RET_PAUSE cycles from
+  the acknowledge, and adds exactly 8 cycles per pause. Weak cells go through
+  the ordinary analysis, repeat-run rule and repair, and a spare failing in
+  a screen is retired with a record that names its column. A hold handshake
+  (`i_pm_hold_req`, `o_pm_hold_ack`) takes the arrays away from the online
+  engine before the chip's idle states lower their supply. One registered
+  not-nominal flag keeps every array chip enable and port ready low while
+  the supply may be away from nominal, and handshake timeouts and protocol
+  breaks set RET_ERR and an interrupt. In the factory build a low-voltage
+  pause is a plain pause of RET_PAUSE cycles.
 - Field build: APB4 slave sharing the registers with the TAP, one interrupt,
   an online engine that runs transparent March slices on one data array at a
   time with cycle stealing, abort and restore on write hits, a way lock,
@@ -122,7 +133,7 @@ keeps equal to the package.
 | Build | Top | File list | Contents |
 |---|---|---|---|
 | factory | `cnm_mbist_factory` | `rtl/factory.f` | TAP access only, with the logic BIST |
-| field | `cnm_mbist_field` | `rtl/field.f` | everything, with APB4, interrupt, online test, way lock and recorder |
+| field | `cnm_mbist_field` | `rtl/field.f` | everything, with APB4, interrupt, online test, way lock, recorder and the power controller's screen and hold handshakes |
 
 ## Use
 
@@ -257,12 +268,13 @@ this version and the timings of earlier versions are in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 18,893 um2, 3.96% (missed); 4.07% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,352 um2, 4.89%; 5.03% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 135 um2) | `make synth BUILD=field` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 496 um2 field | `make synth`, `make synth BUILD=field` |
-| Logic BIST controller with its register decode | at most 350 um2 | 292 um2 factory, 292 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +92 ps factory, +72 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,715 ps factory, +5,757 ps field | `make synth`, `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,027 um2, 3.99% (missed); 4.10% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,520 um2, 4.93%; 5.07% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 303 um2) | `make synth BUILD=field` |
+| Low-voltage retention screening: handshake controller, registers and copies, pause counter, analysis rules | at most 250 um2 field, 80 um2 factory | 184 um2 field (met), 116 um2 factory (missed), each the growth of the whole build over the same run on the sources before the feature (23,336.6 and 18,911.0 um2) | `make synth BUILD=field`, `make synth` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 434 um2 factory, 497 um2 field | `make synth`, `make synth BUILD=field` |
+| Logic BIST controller with its register decode | at most 350 um2 | 300 um2 factory, 295 um2 field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +80 ps factory, +6 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,710 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,314 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,794 cycles | `make poweron` |
 | Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,362 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
@@ -299,20 +311,21 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-on this version's final RTL with two synthesis threads.
+with two synthesis threads on the RTL of commit fb7037d, which the final
+sources keep.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,056 | 6,811 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,411 | 7,613 + 910 = 8,523 (over) |
-| Fail lanes | 2,300 | 2,195 | 2,189 |
-| Redundancy analysis | 1,100 | 899 | 899 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,573 | 1,605 |
-| Online engine, without its migration unit | 1,700 | | 1,574 |
-| Recorder | 1,300 | | 876 |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,064 | 6,819 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,422 | 7,606 + 917 = 8,523 (over) |
+| Fail lanes | 2,300 | 2,201 | 2,222 |
+| Redundancy analysis | 1,100 | 932 | 932 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,640 | 1,710 (over) |
+| Online engine, without its migration unit | 1,700 | | 1,565 |
+| Recorder | 1,300 | | 849 |
 | APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
-| Logic BIST controller with its register decode | 350 | 292 | 292 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 496 |
+| Logic BIST controller with its register decode | 350 | 300 | 295 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 434 | 497 |
 
 The shared spare arrays' line holds the synthesis instances of the four
 spare arrays (collars, request multiplexers and read-select flops), the
@@ -321,17 +334,22 @@ replaced-way decode and their choice of the spare's repair register sit
 inside the bank ports and cannot be told apart by instance, so they count
 under the bank ports, which measured 7,313 um2 in the factory build before
 the feature. The field build holds its 5% of the protected macro area
-with the spare arrays' macros (503 um2 to spare) and is 135 um2 over 5% of
-the 176 cache arrays alone. The spare's row remap in each bank port, which
+with the spare arrays' macros (335 um2 to spare) and is 303 um2 over 5% of
+the 176 cache arrays alone. The screening's handshake controller (about
+25 um2, field build only) counts under the core's wiring, and its other
+parts under the units that hold them: the register file and its copies
+(access and scheduler), the pause counter (March engine) and the spare
+rules (analysis). The spare's row remap in each bank port, which
 keeps the way decode out of the spare's row, counts under the bank ports.
 The worst `clk` path with ideal clocks moves by 100 to 250 ps between
 synthesis runs of nearly the same RTL, so the slack figures are those of
-one run each. The field build's worst path is the spare's write data, from
-a bank's data request port through the online port's request select and the
-bank's I/O shift to the `wd_in` pins of the pair's spare array (+73 ps for
-the spare, +72 ps for a data collar on the same request). Runs of the bank
-pair module before the fail lanes' and the online engine's last changes
-measured that path at +68 ps and at -40 ps.
+one run each. The worst path of both builds is now in the analysis's final
+allocation, from its step register to the transient flag (+6 ps field) and
+from its type register to its control state (+80 ps factory). The same
+analysis measured +221 ps (field) and +94 ps (factory) in the runs on the sources before
+the screening, whose spare rules added logic to that step. The spare's write data path, the
+field build's worst path before, measured +141 ps through a data collar's
+`wd_in` pins in the same run.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -621,24 +639,29 @@ detects is not detected.
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
-- In the field build, which meets its 5% in all, two units are over their
+- In the field build, which meets its 5% in all, three units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,811 against 6,700) and the bank ports with the online
-  state (8,522 against 8,000). Both had two area attempts in earlier
-  releases. The field build keeps 503 um2 of its 5% of 477,103 um2, the
-  base with the four spare arrays' macros, and is 135 um2 (5.03%) over 5% of
-  the 176 cache arrays' 464,347 um2. The fail lanes and the central units meet their lines after this
-  release's attempt (the repeat filter reads the fail queue, and the March
-  engine reads its elements by index instead of holding a rotating copy).
-- The field build meets `clk` in `make synth BUILD=field` by 72 ps, on the
-  spare's write data from a bank's data request port through the online
-  port's request select and the bank's I/O shift to the pair's spare array.
-  The worst path moves by 100 to 250 ps between synthesis runs of nearly the
-  same RTL, and a run of the bank pair module before the last changes of the
-  fail lanes and the online engine missed that path by 40 ps, so the margin
-  is thin. Each bank port gave the spare its own I/O shift for one run, which
-  met `clk` by 34 ps but put the field build's logic at 24,019 um2 (5.03%,
-  over its 5%), so the spare takes the bank's write data.
+  the entry load (6,819 against 6,700), the bank ports with the online
+  state (8,523 against 8,000), and the central units (1,710 against 1,700,
+  after the screening's registers, copies and pause counter). The collars
+  and bank ports had two area attempts in earlier releases. The field build
+  keeps 335 um2 of its 5% of 477,103 um2, the base with the four spare
+  arrays' macros, and is 303 um2 (5.07%) over 5% of the 176 cache arrays'
+  464,347 um2.
+- The screening's logic misses its 80 um2 in the factory build: the build
+  grew by 116 um2 (`make synth`, against 18,911.0 um2 on the sources before
+  the feature), of which the analysis's spare rules are about 31 um2, the
+  RET_PAUSE register, its copy and the pause counter most of the rest. The
+  field build grew by 184 um2 against its 250. A first attempt measured
+  +136 and +320 um2, and the second took the analysis's 41 flops of re-read
+  image fields out again. Units that the feature did not touch moved by up
+  to 65 um2 between those runs, so the field figure is within the noise of
+  its line.
+- The field build meets `clk` in `make synth BUILD=field` by 6 ps, on the
+  analysis's final allocation from its step register to the transient
+  flag. That path had +221 ps before the screening's spare rules, so the
+  margin is now within one run's noise and the path needs a stage or a
+  shorter cone before a release.
 - Synthesis's estimate of the layout puts both builds about 35 ps short of
   the clock, on the path from `i_trst_n` to the first flop of the TCK
   crossing's synchronizer of the TAP reset. The estimate does not apply the
@@ -758,10 +781,7 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-- CI's time on two cores with this version's test list is an estimate
-  (about 51 minutes from the CPU time of its jobs, `doc/signoff.rst`) until a
-  two-core run of the final sources is timed. The former list would have
-  taken about 140 minutes.
+@@CI_TIME@@
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
@@ -815,3 +835,32 @@ detects is not detected.
 - The stock layout flow bars the integrated clock-gate cells. The layout
   config marks the repair registers' gate instances untouchable, and every
   one survives, but the flow never sizes them either.
+- A handshake error in a retest leaves the array that waited for its retest
+  with the result entry of its first run (tested, failed, repaired, rows
+  used) while its image entry and repair stay as before the RUN, where the
+  specification keeps its old result entry. The status disagrees with the
+  repair, which is not changed. `field_ret_rise_retest`,
+  `field_ret_fall_retest`, `field_ret_withdraw_retest` and
+  `field_ret_spurious_retest` are known tests for it.
+- `field_screen_algo4` (and its full range in `make regress`) is a known
+  test. A second screen that tests an array clean keeps an earlier screen's
+  candidate spare row valid in the image (ids 140 and 171), where the
+  repeat-run rule starts from the fused repair, and an array whose spare I/O
+  the earlier screen retired reports `spio_bad` with no failing read (id
+  127).
+- A handshake error that comes after the analysis has started a session's
+  final allocation keeps that session's results, where the specification
+  says the session in progress gives none. The analysis writes its lanes one
+  by one, so it finishes them rather than leave some written.
+- `online_unit_not_nominal_pred` is a known test: a stolen cycle that meets
+  the not-nominal flag is taken one cycle past ONL_STARVE once the supply
+  is back, which the online port's assertion `a_engine_waits_bounded`
+  refuses.
+- Screening has no planted bugs on its own lines, no cover points of its
+  own in `dv/coverage`, no layout and no gate-level run yet. No test holds
+  the engine in its short slice states (2, 7, 8, 10, 11) or a migration's
+  spare test when a hold comes, nor gives an error in the cycle a RUN is
+  accepted or while a RUN waits for a slice, and no screening test runs in
+  four states.
+- A low-voltage pause that comes first in a session, or follows another
+  one, has no cycle count in the specification, only its order.
