@@ -173,6 +173,38 @@ engine unit test fit in the rest of the hour. On every core, the run is set
 by the planted bugs, which take two threads of their own (1,259 s in the
 last all-core run), so we expect about 21 minutes.
 
+Measured runs
+~~~~~~~~~~~~~
+
+With the low-voltage screening's tests added (22 short field tests, one
+factory test, the March engine's and the handshake controller's unit tests
+and the ``not_nominal`` proof), the commands above were run on commit
+e107d24 from a clean clone with an empty HOME:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Minutes of each check
+   * - NPROC=2, pinned to cores 0 and 1 of an otherwise idle 8-core machine
+     - 409 passed, 0 failed, 47.8 minutes in all
+     - lint 0.3, elab 0.0, formal 3.6, mutants 10.6, test 47.7,
+       coverage 0.0
+   * - every core (8), nothing else running
+     - 409 passed, 0 failed, 11.9 minutes in all
+     - lint 0.2, elab 0.0, formal 3.1, mutants 8.9, test 11.9,
+       coverage 0.0
+
+The two-core run came in under the estimate because the builds and runs of
+the estimate were timed on a loaded host. Its tests took 2,865 s of wall
+time, of which about 20 minutes went to the model builds, the two top-level
+models first. An all-core run of commit fb7037d, one commit earlier, took
+12.2 minutes and failed its coverage check on the March engine's ROM, whose
+new low-voltage element was built by a function that Verilator evaluates at
+elaboration and never counts. Commit e107d24 gives that element as a
+constant instead.
+
 Regression before a release
 ---------------------------
 

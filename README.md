@@ -260,7 +260,7 @@ both lists of `dv/top`.
 ### CI time
 
 CI must end within 60 minutes on two cores, and its own limit is 120. The
-commands that measure it, how the list of CI was chosen, the estimate of
+commands that measure it, how the list of CI was chosen, the measured runs of
 this version and the timings of earlier versions are in
 [doc/signoff.rst](doc/signoff.rst).
 
@@ -283,25 +283,28 @@ this version and the timings of earlier versions are in
 | Seeded repairable fault maps repaired | at least 99% of 10,000 | 10,000 of 10,000, each with the fewest spares | `make repair-maps` |
 | Seeded maps beyond an array's spares, one data array per pair, taken by the pair's spare | none stated (each as the reference model predicts) | 24 of 24 taken by the spare, as the reference model predicts (six power-ons, a quarter of the spares carrying a repairable map of their own) | `make repair-beyond` (`spare_beyond_maps`, six rounds) |
 | MISR aliasing, 200 responses, 5% bit errors, 100,000 trials | within 20% of 2^-n | 6.27% at 4 bits, 0.367% at 8 bits | `make test` (`tb_cnm_signature`) |
+| Low-voltage pause: cycles the March engine adds beyond RET_PAUSE and the two acknowledge delays | at most 8 | exactly 8 at every pause, and the screen at budget 16 longer than the same RUN without pauses by the specification's formula | `make test` (`field_screen_overhead`) |
+| Field power-on: first array access after `rst_n` with the acknowledge low | none stated (about RET_ACK_MAX) | 68 cycles; the power-on without BIST ends after 23,421 cycles | `make test` (`field_ret_poweron`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | 99.2% (4,385 of 4,419) merged over the 193 passing Verilator runs of the CI lists alone | `make test`, then `make coverage` (test lists of commit a00fdad) |
-| Branch coverage of the RTL, both builds | at least 90% | 98.0% (1,863 of 1,901); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit | `make test`, then `make coverage` (test lists of commit a00fdad) |
-| Planted bugs (65 one-line mutants) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in a `.ci/run` with NPROC=6, 1,259 s on its two job slots) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | estimate: about 51 minutes from the CPU time of CI's jobs ([doc/signoff.rst](doc/signoff.rst)), not yet timed on two cores | `.ci/run` with NPROC=2 (test lists of commit a00fdad) |
-| CI time on every core | none (reported beside the two-core figure) | estimate: about 21 minutes, set by the planted bugs on their own two threads, not yet timed | `.ci/run` (test lists of commit a00fdad) |
-| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | 416 of 416 runs passed: the 341 of the CI lists (`make test`), then the 75 of `dv/*/regress.txt` alone, one after the other with four and three job slots on the test lists of commit a00fdad | `make regress` |
+| Line coverage of the RTL, both builds | at least 90% | 99.1% (4,612 of 4,652) merged over the 237 passing Verilator runs of the CI lists alone | `make test`, then `make coverage` (in the two-core `.ci/run` of commit e107d24) |
+| Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,974 of 2,019); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` (in the two-core `.ci/run` of commit e107d24) |
+| Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the two-core `.ci/run` of commit e107d24, 640 s on its two job slots) |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 47.8 minutes, 409 passed, 0 failed (lint 0.3, elab 0.0, formal 3.6, mutants 10.6, test 47.7, coverage 0.0) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit e107d24) |
+| CI time on every core | none (reported beside the two-core figure) | 11.9 minutes, 409 passed, 0 failed (lint 0.2, elab 0.0, formal 3.1, mutants 8.9, test 11.9, coverage 0.0) | `.ci/run` on all 8 cores from a clean clone with an empty HOME (commit e107d24) |
+| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run on the sources before the screening (commit a00fdad): 416 of 416 runs, the 341 of the CI lists (`make test`) and then the 75 of `dv/*/regress.txt` alone. Not yet run on the screening's sources, whose CI lists pass (the two-core `.ci/run` above) | `make regress` |
 
 The snoop-latency and power-on figures come from the same tests
 (`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
-`spare_poweron_cycles`) in the all-core `.ci/run` of this version's final
-sources, with the four spare arrays in the flow. In the population
+`spare_poweron_cycles`) in the two-core `.ci/run` of commit e107d24, and are
+those of release 1.2, because the factory build's power-on has no settling
+time. The logic BIST strap's power-on figure is release 1.2's
+(`top_poweron_cycles_lbist` is now in `make regress`). In the population
 with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
-changed). The coverage rows come from the CI lists alone, run by `make
-test` with four job slots on this version's final RTL (341 runs, all
-passing), and every module meets both targets. The
+changed). The coverage rows come from the CI lists alone, in the two-core `.ci/run`
+of commit e107d24, and every module meets both targets. The
 logic BIST figures of the coverage rows come from `make test` and
 `make coverage` of the `dv/lbist` and `dv/ccmodel` tests alone, which is a
 lower bound of the merged figure, with every logic BIST cover point of the
@@ -409,7 +412,8 @@ configuration. Ids m48 and m49 were never given to a row.
 
 ### Layout
 
-The builds hold 146,790 (factory) and 182,203 (field) cells, past what one
+The layout and gate-level figures of this section are release 1.2's and were
+not run again on the screening's RTL. The builds hold 146,790 (factory) and 182,203 (field) cells, past what one
 run of the stock OpenROAD flow takes here, so `make pnr` lays them out unit
 by unit, from one config and one set of constraints (`pnr/`), with
 constraints of their own for the bank pairs. The bank port
@@ -545,15 +549,16 @@ first reset edge, in reset as well.
 |---|---|---|
 | Factory | `top_main_short` (`tb_factory`) | pass, power-on with BIST in 99,868 cycles and 121,942 functional reads checked without error |
 | Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
-| Field | `field_spare_fused` (`tb_field`) | pass, preset array-map records loaded by a power-on without BIST in 23,376 cycles, ways of banks 0, 1, 2, 4 and 5 routed to their spare or own arrays at the macro pins, 554 reads checked without error over 25,221 cycles (run with the command of `make gls-field` on the netlist of the `make synth BUILD=field` run above) |
+| Field | `field_spare_fused` (`tb_field`) | pass, preset array-map records loaded by a power-on without BIST in 23,376 cycles, ways of banks 0, 1, 2, 4 and 5 routed to their spare or own arrays at the macro pins, 554 reads checked without error over 25,221 cycles (run with the command of `make gls-field` on release 1.2's field netlist) |
 | Field | `field_lbist_apb` (`tb_field`) | pass, three APB sessions (a pass, a hard fail with a second run, a fail without one) judged against the reference model with the model's X paths masked, and none of the model's 6,620 requests taken |
 
-Formal proofs (`make formal`, SymbiYosys on reduced sizes). All ten proofs
-are decided by k-induction and none is listed as a known issue. With
-`FORMAL_JOBS=2` the whole target took about 6 minutes on this version, most
-of it `read_write_bank`, and each proof's time limit is 600 s. The times
-below are from that run. `lbist_ports` and `slice_bound` were also run alone
-after their harness fixes, in 18 s and 57 s.
+Formal proofs (`make formal`, SymbiYosys on reduced sizes). All eleven
+proofs are decided, ten by k-induction and `not_nominal` by pdr without a
+bound, and none is listed as a known issue. In the two-core `.ci/run` of
+commit e107d24 the target took 3.6 minutes on one slot, `not_nominal` 38 s
+and `read_write_bank` 101 s of it. Each proof's time limit is 600 s. The
+times in the table are release 1.2's, from a run with `FORMAL_JOBS=2`, but
+for `not_nominal`.
 
 | Proof | Property | Reduced to | Depth | Time |
 |---|---|---|---|---|
@@ -567,6 +572,7 @@ after their harness fixes, in 18 s and 57 s.
 | `way_lock` | way-lock request and grant handshake, time-out | the engine's lock unit | 8 | 2 s |
 | `lbist_idle` | outside a session the controller outputs hold their idle values, and `o_cc_rst` is high exactly for RST_LEN cycles after a reset | logic BIST controller at its default settings, register writes and the scheduler's handshake free | 20 | 4 s |
 | `lbist_ports` | while test mode is high no bank port is ready or takes a request | scheduler and logic BIST controller as in the core, field bank port with 2 data ways of 8 words | 8 steps (4 cycles) | 19 s |
+| `not_nominal` | no array chip enable and no ready port while the screen request is up, the synchronized acknowledge was high in the cycle before, the subsystem is settling or the hold is acknowledged | the supply handshake controller driving bank pair 0 with 8-word arrays, every input free | unbounded (pdr) | 38 s |
 
 The read-after-write property is proved in two parts. `read_write_bank`
 shows that the bank port behaves as a memory: with the row remap and I/O
@@ -781,7 +787,6 @@ detects is not detected.
 - A TAP access whose acknowledge meets the start of an `rst_n` reset within
   about two TCK cycles may report done with or without `err`. It never hangs
   or issues twice. The register file has no response time-out.
-@@CI_TIME@@
 - A formal proof runs its base case and induction step as two processes in
   one job slot, and the planted-bug runner can run a proof beside a test in
   one slot, so CI briefly runs one process more than NPROC.
