@@ -1446,7 +1446,8 @@ Bit  Name              Set when
 3    CHAIN_ERR         a chain check fails
 4    FUSE_DONE         fuse programming ends
 5    FUSE_ERR          a fuse read-back differs
-6    PORT_ERR          a tag or snoop-filter request has more than one strobe
+6    PORT_ERR          a tag or snoop-filter request has more than one strobe,
+                       set two cycles after the request
 7    CMD_ERR           a command is refused
 8    ONL_REPAIR        an online soft repair is loaded
 9    ONL_ERROR         the online engine writes a log entry
@@ -1763,9 +1764,10 @@ access is acknowledged one cycle after the recorder sees the request, or two
 cycles for RD_LO and RD_HI. A write takes effect in the cycle of its
 acknowledge: filters and enables apply to events presented in that cycle and
 later, and a TRIGGER or FREEZE command takes effect in that cycle. A read
-returns the value in the cycle the request is seen. Writes to read-only
-registers are ignored. An unknown offset (0x0F to 0x1F) is answered with
-``err``. No access is acknowledged during reset.
+returns the value in the cycle the request is seen. REC_SEQ and REC_MISR
+return their value of the cycle before. Writes to read-only registers are
+ignored. An unknown offset (0x0F to 0x1F) is answered with ``err``. No
+access is acknowledged during reset.
 
 ======= ============ ========== =================================================
 Address Name         Reset      Fields
