@@ -57,8 +57,8 @@ Port                    Dir    Description
 ``i_tdi``               in     TAP data in, sampled on the rising edge of TCK
 ``o_tdo``               out    TAP data out, changes on the falling edge of TCK
 ``o_tdo_oe``            out    TDO enable, high in Shift-IR and Shift-DR
-``i_bist_on_reset``     in     Strap, sampled in the first cycle after ``i_rst_n``
-                               rises. 1 runs March C- at power-on.
+``i_bist_on_reset``     in     Strap, sampled in cycle 0, the first cycle with
+                               ``i_rst_n`` high. 1 runs March C- at power-on.
 ``o_func_ready``        out    Power-on flow finished, repair loaded and checked
 ``i_dat_req[b]``        in     Data port request (``dat_req_t``)
 ``o_dat_ready[b]``      out    Data port ready
@@ -497,12 +497,12 @@ results are set, whichever of March C- and the sweep it is. The 150,000-cycle
 target is for the flow without the session.
 
 If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
-CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
-from the first cycle after ``i_rst_n`` rises until the flow ends, which is
-one cycle before ``o_func_ready`` rises. ``o_func_ready`` and the ports'
-``ready`` rise in the same cycle and fall in the same cycle. With a budget of
-16 this is at most 150,000 cycles for the fault populations of the power-on
-test.
+CTRL.RELOAD retries the load. POWERON is *c* - 1, where *c* is the cycle in
+which ``o_func_ready`` rises (after a failed chain check, the cycle in which
+it would have risen) and cycle 0 is the first cycle with ``i_rst_n`` high.
+``o_func_ready`` and the ports' ``ready`` rise in the same cycle and fall in
+the same cycle. With a budget of 16 this is at most 150,000 cycles for the
+fault populations of the power-on test.
 
 At a budget of 16 the first runs take 12 sessions: 8 data sessions and the
 spare session of 5,160 cycles each (March C- is 10n with n = 516) and 3 tag
@@ -1057,11 +1057,13 @@ synchronized acknowledge is high, the subsystem is settling, or
 ``o_pm_hold_ack`` is high. The scheduler, the March engine, the bank ports and
 the online engine all see one registered flag for this. While it is set, no
 array chip enable is asserted, for a functional access or a test, and no port
-is ready. RET_STATUS shows the flag. The flag is set in the same cycle as a
-request, a hold acknowledge or the settling state. It follows the
-synchronized acknowledge one cycle later, which matters only for an
-acknowledge that rises unasked: under the contract the acknowledge rises only
-while a request or the hold acknowledge already holds the flag.
+is ready. ``o_func_ready`` falls and rises with the ports' ``ready`` while the
+flag is set and while a hold is acknowledged, and the ports' ``ready`` rises
+in the cycle after the flag falls. RET_STATUS shows the flag. The flag is set
+in the same cycle as a request, a hold acknowledge or the settling state. It
+follows the synchronized acknowledge one cycle later, which matters only for
+an acknowledge that rises unasked: under the contract the acknowledge rises
+only while a request or the hold acknowledge already holds the flag.
 
 The flag is set in a cycle when ``o_ret_req`` or ``o_pm_hold_ack`` is high or
 the subsystem is settling in that cycle, or when the synchronized acknowledge
@@ -1221,6 +1223,9 @@ An error while a RUN is in progress, whatever its algorithm, stops the RUN:
   is unchanged,
 * allocation over the results already written, the chain load and the chain
   check, which touch no array, run at once, and RUN_DONE is set at their end.
+
+An error during the power-on flow does not stop it. Its array accesses wait
+for the supply to be nominal, so the flow still leaves every word as it says.
 
 Only array access and the ports' ``ready`` wait for the supply to be nominal
 again, however long that takes. Outside a RUN an error changes nothing else.
