@@ -148,10 +148,12 @@ In the factory build nothing else lowers it, so a port is either ready every
 cycle or not at all.
 
 Through its port, an array behaves as a plain RAM of its logical size: a read
-returns the last value written to that word. The repair is invisible. Words
-never written since the last power-on flow or offline run read as 0 after a
-power-on flow (March C- and the initialization sweep both leave every word 0),
-and are undefined after an on-demand run or a reload.
+returns the last value written to that word. The repair is invisible. A
+power-on flow leaves every word 0, with March C- as with the initialization
+sweep. A RUN leaves the words of the arrays in RANGE undefined and keeps the
+others, unless it has a low-voltage pause (see `Resets and commands`_). A
+RELOAD and a logic BIST session keep every word. A replaced way holds its
+words in its spare array.
 
 Logical to physical mapping, for a repaired array:
 
@@ -2243,12 +2245,11 @@ With no bit set in the mask the engine stays idle.
 
 An array counts as initialized when every word holds data that was written to
 it. All 128 arrays become initialized when the power-on flow ends, because
-the flow writes every word. A later CTRL.RUN overwrites every word, so it
-clears every bit, in the cycle after FUNC_READY falls. Software sets bits
-again through ``ONL_INIT`` once it has rewritten a way. Writing ``ONL_INIT``
-in that cycle is not useful, since the RUN wins. A CTRL.RELOAD keeps the
-contents (see `Offline commands during a slice`_), and so does a logic BIST
-session, which writes no word, so both leave every bit as it is.
+the flow writes every word. A later CTRL.RUN clears every bit, in the cycle
+after FUNC_READY falls. Software sets bits again through ``ONL_INIT`` once it
+has rewritten a way. Writing ``ONL_INIT`` in that cycle is not useful, since
+the RUN wins. A CTRL.RELOAD and a logic BIST session keep the contents (see
+`Bank ports`_), so both leave every bit as it is.
 
 Transparent algorithms
 ~~~~~~~~~~~~~~~~~~~~~~
