@@ -332,6 +332,8 @@ Either-direction elements run ascending. A descending element visits the
 addresses in the exact reverse of the ascending order. A pause element issues
 no operation for its programmed number of cycles. Each non-pause element
 performs, at each address in turn, its operations in order, one per cycle.
+A session adds a few cycles to its operations to start and drain. Their
+number is free and may differ between algorithms.
 
 Address order. In column-fast order (the default) the addresses run 0 to n-1.
 In row-fast order the data array's address splits into a row field
@@ -548,6 +550,10 @@ Bits      Field            Meaning
 31:28     reserved         0
 ========= ================ ======================================================
 
+An unrepairable result reads 0 in ``repaired``, ``rows_used`` and
+``spio_used``, and its ``spare_bad`` and ``spio_bad`` are free, because the
+lanes drop reports once the array is unrepairable.
+
 Repair image
 ------------
 
@@ -605,10 +611,10 @@ Bits      Field     Meaning
 
 The check is computed by an 8-bit MISR of the signature unit (see
 `Signature unit`_) with polynomial x^8 + x^2 + x + 1, starting from 0xFF, fed
-bits 30 down to 8 one per clock on input y0 with the other inputs 0. The
-nonzero start value stops a record whose programming was cut short from
-checking good by chance, and the seal bit, programmed last, marks the record
-complete.
+bits 30 down to 8 one per clock on input y0 with the other inputs 0. Bit
+*i* of the check byte is stage q(*i* + 1) of that MISR. The nonzero start
+value stops a record whose programming was cut short from checking good by
+chance, and the seal bit, programmed last, marks the record complete.
 
 Power-on load. Every slot is read in order. An all-zero slot is blank. A slot
 that is sealed, has a good check and a known kind is applied to the image:
@@ -620,6 +626,9 @@ that is sealed, has a good check and a known kind is applied to the image:
 * column map: the column entry becomes valid for ``addr`` and fused;
 * retire: the spare row (or the spare I/O) is marked retired and its entry is
   cleared, and a spare row retired with a column gets addr[7:0] in ``row``.
+
+An entry that the load clears has all its fields 0, apart from the ``row`` of
+a spare row retired with a column.
 
 A later record for the same spare wins. A row map of a tag or snoop-filter
 array uses the low 7 bits of ``addr``. Array-map records are described in
@@ -1377,12 +1386,14 @@ Bits      Field     Meaning
 Update-DR starts an access with the shifted ``addr``, ``write`` and ``data``,
 unless the Capture-DR of the same scan showed ``busy``, in which case it is
 ignored. A scan that saw ``busy`` can therefore be repeated without issuing
-the access twice. Capture-DR loads the status and, for a completed read, its
-data. After ``trst_n`` and before the first access the status is 000. A TAP test
-therefore shifts the request in, goes through Run-Test/Idle for at least 16
-TCK cycles, and shifts again to collect the result. An access is refused with
-``err`` when the ``clk`` domain is in reset, or when the register address is
-unknown. Writes to read-only registers are ignored and are not errors.
+the access twice. Capture-DR loads the status and, when the last access is a
+completed read, its data. ``addr`` and ``write`` capture 0, and ``data`` is
+free otherwise. After ``trst_n`` and before the first access the status is
+000. A TAP test therefore shifts the request in, goes through Run-Test/Idle
+for at least 16 TCK cycles, and shifts again to collect the result. An
+access is refused with ``err`` when the ``clk`` domain is in reset, or when
+the register address is unknown. Writes to read-only registers are ignored
+and are not errors.
 
 APB4 slave
 ----------
@@ -1395,9 +1406,12 @@ test in ``make test`` keeps it equal to ``cnm_pkg``.
 
 A transfer is checked in its setup phase. One that passes is issued to the
 register file, and PREADY stays low until the register file answers. With the
-TAP idle a direct register takes exactly 3 wait states. RESULT, IMAGE_LO,
-IMAGE_HI and the unit blocks take longer, and an access of the TAP in progress
-adds the rest of that access, so a master must not count on a number.
+TAP idle a direct register takes exactly 3 wait states. With the TAP idle, an
+APB write to a direct register is in force from the cycle before PREADY is
+high, and a write to a unit block's register from the second cycle before it.
+RESULT, IMAGE_LO, IMAGE_HI and the unit blocks take longer, and an access of
+the TAP in progress adds the rest of that access, so a master must not count
+on a number.
 
 ========================================== ========================================
 Transfer                                   Outcome
@@ -1486,11 +1500,13 @@ Address Name        Reset  Fields
 0x003   BUDGET      16     [5:0] arrays per session. A field value of 0 reads
                            back 1, above 32 reads back 32.
 0x004   ALGO        2      [2:0] algorithm code, [3] row-fast, [8:4] table
-                           elements (1 to 16)
+                           elements (1 to 16). A value above 16 reads back
+                           16, and 0 is not allowed for ALGO 7.
 0x005   BGSEL       1      [12:0] backgrounds, bit = code
 0x006   RANGE       0xB300 [7:0] first array id, [15:8] last array id
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
-0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
+0x008   FUSE        0      [7:0] slots used (the last non-blank slot plus
+                           one), [15:8] bad records (read-only)
 0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
                            183 for a map word. RESULT reads 0 when SEL
                            is above 179, and IMAGE_LO and IMAGE_HI read
@@ -2169,6 +2185,10 @@ TAP Update-DR while the previous access is in flight  ignored
 TAP reset while its access is in flight in ``clk``    dropped if not yet issued, otherwise it
                                                       completes and its result is discarded
 RUN, RELOAD or FUSE_PROG while busy                   refused, CMD_ERR
+RUN with RELOAD in one CTRL write                     the RUN runs by its rules, the RELOAD is
+                                                      dropped without CMD_ERR
+FUSE_PROG with RUN or RELOAD in one CTRL write        FUSE_PROG is refused with CMD_ERR, and the
+                                                      other command runs by its rules
 RUN or RELOAD while an online slice runs              accepted as usual, BUSY rises, the ports
                                                       stay ready until the engine has ended the
                                                       slice (see `Offline commands during a
