@@ -2250,7 +2250,9 @@ slice: one way of one bank. Tag and snoop-filter arrays are tested offline
 only. The engine reaches the array through the bank's data port, in cycles
 the controller leaves idle or, after a wait, in one stolen cycle, so the cache
 keeps its contents and keeps running. The engine works only while the ports
-are functional, from ``o_func_ready`` on.
+are functional, from ``o_func_ready`` on. The cycles between the engine's
+operations are free. Only the delay it adds to functional requests is
+bounded.
 
 Slice selection
 ~~~~~~~~~~~~~~~
@@ -2630,7 +2632,8 @@ Address Name            Reset      Fields
 0x04A   ONL_SLICES      0          [15:0] slices ended, [31:16] aborts. Both
                                    saturate, a write clears both. A migration
                                    by command counts as a slice.
-0x04B   ONL_COUNTS      0          log entries by kind, saturating at 255:
+0x04B   ONL_COUNTS      0          every entry the engine writes, lost ones
+                                   included, by kind, saturating at 255:
                                    [7:0] REPAIRED and MIGRATED, [15:8]
                                    TRANSIENT, [23:16] UNLOCATED, LOCK_TIMEOUT,
                                    UNREPAIRABLE, SPARE_BAD, MIGRATE_REFUSED and
@@ -2889,10 +2892,11 @@ runs to its end without a time limit.
 
 Three rules keep a request and a grant from crossing:
 
-* The controller raises ``gnt`` only in a cycle in which it sees ``req`` high,
-  and drops it in the cycle after it sees ``req`` low. This holds also when
-  ``req`` falls before any grant (a timeout), so a grant raised in the cycle
-  of the release is high for exactly one cycle.
+* The controller raises ``gnt`` only when ``req`` is high in that cycle or
+  was high in the cycle before, and drops it in the cycle after it sees
+  ``req`` low. This holds also when ``req`` falls before any grant (a
+  timeout), so a grant raised in the cycle of the release is high for
+  exactly one cycle.
 * The engine ignores ``gnt`` while its own ``req`` is low.
 * After dropping ``req``, the engine keeps it low until it has seen ``gnt``
   low in a cycle after the drop, and for at least two cycles.
