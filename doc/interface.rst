@@ -1910,6 +1910,48 @@ Outside a session the outputs hold their idle values: ``o_cc_clk_en`` 1,
 except in the reset pulses described below. ``o_cc_scan_in`` is 0 after reset
 and keeps its last value after a session.
 
+Test-point cells
+~~~~~~~~~~~~~~~~
+
+Two cells are supplied for the controller's netlist, a control point and an
+observation point. Each holds one flop, which the controller stitches into a
+scan path and clocks with its own clock.
+
+The control point ``cnm_tp_ctrl`` has the parameter ``OR_TYPE`` (default 1).
+
+=============== ====== ======================================================
+Port            Dir    Description
+=============== ====== ======================================================
+``i_clk``       in     Controller clock
+``i_scan_en``   in     Scan enable
+``i_scan_in``   in     Scan input
+``o_scan_out``  out    Scan output
+``i_tp_en``     in     Control points active (``o_cc_tp_en``)
+``i_net``       in     Functional net into the point
+``o_net``       out    Net out of the point
+=============== ====== ======================================================
+
+Its flop takes ``i_scan_in`` at an ``i_clk`` edge with ``i_scan_en`` high and
+holds otherwise, ``o_scan_out`` is the flop, and ``o_net`` is ``i_net`` OR
+(``i_tp_en`` AND flop) with ``OR_TYPE`` 1 and ``i_net`` AND NOT (``i_tp_en``
+AND flop) with ``OR_TYPE`` 0.
+
+The observation point ``cnm_tp_obs`` has the parameter ``WIDTH`` (1 to 8,
+default 8).
+
+======================= ====== ==============================================
+Port                    Dir    Description
+======================= ====== ==============================================
+``i_clk``               in     Controller clock
+``i_scan_en``           in     Scan enable
+``i_scan_in``           in     Scan input
+``o_scan_out``          out    Scan output
+``i_nets[WIDTH-1:0]``   in     Observed nets
+======================= ====== ==============================================
+
+Its flop takes ``i_scan_in`` at an ``i_clk`` edge with ``i_scan_en`` high and
+otherwise the XOR of ``i_nets``, and ``o_scan_out`` is the flop.
+
 Settings and registers
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2104,7 +2146,7 @@ X sources and the rest of the subsystem
 
 The controller's requests during a session are scan data, and its own inputs
 must be constants. From cycle 0 of a session until the cycle in which its
-results are set (cycle R x T_run + RST_LEN + 1):
+results are set, that cycle included (cycle R x T_run + RST_LEN + 1):
 
 * every bank port is not ready and takes no request, and from cycle 1 it
   returns all-zero read data on every port, so the controller sees constants
