@@ -149,11 +149,11 @@ cycle or not at all.
 
 Through its port, an array behaves as a plain RAM of its logical size: a read
 returns the last value written to that word. The repair is invisible. A
-power-on flow leaves every word 0, with March C- as with the initialization
-sweep. A RUN leaves the words of the arrays in RANGE undefined and keeps the
-others, unless it has a low-voltage pause (see `Resets and commands`_). A
-RELOAD and a logic BIST session keep every word. A replaced way holds its
-words in its spare array.
+power-on flow leaves every word 0, whether it runs March C- or the
+initialization sweep. A RUN leaves the words of the arrays in RANGE
+undefined and keeps the others, unless it has a low-voltage pause (see
+`Resets and commands`_). A RELOAD and a logic BIST session keep every word.
+A replaced way holds its words in its spare array.
 
 Logical to physical mapping, for a repaired array:
 
@@ -1914,8 +1914,8 @@ Test-point cells
 ~~~~~~~~~~~~~~~~
 
 Two cells are supplied for the controller's netlist, a control point and an
-observation point. Each holds one flop, which the controller stitches into a
-scan path and clocks with its own clock.
+observation point. Each holds one flop, which is stitched into a scan path of
+the controller.
 
 The control point ``cnm_tp_ctrl`` has the parameter ``OR_TYPE`` (default 1).
 
