@@ -57,8 +57,8 @@ Port                    Dir    Description
 ``i_tdi``               in     TAP data in, sampled on the rising edge of TCK
 ``o_tdo``               out    TAP data out, changes on the falling edge of TCK
 ``o_tdo_oe``            out    TDO enable, high in Shift-IR and Shift-DR
-``i_bist_on_reset``     in     Strap, sampled in the first cycle after ``i_rst_n``
-                               rises. 1 runs March C- at power-on.
+``i_bist_on_reset``     in     Strap, sampled in cycle 0, the first cycle with
+                               ``i_rst_n`` high. 1 runs March C- at power-on.
 ``o_func_ready``        out    Power-on flow finished, repair loaded and checked
 ``i_dat_req[b]``        in     Data port request (``dat_req_t``)
 ``o_dat_ready[b]``      out    Data port ready
@@ -148,10 +148,12 @@ In the factory build nothing else lowers it, so a port is either ready every
 cycle or not at all.
 
 Through its port, an array behaves as a plain RAM of its logical size: a read
-returns the last value written to that word. The repair is invisible. Words
-never written since the last power-on flow or offline run read as 0 after a
-power-on flow (March C- and the initialization sweep both leave every word 0),
-and are undefined after an on-demand run or a reload.
+returns the last value written to that word. The repair is invisible. A
+power-on flow leaves every word 0, whether it runs March C- or the
+initialization sweep. A RUN leaves the words of the arrays in RANGE
+undefined and keeps the others, unless it has a low-voltage pause (see
+`Resets and commands`_). A RELOAD and a logic BIST session keep every word.
+A replaced way holds its words in its spare array.
 
 Logical to physical mapping, for a repaired array:
 
@@ -330,6 +332,8 @@ Either-direction elements run ascending. A descending element visits the
 addresses in the exact reverse of the ascending order. A pause element issues
 no operation for its programmed number of cycles. Each non-pause element
 performs, at each address in turn, its operations in order, one per cycle.
+A session adds a few cycles to its operations to start and drain. Their
+number is free and may differ between algorithms.
 
 Address order. In column-fast order (the default) the addresses run 0 to n-1.
 In row-fast order the data array's address splits into a row field
@@ -497,12 +501,12 @@ results are set, whichever of March C- and the sweep it is. The 150,000-cycle
 target is for the flow without the session.
 
 If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
-CTRL.RELOAD retries the load. The POWERON register holds the number of cycles
-from the first cycle after ``i_rst_n`` rises until the flow ends, which is
-one cycle before ``o_func_ready`` rises. ``o_func_ready`` and the ports'
-``ready`` rise in the same cycle and fall in the same cycle. With a budget of
-16 this is at most 150,000 cycles for the fault populations of the power-on
-test.
+CTRL.RELOAD retries the load. POWERON is *c* - 1, where *c* is the cycle in
+which ``o_func_ready`` rises (after a failed chain check, the cycle in which
+it would have risen) and cycle 0 is the first cycle with ``i_rst_n`` high.
+``o_func_ready`` and the ports' ``ready`` rise in the same cycle and fall in
+the same cycle. With a budget of 16 this is at most 150,000 cycles for the
+fault populations of the power-on test.
 
 At a budget of 16 the first runs take 12 sessions: 8 data sessions and the
 spare session of 5,160 cycles each (March C- is 10n with n = 516) and 3 tag
@@ -545,6 +549,10 @@ Bits      Field            Meaning
 27        in_use           spare array: its map is valid
 31:28     reserved         0
 ========= ================ ======================================================
+
+An unrepairable result reads 0 in ``repaired``, ``rows_used`` and
+``spio_used``, and its ``spare_bad`` and ``spio_bad`` are free, because the
+lanes drop reports once the array is unrepairable.
 
 Repair image
 ------------
@@ -603,10 +611,10 @@ Bits      Field     Meaning
 
 The check is computed by an 8-bit MISR of the signature unit (see
 `Signature unit`_) with polynomial x^8 + x^2 + x + 1, starting from 0xFF, fed
-bits 30 down to 8 one per clock on input y0 with the other inputs 0. The
-nonzero start value stops a record whose programming was cut short from
-checking good by chance, and the seal bit, programmed last, marks the record
-complete.
+bits 30 down to 8 one per clock on input y0 with the other inputs 0. Bit
+*i* of the check byte is stage q(*i* + 1) of that MISR. The nonzero start
+value stops a record whose programming was cut short from checking good by
+chance, and the seal bit, programmed last, marks the record complete.
 
 Power-on load. Every slot is read in order. An all-zero slot is blank. A slot
 that is sealed, has a good check and a known kind is applied to the image:
@@ -618,6 +626,9 @@ that is sealed, has a good check and a known kind is applied to the image:
 * column map: the column entry becomes valid for ``addr`` and fused;
 * retire: the spare row (or the spare I/O) is marked retired and its entry is
   cleared, and a spare row retired with a column gets addr[7:0] in ``row``.
+
+An entry that the load clears has all its fields 0, apart from the ``row`` of
+a spare row retired with a column.
 
 A later record for the same spare wins. A row map of a tag or snoop-filter
 array uses the low 7 bits of ``addr``. Array-map records are described in
@@ -1057,11 +1068,13 @@ synchronized acknowledge is high, the subsystem is settling, or
 ``o_pm_hold_ack`` is high. The scheduler, the March engine, the bank ports and
 the online engine all see one registered flag for this. While it is set, no
 array chip enable is asserted, for a functional access or a test, and no port
-is ready. RET_STATUS shows the flag. The flag is set in the same cycle as a
-request, a hold acknowledge or the settling state. It follows the
-synchronized acknowledge one cycle later, which matters only for an
-acknowledge that rises unasked: under the contract the acknowledge rises only
-while a request or the hold acknowledge already holds the flag.
+is ready. ``o_func_ready`` falls and rises with the ports' ``ready`` while the
+flag is set and while a hold is acknowledged, and the ports' ``ready`` rises
+in the cycle after the flag falls. RET_STATUS shows the flag. The flag is set
+in the same cycle as a request, a hold acknowledge or the settling state. It
+follows the synchronized acknowledge one cycle later, which matters only for
+an acknowledge that rises unasked: under the contract the acknowledge rises
+only while a request or the hold acknowledge already holds the flag.
 
 The flag is set in a cycle when ``o_ret_req`` or ``o_pm_hold_ack`` is high or
 the subsystem is settling in that cycle, or when the synchronized acknowledge
@@ -1222,6 +1235,9 @@ An error while a RUN is in progress, whatever its algorithm, stops the RUN:
 * allocation over the results already written, the chain load and the chain
   check, which touch no array, run at once, and RUN_DONE is set at their end.
 
+An error during the power-on flow does not stop it. Its array accesses wait
+for the supply to be nominal, so the flow still leaves every word as it says.
+
 Only array access and the ports' ``ready`` wait for the supply to be nominal
 again, however long that takes. Outside a RUN an error changes nothing else.
 
@@ -1370,12 +1386,14 @@ Bits      Field     Meaning
 Update-DR starts an access with the shifted ``addr``, ``write`` and ``data``,
 unless the Capture-DR of the same scan showed ``busy``, in which case it is
 ignored. A scan that saw ``busy`` can therefore be repeated without issuing
-the access twice. Capture-DR loads the status and, for a completed read, its
-data. After ``trst_n`` and before the first access the status is 000. A TAP test
-therefore shifts the request in, goes through Run-Test/Idle for at least 16
-TCK cycles, and shifts again to collect the result. An access is refused with
-``err`` when the ``clk`` domain is in reset, or when the register address is
-unknown. Writes to read-only registers are ignored and are not errors.
+the access twice. Capture-DR loads the status and, when the last access is a
+completed read, its data. ``addr`` and ``write`` capture 0, and ``data`` is
+free otherwise. After ``trst_n`` and before the first access the status is
+000. A TAP test therefore shifts the request in, goes through Run-Test/Idle
+for at least 16 TCK cycles, and shifts again to collect the result. An
+access is refused with ``err`` when the ``clk`` domain is in reset, or when
+the register address is unknown. Writes to read-only registers are ignored
+and are not errors.
 
 APB4 slave
 ----------
@@ -1388,9 +1406,12 @@ test in ``make test`` keeps it equal to ``cnm_pkg``.
 
 A transfer is checked in its setup phase. One that passes is issued to the
 register file, and PREADY stays low until the register file answers. With the
-TAP idle a direct register takes exactly 3 wait states. RESULT, IMAGE_LO,
-IMAGE_HI and the unit blocks take longer, and an access of the TAP in progress
-adds the rest of that access, so a master must not count on a number.
+TAP idle a direct register takes exactly 3 wait states. With the TAP idle, an
+APB write to a direct register is in force from the cycle before PREADY is
+high, and a write to a unit block's register from the second cycle before it.
+RESULT, IMAGE_LO, IMAGE_HI and the unit blocks take longer, and an access of
+the TAP in progress adds the rest of that access, so a master must not count
+on a number.
 
 ========================================== ========================================
 Transfer                                   Outcome
@@ -1446,7 +1467,8 @@ Bit  Name              Set when
 3    CHAIN_ERR         a chain check fails
 4    FUSE_DONE         fuse programming ends
 5    FUSE_ERR          a fuse read-back differs
-6    PORT_ERR          a tag or snoop-filter request has more than one strobe
+6    PORT_ERR          a tag or snoop-filter request has more than one strobe,
+                       set two cycles after the request
 7    CMD_ERR           a command is refused
 8    ONL_REPAIR        an online soft repair is loaded
 9    ONL_ERROR         the online engine writes a log entry
@@ -1478,11 +1500,13 @@ Address Name        Reset  Fields
 0x003   BUDGET      16     [5:0] arrays per session. A field value of 0 reads
                            back 1, above 32 reads back 32.
 0x004   ALGO        2      [2:0] algorithm code, [3] row-fast, [8:4] table
-                           elements (1 to 16)
+                           elements (1 to 16). A value above 16 reads back
+                           16, and 0 is not allowed for ALGO 7.
 0x005   BGSEL       1      [12:0] backgrounds, bit = code
 0x006   RANGE       0xB300 [7:0] first array id, [15:8] last array id
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
-0x008   FUSE        0      [7:0] slots used, [15:8] bad records (read-only)
+0x008   FUSE        0      [7:0] slots used (the last non-blank slot plus
+                           one), [15:8] bad records (read-only)
 0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
                            183 for a map word. RESULT reads 0 when SEL
                            is above 179, and IMAGE_LO and IMAGE_HI read
@@ -1763,9 +1787,10 @@ access is acknowledged one cycle after the recorder sees the request, or two
 cycles for RD_LO and RD_HI. A write takes effect in the cycle of its
 acknowledge: filters and enables apply to events presented in that cycle and
 later, and a TRIGGER or FREEZE command takes effect in that cycle. A read
-returns the value in the cycle the request is seen. Writes to read-only
-registers are ignored. An unknown offset (0x0F to 0x1F) is answered with
-``err``. No access is acknowledged during reset.
+returns the value in the cycle the request is seen. REC_SEQ and REC_MISR
+return their value of the cycle before. Writes to read-only registers are
+ignored. An unknown offset (0x0F to 0x1F) is answered with ``err``. No
+access is acknowledged during reset.
 
 ======= ============ ========== =================================================
 Address Name         Reset      Fields
@@ -1884,6 +1909,48 @@ Outside a session the outputs hold their idle values: ``o_cc_clk_en`` 1,
 ``o_cc_test_mode``, ``o_cc_scan_en`` and ``o_cc_tp_en`` 0, and ``o_cc_rst`` 0
 except in the reset pulses described below. ``o_cc_scan_in`` is 0 after reset
 and keeps its last value after a session.
+
+Test-point cells
+~~~~~~~~~~~~~~~~
+
+Two cells are supplied for the controller's netlist, a control point and an
+observation point. Each holds one flop, which is stitched into a scan path of
+the controller.
+
+The control point ``cnm_tp_ctrl`` has the parameter ``OR_TYPE`` (default 1).
+
+=============== ====== ======================================================
+Port            Dir    Description
+=============== ====== ======================================================
+``i_clk``       in     Controller clock
+``i_scan_en``   in     Scan enable
+``i_scan_in``   in     Scan input
+``o_scan_out``  out    Scan output
+``i_tp_en``     in     Control points active (``o_cc_tp_en``)
+``i_net``       in     Functional net into the point
+``o_net``       out    Net out of the point
+=============== ====== ======================================================
+
+Its flop takes ``i_scan_in`` at an ``i_clk`` edge with ``i_scan_en`` high and
+holds otherwise, ``o_scan_out`` is the flop, and ``o_net`` is ``i_net`` OR
+(``i_tp_en`` AND flop) with ``OR_TYPE`` 1 and ``i_net`` AND NOT (``i_tp_en``
+AND flop) with ``OR_TYPE`` 0.
+
+The observation point ``cnm_tp_obs`` has the parameter ``WIDTH`` (1 to 8,
+default 8).
+
+======================= ====== ==============================================
+Port                    Dir    Description
+======================= ====== ==============================================
+``i_clk``               in     Controller clock
+``i_scan_en``           in     Scan enable
+``i_scan_in``           in     Scan input
+``o_scan_out``          out    Scan output
+``i_nets[WIDTH-1:0]``   in     Observed nets
+======================= ====== ==============================================
+
+Its flop takes ``i_scan_in`` at an ``i_clk`` edge with ``i_scan_en`` high and
+otherwise the XOR of ``i_nets``, and ``o_scan_out`` is the flop.
 
 Settings and registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2079,7 +2146,7 @@ X sources and the rest of the subsystem
 
 The controller's requests during a session are scan data, and its own inputs
 must be constants. From cycle 0 of a session until the cycle in which its
-results are set (cycle R x T_run + RST_LEN + 1):
+results are set, that cycle included (cycle R x T_run + RST_LEN + 1):
 
 * every bank port is not ready and takes no request, and from cycle 1 it
   returns all-zero read data on every port, so the controller sees constants
@@ -2160,6 +2227,10 @@ TAP Update-DR while the previous access is in flight  ignored
 TAP reset while its access is in flight in ``clk``    dropped if not yet issued, otherwise it
                                                       completes and its result is discarded
 RUN, RELOAD or FUSE_PROG while busy                   refused, CMD_ERR
+RUN with RELOAD in one CTRL write                     the RUN runs by its rules, the RELOAD is
+                                                      dropped without CMD_ERR
+FUSE_PROG with RUN or RELOAD in one CTRL write        FUSE_PROG is refused with CMD_ERR, and the
+                                                      other command runs by its rules
 RUN or RELOAD while an online slice runs              accepted as usual, BUSY rises, the ports
                                                       stay ready until the engine has ended the
                                                       slice (see `Offline commands during a
@@ -2221,7 +2292,9 @@ slice: one way of one bank. Tag and snoop-filter arrays are tested offline
 only. The engine reaches the array through the bank's data port, in cycles
 the controller leaves idle or, after a wait, in one stolen cycle, so the cache
 keeps its contents and keeps running. The engine works only while the ports
-are functional, from ``o_func_ready`` on.
+are functional, from ``o_func_ready`` on. The cycles between the engine's
+operations are free. Only the delay it adds to functional requests is
+bounded.
 
 Slice selection
 ~~~~~~~~~~~~~~~
@@ -2236,12 +2309,11 @@ With no bit set in the mask the engine stays idle.
 
 An array counts as initialized when every word holds data that was written to
 it. All 128 arrays become initialized when the power-on flow ends, because
-the flow writes every word. A later CTRL.RUN overwrites every word, so it
-clears every bit, in the cycle after FUNC_READY falls. Software sets bits
-again through ``ONL_INIT`` once it has rewritten a way. Writing ``ONL_INIT``
-in that cycle is not useful, since the RUN wins. A CTRL.RELOAD keeps the
-contents (see `Offline commands during a slice`_), and so does a logic BIST
-session, which writes no word, so both leave every bit as it is.
+the flow writes every word. A later CTRL.RUN clears every bit, in the cycle
+after FUNC_READY falls. Software sets bits again through ``ONL_INIT`` once it
+has rewritten a way. Writing ``ONL_INIT`` in that cycle is not useful, since
+the RUN wins. A CTRL.RELOAD and a logic BIST session keep the contents (see
+`Bank ports`_), so both leave every bit as it is.
 
 Transparent algorithms
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2602,7 +2674,8 @@ Address Name            Reset      Fields
 0x04A   ONL_SLICES      0          [15:0] slices ended, [31:16] aborts. Both
                                    saturate, a write clears both. A migration
                                    by command counts as a slice.
-0x04B   ONL_COUNTS      0          log entries by kind, saturating at 255:
+0x04B   ONL_COUNTS      0          every entry the engine writes, lost ones
+                                   included, by kind, saturating at 255:
                                    [7:0] REPAIRED and MIGRATED, [15:8]
                                    TRANSIENT, [23:16] UNLOCATED, LOCK_TIMEOUT,
                                    UNREPAIRABLE, SPARE_BAD, MIGRATE_REFUSED and
@@ -2861,10 +2934,11 @@ runs to its end without a time limit.
 
 Three rules keep a request and a grant from crossing:
 
-* The controller raises ``gnt`` only in a cycle in which it sees ``req`` high,
-  and drops it in the cycle after it sees ``req`` low. This holds also when
-  ``req`` falls before any grant (a timeout), so a grant raised in the cycle
-  of the release is high for exactly one cycle.
+* The controller raises ``gnt`` only when ``req`` is high in that cycle or
+  was high in the cycle before, and drops it in the cycle after it sees
+  ``req`` low. This holds also when ``req`` falls before any grant (a
+  timeout), so a grant raised in the cycle of the release is high for
+  exactly one cycle.
 * The engine ignores ``gnt`` while its own ``req`` is low.
 * After dropping ``req``, the engine keeps it low until it has seen ``gnt``
   low in a cycle after the drop, and for at least two cycles.
