@@ -12,10 +12,17 @@ if {[llength [get_ports -quiet i_tck]]} {
 }
 
 # The two clocks meet only in the request/acknowledge handshake of the TCK
-# crossing, whose request and acknowledge pass two-flop synchronizers while
-# the access word is held, so no path between them is timed.
+# crossing. The request and acknowledge pass two-flop synchronizers, and the
+# access word and the result are held while the other side captures them, at
+# least two periods of its own clock after their launch. Every path between
+# the clocks is bounded by one period of the capturing clock without clock
+# latency, in place of the setup check, and has no hold check. Clock groups
+# would take the bound away, because they win over a maximum delay.
 if {[llength $clock_ports] == 2} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  set_max_delay -ignore_clock_latency 2500 -from [get_clocks tck] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency 20000 -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 
   # Each domain sees the reset of the other only through a two-flop
   # synchronizer of its in-reset flag, so the reset ports are not timed into

@@ -5,10 +5,18 @@ create_clock -name clk -period 2500 [get_ports i_clk]
 create_clock -name tck -period 20000 [get_ports i_tck]
 
 # The TAP reaches the clk domain only through the request/acknowledge
-# handshake of the TCK crossing. Its request and acknowledge pass two-flop
-# synchronizers and the access word is held stable while the request is up,
-# so no path between the two clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+# handshake of the TCK crossing. The request and acknowledge pass two-flop
+# synchronizers, and the access word going in and the result coming back are
+# held while the other side captures them, which it does at least two periods
+# of its own clock after they were launched. So we bound every path between
+# the clocks by one period of the capturing clock, without clock latency, in
+# place of the setup check, and drop the hold check. The synchronizer inputs
+# take the same bound at no cost. Clock groups are not used, because in
+# synthesis and in the router they win over a maximum delay.
+set_max_delay -ignore_clock_latency 2500 -from [get_clocks tck] -to [get_clocks clk]
+set_max_delay -ignore_clock_latency 20000 -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 
 # Each domain sees the reset of the other only through a two-flop synchronizer
 # of its in-reset flag, so the reset ports are not timed into the other clock.
