@@ -256,7 +256,7 @@ PNR_SDC := pnr/block.sdc
 # Blocks: top module, parameters and file list of each
 PNR_BLOCKS ?= bank_factory bank_field ra fail_lanes sched march repair_dist fuse_ctrl \
   tap tck_cdc regs_factory regs_field result_file online online_port recorder apb reg_arb \
-  lbist pair_factory pair_field
+  lbist ret_ctrl pair_factory pair_field
 bank_factory_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=0 rtl/factory.f
 bank_field_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=1 rtl/field.f
 ra_BLOCK := cnm_ra - rtl/factory.f
@@ -276,6 +276,7 @@ recorder_BLOCK := cnm_recorder - rtl/field.f
 apb_BLOCK := cnm_apb - rtl/field.f
 reg_arb_BLOCK := cnm_reg_arb - rtl/field.f
 lbist_BLOCK := cnm_lbist - rtl/field.f
+ret_ctrl_BLOCK := cnm_ret_ctrl BUILD=1 rtl/field.f
 # Bank pair 0 with its shared spare array, and its online ports in the
 # field build
 pair_factory_BLOCK := cnm_bank_pair PAIR=0,FIELD=0 rtl/factory.f
