@@ -316,6 +316,7 @@ module tb_field;
   `include "spare_tests.svh"
   `include "screen_tests.svh"
   `include "supply_tests.svh"
+  `include "flag_online_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -463,9 +464,17 @@ module tb_field;
       "online_ret_hold_slice": supply_tests::test_hold_online();
       "online_ret_hold_migration": supply_tests::test_hold_migration();
       "online_ret_screen_slice": supply_tests::test_screen_in_slice();
+      "online_flag_test_mats": flag_online_tests::test_slice(ALG_MATS_PLUS, STATE_TEST);
+      "online_flag_test_march_x": flag_online_tests::test_slice(ALG_MARCH_X, STATE_TEST);
+      "online_flag_predict": 
+      flag_online_tests::test_slice(ALG_MATS_PLUS, flag_online_tests::STATE_PREDICT);
+      "online_flag_mig_spare_test": flag_online_tests::test_migration(STATE_SPARE_TEST);
+      "online_flag_mig_copy": flag_online_tests::test_migration(STATE_COPY);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
+        else if (test_name.len() >= 17 && test_name.substr(0, 16) == "online_flag_sweep")
+          flag_online_tests::test_sweep();
         else u_h.fail($sformatf("unknown test %s", test_name));
     endcase
     if (group != GROUP_FIELD && u_h.u_lock.open_locks() != 0)
