@@ -1,4 +1,4 @@
-// The not-nominal flag against online slices and migrations
+// The not-nominal flag against online slices and migrations, and a hold under a logic BIST session
 
 // Port samples, taken at the rising edge that ends each cycle while a test
 // watches, and the cycles of macro accesses. A macro access is seen at the
@@ -348,6 +348,137 @@ class flag_online_tests;
     migrate_tests::read_way(OTHER_BANK, OTHER_WAY, label);
     migrate_tests::read_way(BANK, WAY, label);
     migrate_tests::expect_counts(label);
+  endtask
+
+  // A hold raised about 200 cycles into a logic BIST session by command. The
+  // session runs as the reference says, ends under the hold, and the ports
+  // stay down until the hold acknowledge falls and rise in the next cycle.
+  static task test_lbist_hold();
+    localparam int HOLD_AT = 200;
+    lbist_settings_t s;
+    lbist_outcome_t outcome;
+    apb_txn_t cmd;
+    cnm_pm_bfm_pkg::pm_rec_t rec;
+    logic [31:0] data;
+    longint unsigned c0;
+    longint unsigned done_at;
+    longint unsigned start;
+    longint unsigned ports_up;
+    int index;
+    int unsigned checked;
+    string label;
+
+    label = "hold in a logic BIST session";
+    u_h.u_efuse.erase_all();
+    supply_tests::pm_defaults();
+    seed_draws();
+    u_h.power_on(1'b0, "power-on");
+
+    // contents that the session and the hold leave alone
+    for (int b = 0; b < NUM_BANKS; b++)
+    for (int w = 0; w < NUM_WAYS; w += 5) post_write(b, w, 7 * w + b, {4{below(0)}});
+    u_h.u_cache.wait_idle();
+
+    s.seed = 32'h6A09_E667 ^ seed;
+    s.shift = 40;
+    s.patterns = 40;
+    s.div = 2;
+    s.dead = 3;
+    s.captures = 2;
+    s.rst_len = 5;
+    s.tp_en = 1'b1;
+    s.repeat_run = 1'b1;
+    s.mask = 32'hC000_0000;
+    s.expect_sig = '0;
+    s.expect_sig = lbist_tests::signature(s);
+    outcome = lbist_tests::predict(s);
+    if (!outcome.pass) fail("reference: the session does not pass on its own signature");
+    done_at = outcome.runs * lbist_ref::run_cycles(s) + s.rst_len + 1;
+    if (done_at < 4 * HOLD_AT) fail($sformatf("a session of %0d cycles is too short", done_at));
+    lbist_tests::write_settings(s);
+    lbist_tests::clear_flags();
+
+    // the session, with the hold raised in it
+    @(negedge u_h.clk);
+    flag_watch_start();
+    cc_trace_start();
+    lbist_tests::command(32'(1) << CTRL_LBIST, cmd);
+    start = u_h.cycle;
+    while (u_h.func_ready === 1'b1 && u_h.cycle - start < 10_000) @(posedge u_h.clk);
+    if (u_h.func_ready === 1'b1) begin
+      give_up($sformatf("%s: no session started", label));
+      return;
+    end
+    c0 = u_h.cycle;
+    while (u_h.cycle < c0 + HOLD_AT) @(posedge u_h.clk);
+    u_h.u_pm.hold_request(1);
+    rec = supply_tests::last_record(cnm_pm_bfm_pkg::HS_HOLD);
+    if (rec.hold_ack_rise == 0 || rec.hold_ack_rise >= c0 + done_at)
+      fail($sformatf("%s: hold acknowledged in cycle %0d, session cycle 0 is %0d and it ends in %0d",
+                     label, rec.hold_ack_rise, c0, c0 + done_at));
+    else note($sformatf("%s: hold raised in session cycle %0d, acknowledged in %0d", label,
+                        rec.req_rise - c0, rec.hold_ack_rise - c0));
+
+    // the session ends under the hold, and the ports stay down
+    start = u_h.cycle;
+    do begin
+      cycles(16);
+      u_h.apb_read(REG_STATUS, data);
+    end while (data[ST_BUSY] && u_h.cycle - start < 100_000);
+    if (data[ST_BUSY]) begin
+      give_up($sformatf("%s: STATUS %08h, the session does not end", label, data));
+      return;
+    end
+    cycles(300);
+    if (u_h.func_ready !== 1'b0 || u_h.pm_hold_ack !== 1'b1)
+      fail($sformatf("%s: func_ready %b, o_pm_hold_ack %b after the session under the hold", label,
+                     u_h.func_ready, u_h.pm_hold_ack));
+    lbist_tests::expect_results(outcome, 1'b0, label);
+    u_h.u_pm.hold_release();
+    supply_tests::wait_func_ready(label, 10_000);
+    cycles(4);
+    flag_watching = 1'b0;
+    cc_tracing = 1'b0;
+
+    // controller ports cycle by cycle, func_ready left to the checks below
+    index = lbist_tests::session_start(0, 1'b0);
+    lbist_tests::check_session(s, outcome.runs, index, 1'b1, 1'b0, label);
+    lbist_tests::check_scan_in(label);
+    rec = supply_tests::last_record(cnm_pm_bfm_pkg::HS_HOLD);
+    if (rec.hold_ack_fall == 0) fail($sformatf("%s: the hold acknowledge never fell", label));
+    ports_up = 0;
+    foreach (flag_trace[i]) begin
+      if (flag_trace[i].cycle < c0) continue;
+      if (flag_trace[i].func_ready === 1'b1 || flag_trace[i].ready !== 1'b0) begin
+        ports_up = flag_trace[i].cycle;
+        break;
+      end
+    end
+    if (ports_up != rec.hold_ack_fall + 1)
+      fail($sformatf("%s: ports up in cycle %0d, the hold acknowledge fell in %0d", label, ports_up,
+                     rec.hold_ack_fall));
+    else note($sformatf("%s: session cycles 0 to %0d, hold acknowledged %0d to %0d, ports up in %0d",
+                        label, done_at, rec.hold_ack_rise - c0, rec.hold_ack_fall - c0,
+                        ports_up - c0));
+    foreach (flag_trace[i])
+      if (flag_trace[i].cycle >= ports_up && flag_trace[i].func_ready !== 1'b1)
+        fail($sformatf("%s: func_ready low again in cycle %0d", label, flag_trace[i].cycle));
+    lbist_tests::expect_status(32'h1 << ST_FUNC_READY, 32'h1 << ST_BUSY | 32'h1 << ST_FUNC_READY,
+                               label);
+
+    // every word written before is still there
+    checked = u_h.reads_checked;
+    for (int b = 0; b < NUM_BANKS; b++)
+    for (int w = 0; w < NUM_WAYS; w += 5) begin
+      post_read(b, w, 7 * w + b);
+      post_read(b, w, 7 * w + b + 1);
+    end
+    u_h.u_cache.wait_idle();
+    repeat (2) @(negedge u_h.clk);
+    if (u_h.reads_checked - checked != 2 * NUM_BANKS * 4)
+      fail($sformatf("%s: %0d of %0d reads judged after the hold", label, u_h.reads_checked - checked,
+                     2 * NUM_BANKS * 4));
+    supply_tests::port_access(label);
   endtask
 
 endclass

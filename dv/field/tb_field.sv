@@ -470,6 +470,7 @@ module tb_field;
       flag_online_tests::test_slice(ALG_MATS_PLUS, flag_online_tests::STATE_PREDICT);
       "online_flag_mig_spare_test": flag_online_tests::test_migration(STATE_SPARE_TEST);
       "online_flag_mig_copy": flag_online_tests::test_migration(STATE_COPY);
+      "field_lbist_hold": flag_online_tests::test_lbist_hold();
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
