@@ -200,9 +200,13 @@ module cnm_ra_final
   assign unrep = ~best_valid_r;
   assign excl  = best_valid_r ? best_col_r : (ws_decided ? ws.excl_col : spio);
 
+  // A retired spare row is bad only when it failed in the run
+  logic [NUM_SPARE_ROWS-1:0] retired_clean;
+
   always_comb begin
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       usable[i] = sum_usable(ws.spare_cols[i], excl);
+      retired_clean[i] = ws.spare_cols[i] == SUM_RETIRED;
     end
   end
 
@@ -325,7 +329,7 @@ module cnm_ra_final
   always_comb begin
     col_hard  = (first_run.excl_state == EXCL_UNREP) |
                 ((first_run.excl_state == EXCL_SET) & (first_run.excl_col == excl));
-    spio_seen = ws_decided & (ws.excl_col == spio);
+    spio_seen = (ws.excl_state == EXCL_SET) & (ws.excl_col == spio);
     for (int j = 0; j < RA_CELLS; j++) begin
       col_hard  = col_hard | (first_run.cells[j].valid & (first_run.cells[j].col == excl));
       spio_seen = spio_seen | (ws.cells[j].valid & (ws.cells[j].col == spio));
@@ -365,7 +369,7 @@ module cnm_ra_final
     end
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
       spare_failing[i] = ~usable[i] & ~(ws.slot[i].valid & ws.slot[i].fused) &
-                         (~old_retired[i] | (ws.spare_cols[i] != SUM_RETIRED));
+                         (~old_retired[i] | ~sum_retired(ws.spare_cols[i]));
       first_spare_failing[i] = first_coarse |
                                (~first_run.slot[i].valid & ~sum_usable(first_run.spare_cols[i], excl));
       screen_retire[i] = i_screen & i_second & ~unrep & spare_failing[i] & first_spare_failing[i];
@@ -416,7 +420,7 @@ module cnm_ra_final
       result.repaired = ~unrep & ((rows_used != '0) | (excl != spio));
       result.rows_used = unrep ? '0 : rows_used;
       result.spio_used = ~unrep & (excl != spio);
-      result.spare_bad = ~usable;
+      result.spare_bad = ~usable & ~retired_clean;
       result.spio_bad = spio_bad_r;
       result.hard = i_second & ~unrep & ((|cand_r) | col_cand_r | (|retire_cand_r) |
                                          (|screen_retire) | spio_retire);

@@ -27,10 +27,12 @@ package cnm_ra_pkg;
   } lane_ctl_t;
 
   // Failing columns of one spare row: a column code when exactly one column
-  // failed, else one of these
+  // failed, else one of these. A retired spare row keeps only whether it
+  // failed outside the excluded column, for its result bit.
   localparam logic [COL_W-1:0] SUM_NONE = 8'hFF;
   localparam logic [COL_W-1:0] SUM_SEVERAL = 8'hFE;
-  localparam logic [COL_W-1:0] SUM_RETIRED = 8'hFD;
+  localparam logic [COL_W-1:0] SUM_RETIRED_BAD = 8'hFD;
+  localparam logic [COL_W-1:0] SUM_RETIRED = 8'hFC;
 
   // Excluded column and the unrepairable mark share one field, because an
   // unrepairable lane needs nothing else
@@ -107,6 +109,10 @@ package cnm_ra_pkg;
   function automatic logic [COL_W-1:0] rpt_col(input logic fail, input logic [BIT_IDX_W-1:0] idx,
                                                input logic [COL_W-1:0] spio);
     return fail ? COL_W'(idx) : spio;
+  endfunction
+
+  function automatic logic sum_retired(input logic [COL_W-1:0] sum);
+    return (sum == SUM_RETIRED) | (sum == SUM_RETIRED_BAD);
   endfunction
 
   // Whether a spare row can serve with column excl excluded

@@ -149,6 +149,8 @@ module cnm_ra_update
         // Spare-row summary
         if (i_state.spare_cols[spare] == SUM_NONE) begin
           o_state.spare_cols[spare] = two_cols ? SUM_SEVERAL : col;
+        end else if (i_state.spare_cols[spare] == SUM_RETIRED) begin
+          o_state.spare_cols[spare] = SUM_RETIRED_BAD;
         end else if (i_state.spare_cols[spare] < SUM_RETIRED && (two_cols || i_state.spare_cols[spare] != col)) begin
           o_state.spare_cols[spare] = SUM_SEVERAL;
         end

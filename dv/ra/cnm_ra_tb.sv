@@ -1192,6 +1192,51 @@ module cnm_ra_tb;
     fused_clear(fused[SCREEN_ID]);
   endtask
 
+  // Spares that the fuses retired, with no failing cell, read clean in the
+  // result entry
+  task automatic directed_retired_bits();
+    int id;
+    id = 121;
+    map_clear(lane_of(id), ARR_DAT);
+    fused_clear(fused[id]);
+    fused[id].retired[3] = 1;
+    fused[id].spio_retired = 1;
+    ra_checks::one_array(id, 1, "retired spare row and spare I/O");
+    if (results[id] != result_t'(32'h0000_0001))
+      fail($sformatf("retired spare row and spare I/O: result %h", results[id]));
+
+    id = 10;
+    map_clear(lane_of(id), ARR_DAT);
+    fused_clear(fused[id]);
+    fused[id].retired[1] = 1;
+    fused[id].spio_retired = 1;
+    add_cell(lane_of(id), 200, 30);
+    ra_checks::one_array(id, 1, "retired spares, one failing cell");
+    if (results[id].spare_bad != '0 || results[id].spio_bad)
+      fail($sformatf("retired spares, one failing cell: result %h", results[id]));
+
+    id = 140;
+    map_clear(lane_of(id), ARR_TAG);
+    fused_clear(fused[id]);
+    fused[id].retired[0] = 1;
+    ra_checks::one_array(id, 1, "retired tag spare row");
+    if (results[id] != result_t'(32'h0000_0001))
+      fail($sformatf("retired tag spare row: result %h", results[id]));
+
+    // Retired spares that fail again are reported, spare row 2 in an
+    // included column and the spare I/O in a main row
+    id = 12;
+    map_clear(lane_of(id), ARR_DAT);
+    fused_clear(fused[id]);
+    fused[id].retired[2] = 1;
+    fused[id].spio_retired = 1;
+    add_cell(lane_of(id), DAT_ROWS + 2, 40);
+    add_cell(lane_of(id), 300, DAT_BITS);
+    ra_checks::one_array(id, 1, "failing retired spares");
+    if (results[id].spare_bad != 4'b0100 || !results[id].spio_bad)
+      fail($sformatf("failing retired spares: result %h", results[id]));
+  endtask
+
   // Random repairable maps
   int optimal_count;
 
@@ -2067,6 +2112,7 @@ module cnm_ra_tb;
       "ra_screen_spare": directed_screen_spare();
       "ra_screen_spio": directed_screen_spio();
       "ra_drop": directed_drop();
+      "ra_retired_bits": directed_retired_bits();
       "ra_directed": begin
         directed_unrepairable();
         directed_spare_after_alloc();
