@@ -210,6 +210,7 @@ module cnm_mbist_core
   logic ret_err;
   ret_cause_e ret_cause;
   logic [ARRAY_ID_W-1:0] ret_id;
+  logic [ARRAY_ID_W-1:0] sched_ret_id;
   logic ret_ack_sync;
   logic ret_ack_pin;
   logic pm_hold_req_pin;
@@ -227,6 +228,7 @@ module cnm_mbist_core
   cnm_ra_pkg::lane_ctl_t lane_ctl;
   logic ra_ready;
   logic ra_done;
+  logic ra_commit;
   logic [NUM_LANES-1:0] ra_retest;
   logic ra_unrep;
   logic ra_transient;
@@ -498,7 +500,7 @@ module cnm_mbist_core
     .o_screen_run     (screen_run),
     .i_not_nominal    (not_nominal),
     .i_ret_err        (ret_err),
-    .o_ret_id         (ret_id),
+    .o_ret_id         (sched_ret_id),
     .o_march_abort    (march_abort),
     .o_session_drop   (session_drop),
     .i_hold_req       (hold_req),
@@ -681,9 +683,11 @@ module cnm_mbist_core
     .i_run_second  (run_second),
     .i_screen      (screen_run),
     .i_drop        (session_drop),
+    .i_rerun_final (rerun_final),
     .o_ready       (ra_ready),
     .i_run_end     (run_end),
     .o_done        (ra_done),
+    .o_commit      (ra_commit),
     .o_retest      (ra_retest),
     .i_evt         (lane_evt),
     .o_ctl         (lane_ctl),
@@ -730,6 +734,10 @@ module cnm_mbist_core
   assign ra_img_req = alloc_img_req.valid ? alloc_img_req : analysis_img_req;
   assign res_wr = alloc_res_wr.valid ? alloc_res_wr : analysis_res_wr;
   assign ra_transient = analysis_transient | alloc_transient;
+
+  // A session whose analysis has started to write its results is over for
+  // RET_STATUS, because a handshake error can no longer drop it
+  assign ret_id = ra_commit ? RET_NO_ARRAY : sched_ret_id;
 
   // Repair image, chain and fuses
   cnm_repair_dist u_repair_dist (

@@ -19,9 +19,11 @@ module cnm_ra
     input  logic                           i_run_second,
     input  logic                           i_screen,
     input  logic                           i_drop,
+    input  logic                           i_rerun_final,
     output logic                           o_ready,
     input  logic                           i_run_end,
     output logic                           o_done,
+    output logic                           o_commit,
     output logic      [NUM_LANES-1:0]      o_retest,
     input  lane_evt_t                      i_evt,
     output lane_ctl_t                      o_ctl,
@@ -181,6 +183,8 @@ module cnm_ra
       .i_screen        (i_screen),
       .i_drop          (drop_r | i_drop),
       .i_single        (single_r),
+      .i_rerun_final   (i_rerun_final),
+      .i_clear         (i_act.clear),
       .i_type          (type_r),
       .i_window        (act_window_r),
       .o_rd_en         (final_rd_en),
@@ -198,6 +202,7 @@ module cnm_ra
       .o_res_wr        (o_res_wr),
       .o_res_first_unrep(o_res_first_unrep),
       .o_done          (final_done),
+      .o_commit        (o_commit),
       .o_retest        (o_retest),
       .o_unrep         (o_unrep),
       .o_transient     (o_transient)
@@ -291,10 +296,13 @@ module cnm_ra
       // A session dropped after a supply handshake error still runs its load,
       // run and end as usual, so the scheduler needs no other path, but its
       // final allocation writes nothing. A drop comes as a pulse or a level
-      // from the cycle of i_run_start until the final allocation starts, and
-      // is ignored once it has started: the session's March is then over and
-      // its results are written whole rather than in part.
-      if (i_drop && phase_r inside {RA_LOAD, RA_RUN, RA_DRAIN}) drop_r <= 1'b1;
+      // from the cycle of i_run_start, and is ignored once the final
+      // allocation has written the session's first result, because its
+      // results are then written whole rather than in part.
+      if (i_drop && (phase_r inside {RA_LOAD, RA_RUN, RA_DRAIN} ||
+                     (phase_r == RA_FINAL && !o_commit))) begin
+        drop_r <= 1'b1;
+      end
 
       if (i_run_start) begin
         phase_r <= RA_LOAD;

@@ -19,6 +19,8 @@ module cnm_ra_final
     input  logic                                    i_screen,
     input  logic                                    i_drop,
     input  logic                                    i_single,
+    input  logic                                    i_rerun_final,
+    input  logic                                    i_clear,
     input  arr_type_e                               i_type,
     input  logic      [NUM_LANES-1:0][WINDOW_W-1:0] i_window,
     output logic                                    o_rd_en,
@@ -36,6 +38,7 @@ module cnm_ra_final
     output res_wr_t                                 o_res_wr,
     output logic                                    o_res_first_unrep,
     output logic                                    o_done,
+    output logic                                    o_commit,
     output logic      [NUM_LANES-1:0]               o_retest,
     output logic                                    o_unrep,
     output logic                                    o_transient
@@ -485,6 +488,29 @@ module cnm_ra_final
   logic first_wr_en_r;
   ra_state_t first_wr_state_r;
 
+  // A run that a retest or rerun replaces writes no result entry, so that a
+  // stopped RUN leaves the entry as it was. A drop is honoured until the
+  // session's first entry or status pulse goes out, and the rest of the
+  // session is then written whole.
+  logic lane_final;
+  logic lane_shown;
+  logic drop_now;
+  logic commit_r;
+
+  assign lane_final = overflow ? i_rerun_final : (i_second | (adds_nothing & ~screen_change));
+  assign lane_shown = lane_final | (overflow & i_single);
+  assign drop_now = i_drop & ~commit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r <= 1'b0;
+    end else if (i_clear) begin
+      commit_r <= 1'b0;
+    end else if (fstate_r == F_WRITE && (overflow || old_valid) && lane_shown && !drop_now) begin
+      commit_r <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fstate_r <= F_IDLE;
@@ -638,18 +664,18 @@ module cnm_ra_final
 
         F_WRITE: begin
           if (overflow || old_valid) begin
-            res_wr_r.valid <= 1'b1;
+            res_wr_r.valid <= lane_final & ~drop_now;
             res_wr_r.id <= lane_id;
             res_wr_r.data <= result;
             res_first_unrep_r <= i_second & (first_run.excl_state == EXCL_UNREP);
-            unrep_pulse_r <= (overflow & i_single) | (~overflow & unrep & i_second);
-            transient_pulse_r <= ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
+            unrep_pulse_r <= ~drop_now & ((overflow & i_single) | (~overflow & unrep & i_second));
+            transient_pulse_r <= ~drop_now & ~overflow & i_second & (transient_r | first_lost_r) & ~unrep;
             if (!overflow && !i_second) begin
               retest_r[lane_r] <= ~adds_nothing | screen_change;
               first_wr_en_r <= 1'b1;
               first_wr_state_r <= first_state;
             end
-            if (!overflow && i_second && !unrep) begin
+            if (!overflow && i_second && !unrep && !drop_now) begin
               img_pending_r <= 1'b1;
               img_req_r.valid <= 1'b1;
               img_req_r.write <= 1'b1;
@@ -667,6 +693,9 @@ module cnm_ra_final
 
         default: fstate_r <= F_IDLE;
       endcase
+
+      // A dropped session asks for no retest
+      if (drop_now) retest_r <= '0;
     end
   end
 
@@ -718,6 +747,7 @@ module cnm_ra_final
   assign o_res_wr = res_wr_r;
   assign o_res_first_unrep = res_first_unrep_r;
   assign o_done = done_r;
+  assign o_commit = commit_r;
   assign o_retest = retest_r;
   assign o_unrep = unrep_pulse_r;
   assign o_transient = transient_pulse_r;
@@ -738,6 +768,9 @@ module cnm_ra_final
   a_first_lost_on_retest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fstate_r == F_WRITE && !overflow && first_lost_r |-> i_second && !unrep);
+  a_write_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_res_wr.valid || o_unrep || o_transient || (img_req_r.valid && img_req_r.write) |-> commit_r);
   a_done_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !img_pending_r);
   a_lane_read_before_use :

@@ -27,6 +27,8 @@ module cnm_ra_tb;
   logic run_second;
   logic screen_run = 1'b0;
   logic session_drop = 1'b0;
+  logic rerun_final = 1'b0;
+  logic ra_commit;
   logic run_end;
   act_cmd_t act_drv;
   fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] bank_rpt;
@@ -73,9 +75,11 @@ module cnm_ra_tb;
       .i_run_second(run_second),
       .i_screen    (screen_run),
       .i_drop      (session_drop),
+      .i_rerun_final(rerun_final),
       .o_ready     (ra_ready),
       .i_run_end   (run_end),
       .o_done      (ra_done),
+      .o_commit    (ra_commit),
       .o_retest    (retest),
       .i_evt       (evt),
       .o_ctl       (ctl),
@@ -152,7 +156,6 @@ module cnm_ra_tb;
           fail($sformatf("array %0d: first-run unrepairable flag %0d", res_wr.id, res_first_unrep));
         end
         if (res_first_unrep) first_unrep_flags++;
-        if (!had_retest[res_wr.id]) first_run_unrep[res_wr.id] = results[res_wr.id].unrepairable;
       end
       if (unrep_pulse) unrep_pulses++;
       if (transient_pulse) transient_pulses++;
@@ -352,6 +355,25 @@ module cnm_ra_tb;
     return e;
   endfunction
 
+  // Fused state of an image entry, for the reference's view of a first run
+  function automatic fused_t fused_of(img_entry_t e);
+    /*verilator no_inline_task*/
+    fused_t f;
+    fused_clear(f);
+    for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
+      f.row_valid[i] = e.spare[i].valid && e.spare[i].fused && !e.retired[i];
+      f.row[i] = int'(e.spare[i].row);
+      // A row retired except in the fused column serves as a spare
+      f.retired[i] = e.retired[i] &&
+          !(!e.spare[i].valid && e.spare[i].row[RETIRE_COL_BIT] && e.col.valid && e.col.fused &&
+            !e.spio_retired && e.col.idx == e.spare[i].row[BIT_IDX_W-1:0]);
+    end
+    f.col_valid = e.col.valid && e.col.fused;
+    f.col = int'(e.col.idx);
+    f.spio_retired = e.spio_retired;
+    return f;
+  endfunction
+
   // Lane map and data session order, from the specification: slot k of bank
   // b is lane b*4 + k, data position p is bank (p mod 32)/4, way
   // 4*(p/32) + p mod 4, and spare array p is on lane 8p
@@ -531,27 +553,54 @@ module cnm_ra_tb;
       alone  = 0;
       forever begin
         int again[$];
+        int writes_before[NUM_ALL_ARRAYS];
+        result_t result_before[NUM_ALL_ARRAYS];
         again.delete();
         foreach (current[i]) begin
+          int best_col;
           had_retest[current[i]] = second;
           image_before_run[current[i]] = image[current[i]];
+          writes_before[current[i]] = result_writes[current[i]];
+          result_before[current[i]] = results[current[i]];
+          if (!second) begin
+            first_run_unrep[current[i]] = min_spares(
+                kept_map(lane_of(current[i]), 0), fused_of(image[current[i]]), best_col) < 0;
+          end
         end
+        rerun_final = alone;
         run_once(sess_type, current, second, retest_mask, overflow_mask);
+        rerun_final = 1'b0;
         foreach (current[i]) begin
           int l;
-          l = lane_of(current[i]);
+          int id;
+          int writes;
+          id = current[i];
+          l = lane_of(id);
+          writes = result_writes[id] - writes_before[id];
           if (overflow_mask[l]) begin
-            // An overflowed run leaves the image alone and asks for no retest
-            if (!results[current[i]].overflow || !results[current[i]].unrepairable ||
-                !results[current[i]].tested || retest_mask[l] ||
-                image[current[i]] != image_before_run[current[i]]) begin
-              fail($sformatf("array %0d: overflowed run reported wrongly", current[i]));
+            // An overflowed run leaves the image alone and asks for no retest.
+            // Its result entry is written only when no rerun follows.
+            if (retest_mask[l] || image[id] != image_before_run[id]) begin
+              fail($sformatf("array %0d: overflowed run reported wrongly", id));
+            end
+            if (alone && (writes != 1 || !results[id].overflow || !results[id].unrepairable ||
+                          !results[id].tested)) begin
+              fail($sformatf("array %0d: lone overflowed run, %0d results", id, writes));
+            end
+            if (!alone && (writes != 0 || results[id] != result_before[id])) begin
+              fail($sformatf("array %0d: overflowed run before its rerun wrote a result", id));
             end
             seen_overflow[l] = 1'b1;
-            if (!alone) lone.push_back(current[i]);
+            if (!alone) lone.push_back(id);
           end else if (!second && retest_mask[l]) begin
+            // The retest decides the entry, so the first run leaves it
+            if (writes != 0 || results[id] != result_before[id]) begin
+              fail($sformatf("array %0d: first run before its retest wrote a result", id));
+            end
             seen_retest[l] = 1'b1;
-            again.push_back(current[i]);
+            again.push_back(id);
+          end else if (writes != 1) begin
+            fail($sformatf("array %0d: %0d results from its last run", id, writes));
           end
         end
         if (!second && again.size() != 0) begin
@@ -939,7 +988,7 @@ module cnm_ra_tb;
   endtask
 
   task automatic expect_retest(string tag, int id, bit want);
-    if (had_retest[id] != want || result_writes[id] != (want ? 2 : 1))
+    if (had_retest[id] != want || result_writes[id] != 1)
       fail($sformatf("%s: retest %0d with %0d results, expected %0d", tag, had_retest[id],
                      result_writes[id], want));
   endtask
@@ -1152,9 +1201,7 @@ module cnm_ra_tb;
     fused[SCREEN_ID].row[0] = 5;
     for (int where = 0; where < 5; where++) begin
       string tag;
-      bit late;
       tag = $sformatf("drop %0d", where);
-      late = (where == 4);
       map_clear(l, ARR_DAT);
       rows = '{77, 90};
       add_wide_rows(l, rows);
@@ -1177,12 +1224,8 @@ module cnm_ra_tb;
       if (done_pulses != done_before + 1) fail($sformatf("%s: %0d done pulses", tag, done_pulses - done_before));
       if (image_writes != writes_before || image[SCREEN_ID] !== start)
         fail($sformatf("%s: image written", tag));
-      if (late) begin
-        if (result_writes[SCREEN_ID] != 1 || !retest_mask[l] || !results[SCREEN_ID].tested)
-          fail($sformatf("%s: late drop, %0d results, retest %0d", tag, result_writes[SCREEN_ID],
-                         retest_mask[l]));
-      end else if (result_writes[SCREEN_ID] != 0 || retest_mask != '0 ||
-                   results[SCREEN_ID] != result_t'(32'h0000_0001)) begin
+      if (result_writes[SCREEN_ID] != 0 || retest_mask != '0 ||
+          results[SCREEN_ID] != result_t'(32'h0000_0001)) begin
         fail($sformatf("%s: %0d results, retest mask %h", tag, result_writes[SCREEN_ID], retest_mask));
       end
       ra_checks::one_array(SCREEN_ID, 1, {tag, ", next run"});
@@ -1190,6 +1233,102 @@ module cnm_ra_tb;
         fail($sformatf("%s, next run: rows not repaired", tag));
     end
     fused_clear(fused[SCREEN_ID]);
+  endtask
+
+  // Drops in the final allocation. Before the session's first result entry
+  // the session gives none. Once one has gone out, the rest follow and the
+  // commit flag, which RET_STATUS follows, stays up until the next session
+  // is set up.
+  localparam int unsigned DROP_ID_A = 40;
+  localparam int unsigned DROP_ID_B = 41;
+
+  task automatic drop_after_results(int count, output bit commit_seen, output int writes_seen);
+    int seen;
+    seen = 0;
+    commit_seen = 1'b0;
+    while (seen < count) begin
+      @(posedge clk);
+      if (res_wr.valid) seen++;
+    end
+    #0.1;
+    commit_seen = ra_commit;
+    writes_seen = result_writes[DROP_ID_A] + result_writes[DROP_ID_B];
+    session_drop <= 1'b1;
+    @(posedge clk);
+    session_drop <= 1'b0;
+  endtask
+
+  task automatic directed_drop_final();
+    int ids[$];
+    logic [NUM_LANES-1:0] retest_mask;
+    logic [NUM_LANES-1:0] overflow_mask;
+    bit commit_seen;
+    int writes_seen;
+    ids = '{DROP_ID_A, DROP_ID_B};
+    if (lane_of(DROP_ID_A) == lane_of(DROP_ID_B)) fail("drop arrays on one lane");
+
+    // Both arrays clean: the drop after the first entry changes nothing
+    foreach (ids[i]) begin
+      map_clear(lane_of(ids[i]), ARR_DAT);
+      image[ids[i]] = '0;
+      results[ids[i]] = '0;
+      result_writes[ids[i]] = 0;
+    end
+    if (ra_commit) fail("commit flag up before the session");
+    fork
+      drop_after_results(1, commit_seen, writes_seen);
+      run_once(ARR_DAT, ids, 0, retest_mask, overflow_mask);
+    join
+    if (!commit_seen || writes_seen != 1) fail($sformatf("drop after a result: commit %0d", commit_seen));
+    foreach (ids[i]) begin
+      if (result_writes[ids[i]] != 1 || results[ids[i]] != result_t'(32'h0000_0001))
+        fail($sformatf("drop after a result: array %0d, %0d results", ids[i], result_writes[ids[i]]));
+    end
+    if (!ra_commit) fail("commit flag fell before the next session");
+    @(posedge clk);
+    act_drv <= '{clear: 1'b1, valid: 1'b0, id: '0};
+    @(posedge clk);
+    act_drv <= '0;
+    #0.1;
+    if (ra_commit) fail("commit flag still up after the next session's clear");
+
+    // Both arrays add a spare row: a drop as the
+    // first run's final allocation starts leaves both entries and asks for
+    // no retest
+    map_clear(lane_of(DROP_ID_A), ARR_DAT);
+    add_cell(lane_of(DROP_ID_A), 77, 5);
+    add_cell(lane_of(DROP_ID_A), 77, 6);
+    map_clear(lane_of(DROP_ID_B), ARR_DAT);
+    add_cell(lane_of(DROP_ID_B), 90, 5);
+    add_cell(lane_of(DROP_ID_B), 90, 6);
+    foreach (ids[i]) begin
+      results[ids[i]] = result_t'(32'h0000_0001);
+      result_writes[ids[i]] = 0;
+    end
+    fork
+      begin
+        @(posedge run_end);
+        repeat (3) @(posedge clk);
+        session_drop <= 1'b1;
+        @(posedge clk);
+        session_drop <= 1'b0;
+      end
+      run_once(ARR_DAT, ids, 0, retest_mask, overflow_mask);
+    join
+    if (retest_mask != '0 || ra_commit) fail("drop in the final allocation: retest asked or committed");
+    foreach (ids[i]) begin
+      if (result_writes[ids[i]] != 0 || results[ids[i]] != result_t'(32'h0000_0001) || image[ids[i]] != '0)
+        fail($sformatf("drop in the final allocation: array %0d written", ids[i]));
+    end
+
+    // Without a drop the same session writes no entry in its first run, and
+    // the retest writes each entry once
+    foreach (ids[i]) result_writes[ids[i]] = 0;
+    run_session(ARR_DAT, ids);
+    foreach (ids[i]) begin
+      if (!had_retest[ids[i]] || result_writes[ids[i]] != 1 || results[ids[i]].rows_used != 1)
+        fail($sformatf("retest after a dropped run: array %0d", ids[i]));
+    end
   endtask
 
   // Spares that the fuses retired, with no failing cell, read clean in the
@@ -1424,7 +1563,7 @@ module cnm_ra_tb;
         int best_col;
         id = ids[i];
         if (ra_checks::check_array(
-                id, result_writes[id] > 1 || results[id].hard, $sformatf("map %0d", done + i)
+                id, had_retest[id] || results[id].hard, $sformatf("map %0d", done + i)
             )) begin
           repaired++;
           best = min_spares(kept_map(lane_of(id), 1), fused[id], best_col);
@@ -1777,7 +1916,7 @@ module cnm_ra_tb;
     add_cell(l, 40, 7, 1);
     add_cell(l, 50, 7, 1);
     ra_checks::one_array(id, 1, "repeat run");
-    if (result_writes[id] < 2) fail("no retest run");
+    if (!had_retest[id]) fail("no retest run");
     for (int k = 0; k < 3; k++) begin
       bit covered;
       covered = has_row_cand(image[id], hard_rows[k]) ||
@@ -1802,7 +1941,7 @@ module cnm_ra_tb;
     add_cell(l, 100, 20, 1);
     pulses = transient_pulses;
     ra_checks::one_array(id, 1, "first-run-only cell");
-    if (result_writes[id] < 2) fail("no retest after a first-run fail");
+    if (!had_retest[id]) fail("no retest after a first-run fail");
     if (!results[id].transient) fail("first-run-only cell not flagged transient");
     if (results[id].hard) fail("first-run-only cell flagged hard");
     if (spares_used(image[id]) != 0) fail("clean second run kept an allocation");
@@ -1823,7 +1962,7 @@ module cnm_ra_tb;
     for (int r = 5; r <= 10; r++) add_cell(l, r, 3);
     add_cell(l, 5, 7, 1);
     ra_checks::one_array(id, 1, "row replaced by column");
-    if (result_writes[id] < 2) fail("no retest after a new allocation");
+    if (!had_retest[id]) fail("no retest after a new allocation");
     if (!image[id].col.valid || int'(image[id].col.idx) != 3 || !image[id].col.cand)
       fail("hard column 3 is not a candidate");
     for (int i = 0; i < NUM_SPARE_ROWS; i++) begin
@@ -1849,7 +1988,7 @@ module cnm_ra_tb;
     for (int r = first_extra; r < first_extra + 5 && first_extra > 0; r++) add_cell(l, r, 11, 1);
     for (int r = second_extra; r < second_extra + 5 && second_extra > 0; r++) add_cell(l, r, 11, 2);
     ra_checks::one_array(id, 1, tag);
-    if (result_writes[id] < 2) fail($sformatf("%s: no retest", tag));
+    if (!had_retest[id]) fail($sformatf("%s: no retest", tag));
     if (!ra_checks::check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
     if (expect_col) begin
       if (!image[id].col.valid || int'(image[id].col.idx) != 11 || !image[id].col.cand)
@@ -1903,7 +2042,7 @@ module cnm_ra_tb;
     if (hard_row) add_cell(l, 200, 5);
     if (first_column) for (int r = 10; r < 15; r++) add_cell(l, r, first_col, 1);
     ra_checks::one_array(id, 1, tag);
-    if (result_writes[id] < 2) fail($sformatf("%s: no retest", tag));
+    if (!had_retest[id]) fail($sformatf("%s: no retest", tag));
     if (!ra_checks::check_repeat(id, tag)) fail($sformatf("%s: repeat-run rule broken", tag));
     if (image[id].retired[0] != expect_retired)
       fail($sformatf("%s: spare 0 retired %0d", tag, image[id].retired[0]));
@@ -2112,6 +2251,7 @@ module cnm_ra_tb;
       "ra_screen_spare": directed_screen_spare();
       "ra_screen_spio": directed_screen_spio();
       "ra_drop": directed_drop();
+      "ra_drop_final": directed_drop_final();
       "ra_retired_bits": directed_retired_bits();
       "ra_directed": begin
         directed_unrepairable();
