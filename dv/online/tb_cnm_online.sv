@@ -51,6 +51,7 @@ module tb_cnm_online
   logic rst_n;
   logic func_en;
   logic not_nominal;
+  logic port_en;
   logic poweron_done;
   logic fuse_busy;
   reg_req_t reg_req;
@@ -90,6 +91,9 @@ module tb_cnm_online
     end
   end
   dat_rdata_t [NUM_BANKS-1:0] bp_rdata;
+
+  // The scheduler drops the ports' enable while the supply is not nominal
+  assign port_en = func_en && !not_nominal;
 
   cnm_online #(
       .DEPTH(DEPTH)
@@ -147,7 +151,7 @@ module tb_cnm_online
     ) u_mem (
         .i_clk       (clk),
         .i_rst_n     (rst_n),
-        .i_func_en   (func_en),
+        .i_func_en   (port_en),
         .i_not_nominal(not_nominal),
         .i_req       (REAL_BANK && b == 0 ? '0 : bp_req[b]),
         .i_spare     (bp_spare[b]),
@@ -186,7 +190,7 @@ module tb_cnm_online
       ) u_bank_port (
           .i_clk        (clk),
           .i_rst_n      (rst_n),
-          .i_func_en    (func_en),
+          .i_func_en    (port_en),
           .i_not_nominal(not_nominal),
           .i_dat_req    (bp_req[b]),
           .o_dat_ready  (bp_ready[b]),
@@ -2922,6 +2926,108 @@ module tb_cnm_online
       else check_spare(bank, way);
     endtask
 
+    // Flag pulse of the given length, as a spurious acknowledge gives
+    static task not_nominal_pulse(int cycles);
+      @(posedge clk);
+      not_nominal <= 1'b1;
+      repeat (cycles) @(posedge clk);
+      not_nominal <= 1'b0;
+    endtask
+
+    // Flag pulses of 1 to 12 cycles, one in each of twelve slices, in the
+    // prediction pass or the test pass. Each slice goes on once the flag has
+    // fallen and ends, and every read of the way returns its last write.
+    static task not_nominal_pulse_case(offline_point_e point);
+      int id;
+      int bank;
+      int way;
+      int ids[$];
+      int met;
+      int errors_before;
+      logic [31:0] slices;
+
+      id = REAL_BANK ? 9 : 32 + 9;
+      bank = id / NUM_WAYS;
+      way = id % NUM_WAYS;
+      ids = '{id};
+      mon_bank = bank;
+      mon_way = way;
+      mon_word = 0;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      traffic_on[(bank + 1) % 4] = 1'b1;
+      met = 0;
+
+      start_engine(ids, 2, 3, 2, 16, 100000);
+      for (int length = 1; length <= 12; length++) begin
+        if (point == OFF_PRED) begin
+          wait (u_dut.state_r == ONL_PRED);
+          repeat ($urandom_range(4)) @(posedge clk);
+          if (u_dut.state_r == ONL_PRED) met++;
+        end else begin
+          wait (in_test);
+          repeat ($urandom_range(60)) @(posedge clk);
+          if (in_test) met++;
+        end
+        not_nominal_pulse(length);
+        reg_read(ONL_SLICES, slices);
+        errors_before = int'(errors);
+        wait_slices(int'(slices[15:0]) + 1, 200_000);
+        if (errors != errors_before) break;
+      end
+      stop_engine();
+
+      check_log();
+      if (met < 8) fail($sformatf("only %0d pulses met the pass", met));
+      check_memory(ids);
+    endtask
+
+    // Flag pulses of 1 to 12 cycles while a migration is in its spare test
+    // (step 1) or its copy (step 2). The migration goes on and switches.
+    static task not_nominal_pulse_migrate_case(int step);
+      int bank = 2;
+      int way = 9;
+      int id = bank * NUM_WAYS + way;
+      int met;
+      onl_state_e state;
+      img_map_t want;
+      entry_load_t want_loads[$];
+      logic [31:0] word;
+
+      state = (step == 1) ? ONL_SPARE : ONL_COPY;
+      want = '0;
+      want.map = '{valid: 1'b0, bank: 1'b1, way: 4'd7};
+      set_map_word(1, want);
+      spare_usable = 4'b0010;
+      traffic_on[bank] = 1'b1;
+      target_way[bank] = way;
+      last_row = DEPTH - 1;
+      reg_write(ONL_TIMEOUT, 10000);
+      met = 0;
+
+      migrate_command(bank, way);
+      wait (u_dut.state_r == state);
+      for (int length = 1; length <= 12 && u_dut.state_r == state; length++) begin
+        met++;
+        not_nominal_pulse(length);
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+      end
+      wait_migration();
+
+      reg_read(ONL_MIGRATE, word);
+      if (word[0]) fail($sformatf("MIGRATE %h after the migration", word));
+      if (met < 2) fail($sformatf("only %0d pulses met step %0d", met, step));
+      expect_log(LOG_MIGRATED, id, 0);
+      want.map = '{valid: 1'b1, bank: 1'b0, way: 4'(way)};
+      want.cand = 1'b1;
+      want_loads.push_back(map_load(bank, way, 1'b0));
+      want_loads.push_back(map_load(bank, way, 1'b1));
+      check_log();
+      check_map(1, want, "after the migration");
+      check_loads(want_loads);
+      check_spare(bank, way);
+    endtask
+
     // Reset in step 0, the spare test or the copy: the migration ends at once
     static task migrate_reset_case(int step = 2);
       int bank = 3;
@@ -3172,6 +3278,10 @@ module tb_cnm_online
       "hold_restore": online_steps::not_nominal_case(OFF_RESTORE, 1'b1);
       "hold_lock": online_steps::not_nominal_case(OFF_LOCK, 1'b1);
       "hold_migrate": online_steps::not_nominal_migrate_case(1'b1);
+      "not_nominal_pulse_pred": online_steps::not_nominal_pulse_case(OFF_PRED);
+      "not_nominal_pulse_test": online_steps::not_nominal_pulse_case(OFF_TEST);
+      "not_nominal_pulse_spare": online_steps::not_nominal_pulse_migrate_case(1);
+      "not_nominal_pulse_copy": online_steps::not_nominal_pulse_migrate_case(2);
       default: begin
         $display("FAIL %s: unknown case", test_name);
         $finish;
