@@ -1590,6 +1590,55 @@ module tb_cnm_sched;
                n_drop_cycles, n_abort_cycles);
       if (dropped_sessions < 3) fail("fewer than three dropped sessions");
     endtask
+
+    // Logic BIST sessions that end under an acknowledged hold and while the
+    // supply is not nominal. BUSY falls as usual, and the ports stay down
+    // until the hold or the flag ends.
+    static task lbist_hold_tests();
+      poweron(1'b0, 16, "power-on before the logic BIST sessions");
+      lbist_len = 400;
+
+      @(negedge clk);
+      cmd_lbist = 1'b1;
+      @(negedge clk);
+      cmd_lbist = 1'b0;
+      repeat (200) @(negedge clk);
+      hold_req = 1'b1;
+      wait_for(40, hold_ack, "hold acknowledge in a logic BIST session");
+      if (!lbist_running) fail("hold: session ended before the acknowledge");
+      while (lbist_running) @(negedge clk);
+      repeat (2) @(negedge clk);
+      if (busy) fail("hold: BUSY after the session");
+      repeat (50) begin
+        if (func_en || !onl_func_en) fail("hold: ports up or the online enable low after the session");
+        @(negedge clk);
+      end
+      hold_req = 1'b0;
+      while (hold_ack) begin
+        if (func_en) fail("hold: ports up before the acknowledge fell");
+        @(negedge clk);
+      end
+      @(negedge clk);
+      if (!func_en) fail("hold: ports not back after the hold");
+
+      @(negedge clk);
+      cmd_lbist = 1'b1;
+      @(negedge clk);
+      cmd_lbist = 1'b0;
+      repeat (200) @(negedge clk);
+      not_nominal = 1'b1;
+      while (lbist_running) @(negedge clk);
+      repeat (2) @(negedge clk);
+      if (busy) fail("flag: BUSY after the session");
+      repeat (30) begin
+        if (func_en || !onl_func_en) fail("flag: ports up or the online enable low after the session");
+        @(negedge clk);
+      end
+      not_nominal = 1'b0;
+      @(negedge clk);
+      if (!func_en) fail("flag: ports not back after the flag fell");
+      if (lbist_dones != 2) fail($sformatf("%0d logic BIST sessions ended, expected 2", lbist_dones));
+    endtask
   endclass
 
   // Flow steps by their short names for the test program below
@@ -1656,6 +1705,8 @@ module tb_cnm_sched;
 
     if (test_name == "sched_screen") begin
       sched_steps::screen_tests();
+    end else if (test_name == "sched_lbist_hold") begin
+      sched_steps::lbist_hold_tests();
     end else if ($test$plusargs("measure")) begin
       // Power-on at budget 16 with the real unit durations and a few faulty arrays
       realistic = 1;
@@ -1952,7 +2003,7 @@ module tb_cnm_sched;
       poweron(1'b1, 16, "power-on after a mid-run reset");
     end
 
-    if (test_name != "sched_screen") begin
+    if (test_name != "sched_screen" && test_name != "sched_lbist_hold") begin
       if (!$test$plusargs("measure") && cross_window_pairs == 0) fail("no rerun pair across windows");
       if (lane_checks == 0) fail("no session checked");
     end
