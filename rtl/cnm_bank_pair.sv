@@ -15,6 +15,7 @@ module cnm_bank_pair
     input logic i_clk,
     input logic i_rst_n,
     input logic i_func_en,
+    input logic i_func_mode,
     input logic i_not_nominal,
 
     // Functional ports of the two banks
@@ -93,13 +94,13 @@ module cnm_bank_pair
       ) u_online_port (
           .i_clk        (i_clk),
           .i_rst_n      (i_rst_n),
-          .i_not_nominal(i_not_nominal),
           .i_dat_req    (i_dat_req[i]),
           .o_dat_ready  (o_dat_ready[i]),
           .o_dat_rdata  (o_dat_rdata[i]),
           .o_bp_req     (bp_dat_req[i]),
           .o_bp_spare   (bp_dat_spare[i]),
           .i_bp_ready   (bp_dat_ready[i]),
+          .i_bp_test_mode(test_mode[i]),
           .i_bp_rdata   (bp_dat_rdata[i]),
           .i_cmd        (i_onl_cmd),
           .o_rsp        (o_onl_rsp[i])
@@ -128,6 +129,7 @@ module cnm_bank_pair
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_func_en      (i_func_en),
+        .i_func_mode    (i_func_mode),
         .i_not_nominal  (i_not_nominal),
         .i_dat_req      (bp_dat_req[i]),
         .o_dat_ready    (bp_dat_ready[i]),

@@ -20,6 +20,7 @@ module cnm_bank_port
     input logic i_clk,
     input logic i_rst_n,
     input logic i_func_en,
+    input logic i_func_mode,
     input logic i_not_nominal,
 
     // Functional ports
@@ -137,26 +138,32 @@ module cnm_bank_port
     return t == ARR_DAT || t == ARR_SPARE;
   endfunction
 
-  // Port ready, dropped combinationally in reset and with func_en. The test
-  // side of the muxes is selected from the register alone, to keep the input
-  // ports off the select of every collar. The not-nominal flag joins the
-  // ready gate and the test enables once per bank rather than each collar's
-  // enable, since every functional or test enable of the bank's arrays and
-  // of the pair's spare comes from one of them.
+  // Port ready, dropped combinationally in reset and with func_en, which the
+  // scheduler also drops while the supply is not nominal and under a hold.
+  // Test mode follows func_mode alone, which falls only when an offline flow
+  // takes the arrays, so a flag or a hold leaves the muxes on the functional
+  // side. The test side of the muxes is selected from a register, to keep
+  // the input ports off the select of every collar. The not-nominal flag
+  // joins the ready gate and the test enables once per bank rather than
+  // each collar's enable, since every functional or test enable of the
+  // bank's arrays and of the pair's spare comes from one of them.
   logic ready_q;
+  logic func_mode_q;
   logic ready;
   logic test_mode;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_q <= 1'b0;
+      func_mode_q <= 1'b0;
     end else begin
       ready_q <= i_func_en;
+      func_mode_q <= i_func_mode;
     end
   end
 
   assign ready = ready_q & i_func_en & i_rst_n & ~i_not_nominal;
-  assign test_mode = ~ready_q;
+  assign test_mode = ~func_mode_q;
   assign o_dat_ready = ready;
   assign o_tag_ready = ready;
   assign o_sf_ready = ready;
@@ -908,6 +915,14 @@ module cnm_bank_port
   a_ready_func_en :
   assert property (@(posedge i_clk) !i_func_en || !i_rst_n |-> !ready)
   else $error("bank %0d: ready without func_en or in reset", BANK);
+
+  a_func_en_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_func_en |-> i_func_mode)
+  else $error("bank %0d: func_en without func_mode", BANK);
+
+  a_ready_not_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready |-> !test_mode)
+  else $error("bank %0d: port ready in test mode", BANK);
 
   a_not_nominal_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_not_nominal |-> !ready && !o_ce_any)

@@ -158,7 +158,7 @@ module cnm_mbist_core
 
   // Scheduler
   logic func_en;
-  logic onl_func_en;
+  logic func_mode;
   logic onl_stop;
   logic onl_hold;
   logic onl_idle;
@@ -443,7 +443,7 @@ module cnm_mbist_core
     .i_cmd_lbist      (cmd_lbist),
     .i_fuse_busy      (fuse_prog_busy),
     .o_func_en        (func_en),
-    .o_onl_func_en    (onl_func_en),
+    .o_func_mode      (func_mode),
     .o_onl_stop       (onl_stop),
     .o_onl_hold       (onl_hold),
     .i_onl_idle       (onl_idle),
@@ -602,6 +602,7 @@ module cnm_mbist_core
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_func_en       (func_en),
+      .i_func_mode     (func_mode),
       .i_not_nominal   (not_nominal),
       .i_dat_req       (i_dat_req[2*p+:2]),
       .o_dat_ready     (o_dat_ready[2*p+:2]),
@@ -746,7 +747,7 @@ module cnm_mbist_core
     .i_onl_img_req  (onl_img_req),
     .o_onl_img_rsp  (onl_img_rsp),
     .i_prog_busy    (fuse_prog_busy),
-    .i_func_en      (onl_func_en),
+    .i_func_en      (func_mode),
     .o_onl_hold     (onl_img_hold),
     .i_load         (chain_load),
     .o_load_done    (chain_done),
@@ -792,7 +793,7 @@ module cnm_mbist_core
     cnm_online u_online (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_func_en      (onl_func_en),
+      .i_func_en      (func_mode),
       .i_poweron_done (poweron_done),
       .i_fuse_busy    (fuse_prog_busy),
       .i_not_nominal  (not_nominal),

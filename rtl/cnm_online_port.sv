@@ -15,7 +15,6 @@ module cnm_online_port
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_not_nominal,
 
     // Data port of the bank, controller side
     input  dat_req_t   i_dat_req,
@@ -26,6 +25,7 @@ module cnm_online_port
     output dat_req_t   o_bp_req,
     output logic       o_bp_spare,
     input  logic       i_bp_ready,
+    input  logic       i_bp_test_mode,
     input  dat_rdata_t i_bp_rdata,
 
     // Online engine
@@ -137,11 +137,11 @@ module cnm_online_port
   end
 
   // Slice state, dropped when an offline operation takes the bank port. The
-  // bank port is also down while the supply is not nominal, and the slice
-  // must then stay, because the way keeps its inverted words until the
-  // engine goes on.
+  // bank port is also down while the supply is not nominal and under a hold,
+  // outside test mode, and the slice must then stay, because the way keeps
+  // its inverted words until the engine goes on.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (!i_bp_ready && !i_not_nominal)) begin
+    if (!i_rst_n || i_bp_test_mode) begin
       active_r    <= 1'b0;
       restoring_r <= 1'b0;
       abort_r     <= 1'b0;
@@ -286,6 +286,10 @@ module cnm_online_port
   ))
   else $error("online port %0d: engine operation starved past the interval", BANK);
 
+  a_test_mode_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_test_mode |-> !i_bp_ready)
+  else $error("online port %0d: bank port ready in test mode", BANK);
+
   a_spare_only_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_spare |-> eng_sel && active_r)
   else $error("online port %0d: spare request outside an engine operation", BANK);
@@ -311,15 +315,15 @@ module cnm_online_port
 
   // Functional reads return the last functional write, whatever the online
   // engine is doing. Words are tracked from their first functional write and
-  // forgotten while the bank port is not ready (offline test or reset), but
-  // kept through a time that the supply is not nominal.
+  // forgotten in test mode and reset, but kept through a time that the
+  // supply is not nominal or a hold.
   logic [DAT_BITS-1:0] shadow[NUM_WAYS][DEPTH];
   logic [NUM_WAYS-1:0][DEPTH-1:0] shadow_known;
   logic check_q;
   logic [DAT_BITS-1:0] expect_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (!i_bp_ready && !i_not_nominal)) begin
+    if (!i_rst_n || i_bp_test_mode) begin
       shadow_known <= '0;
       check_q <= 1'b0;
     end else begin

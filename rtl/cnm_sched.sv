@@ -33,7 +33,7 @@ module cnm_sched
     input  logic                        i_cmd_lbist,
     input  logic                        i_fuse_busy,
     output logic                        o_func_en,
-    output logic                        o_onl_func_en,
+    output logic                        o_func_mode,
     output logic                        o_onl_stop,
     output logic                        o_onl_hold,
     input  logic                        i_onl_idle,
@@ -996,12 +996,14 @@ module cnm_sched
   // The ports come back in the cycle in which the acknowledge has fallen
   assign hold_block = hold_q && (i_hold_req || i_hold_ack || !hold_acked_q);
 
-  // The ports see the supply and the hold, the online engine only the
-  // offline flows. Its slices are held off by o_onl_hold in a hold, and it
-  // stalls by itself while the supply is not nominal. A falling enable
-  // would clear its initialized vector as for a RUN.
+  // The ports' ready sees the supply and the hold. Test mode in the bank
+  // ports and the online engine see only the offline flows, because the
+  // arrays keep their words through a flag or a hold. The engine's slices
+  // are held off by o_onl_hold in a hold, and it stalls by itself while the
+  // supply is not nominal. A falling func_mode would clear its initialized
+  // vector and every slice state as for a RUN.
   assign o_func_en = func_en_q && !i_not_nominal && !hold_block && (state_q != ST_HOLD_WAIT);
-  assign o_onl_func_en = func_en_q;
+  assign o_func_mode = func_en_q;
   assign o_onl_stop = (state_q == ST_ONL_STOP) || hold_stop;
 
   // The engine must not take an array in the cycle a command is accepted,

@@ -79,6 +79,7 @@ module tb_spare_pair #(
         .i_clk          (clk),
         .i_rst_n        (rst_n),
         .i_func_en      (func_en),
+        .i_func_mode    (func_en),
         .i_not_nominal  (not_nominal),
         .i_dat_req      (dat_req[i]),
         .o_dat_ready    (dat_ready[i]),

@@ -159,6 +159,7 @@ module cnm_fml_lbist_ports
 
   // Scheduler and controller, connected as in the core
   logic func_en;
+  logic func_mode;
   logic onl_stop;
   logic onl_hold;
   logic reload;
@@ -205,6 +206,7 @@ module cnm_fml_lbist_ports
       .i_cmd_lbist     (cmd_lbist),
       .i_fuse_busy     (fuse_busy),
       .o_func_en       (func_en),
+      .o_func_mode     (func_mode),
       .o_onl_stop      (onl_stop),
       .o_onl_hold      (onl_hold),
       .i_onl_idle      (onl_idle),
@@ -312,6 +314,7 @@ module cnm_fml_lbist_ports
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_func_en    (func_en),
+      .i_func_mode  (func_mode),
       .i_not_nominal(1'b0),
       .i_dat_req    (dat_req),
       .o_dat_ready  (dat_ready),

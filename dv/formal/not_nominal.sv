@@ -14,6 +14,7 @@ module cnm_fml_not_nominal
     input logic [RET_TIMEOUT_W-1:0] next_timeout,
     input logic next_hold_ready,
     input logic next_func_en,
+    input logic next_func_mode,
     input dat_req_t [1:0] next_dat_req,
     input tag_req_t [1:0] next_tag_req,
     input sf_req_t [1:0] next_sf_req,
@@ -42,6 +43,7 @@ module cnm_fml_not_nominal
   logic [RET_TIMEOUT_W-1:0] timeout;
   logic hold_ready;
   logic func_en;
+  logic func_mode;
   dat_req_t [1:0] dat_req;
   tag_req_t [1:0] tag_req;
   sf_req_t [1:0] sf_req;
@@ -65,6 +67,7 @@ module cnm_fml_not_nominal
     timeout <= next_timeout;
     hold_ready <= next_hold_ready;
     func_en <= next_func_en;
+    func_mode <= next_func_mode;
     dat_req <= next_dat_req;
     tag_req <= next_tag_req;
     sf_req <= next_sf_req;
@@ -87,6 +90,7 @@ module cnm_fml_not_nominal
   always @(posedge clk) begin
     started <= 1'b1;
     if (!started) assume (!rst_n);
+    assume (!func_en || func_mode);
   end
 
   // Design: the controller's flag drives the pair
@@ -147,6 +151,7 @@ module cnm_fml_not_nominal
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_func_en      (func_en),
+      .i_func_mode    (func_mode),
       .i_not_nominal  (not_nominal),
       .i_dat_req      (dat_req),
       .o_dat_ready    (dat_ready),

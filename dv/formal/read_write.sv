@@ -9,6 +9,7 @@ module cnm_fml_read_write
     input logic next_rst_n,
     input dat_req_t next_dat_req,
     input logic next_bp_ready,
+    input logic next_bp_test_mode,
     input dat_rdata_t free_rdata,
     input port_cmd_e next_cmd_kind,
     input logic [WAY_W-1:0] next_cmd_way,
@@ -37,6 +38,7 @@ module cnm_fml_read_write
   logic rst_n = 1'b0;
   dat_req_t dat_req;
   logic bank_ready;
+  logic bp_test_mode;
   port_cmd_e cmd_kind;
   logic [WAY_W-1:0] cmd_way;
   logic [ROW_W-1:0] cmd_ptr;
@@ -56,6 +58,7 @@ module cnm_fml_read_write
     rst_n <= next_rst_n;
     dat_req <= next_dat_req;
     bank_ready <= next_bp_ready;
+    bp_test_mode <= next_bp_test_mode;
     cmd_kind <= next_cmd_kind;
     cmd_way <= next_cmd_way;
     cmd_ptr <= next_cmd_ptr;
@@ -101,21 +104,23 @@ module cnm_fml_read_write
   ) u_op (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_not_nominal(1'b0),
       .i_dat_req  (dat_req),
       .o_dat_ready(dat_ready),
       .o_dat_rdata(dat_rdata),
       .o_bp_req   (bp_req),
       .o_bp_spare (bp_spare),
       .i_bp_ready (bp_ready),
+      .i_bp_test_mode(bp_test_mode),
       .i_bp_rdata (bp_rdata),
       .i_cmd      (cmd),
       .o_rsp      (rsp)
   );
 
-  // Bank port as a memory: ready drops in reset and at will, a taken write
-  // of the watched word is stored, and a taken read returns the stored word
-  // in the next cycle. Every other read returns anything.
+  // Bank port as a memory: ready drops in reset, in test mode and at will,
+  // as it does while the supply is not nominal or under a hold. A taken
+  // write of the watched word is stored, and a taken read returns the
+  // stored word in the next cycle. Every other read returns anything. Test
+  // mode may change the words, so the reference forgets them there.
   logic [DAT_BITS-1:0] bank_word;
   logic bank_read_q;
   logic [DAT_BITS-1:0] bank_rdata_q;
@@ -272,7 +277,7 @@ module cnm_fml_read_write
   assign new_pol = stored_pol[new_op_addr[2:0]] ^ (new_op_addr == flip_addr && !new_op_spare);
 
   always @(posedge clk) begin
-    if (!rst_n || !bp_ready) begin
+    if (!rst_n || bp_test_mode) begin
       known <= 1'b0;
       active <= 1'b0;
       restoring <= 1'b0;
@@ -344,6 +349,7 @@ module cnm_fml_read_write
     if (started) begin
       // Requests to ways 0 and 1 and the 8 words
       if (dat_req.valid) assume (dat_req.way < WAY_W'(WAYS) && dat_req.addr < ROW_W'(DEPTH));
+      if (bp_test_mode) assume (!bank_ready);
       if (pin_valid) assume (active && pin_addr < ROW_W'(DEPTH) && (known || !watched(way, pin_addr)));
 
       // The engine keeps the pinned word one cycle past the release, which is
@@ -377,7 +383,7 @@ module cnm_fml_read_write
   logic [DAT_BITS-1:0] expect_q;
 
   always @(posedge clk) begin
-    if (!rst_n || !bp_ready) begin
+    if (!rst_n || bp_test_mode) begin
       check_q <= 1'b0;
     end else begin
       check_q  <= func_go && !dat_req.write && known && watched(dat_req.way, dat_req.addr);
@@ -392,7 +398,7 @@ module cnm_fml_read_write
   // Invariants that carry the induction: the port's tables are the
   // engine's, and the watched word is stored with its polarity
   always @(posedge clk) begin
-    if (started && rst_n && bp_ready) begin
+    if (started && rst_n && !bp_test_mode) begin
       assert (u_op.active_r == active);
       if (active) begin
         assert (u_op.way_r == way && way < WAY_W'(WAYS));
@@ -436,7 +442,7 @@ module cnm_fml_read_write
   end
 
   always @(posedge clk) begin
-    if (started && rst_n && bp_ready && known) assert (bank_word == logical);
+    if (started && rst_n && !bp_test_mode && known) assert (bank_word == logical);
   end
 
 endmodule

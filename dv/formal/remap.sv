@@ -158,6 +158,7 @@ module cnm_fml_remap
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_func_en    (func_en),
+      .i_func_mode  (func_en),
       .i_not_nominal(1'b0),
       .i_dat_req    (dat_req),
       .o_dat_ready  (dat_ready),

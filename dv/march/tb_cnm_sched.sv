@@ -101,7 +101,7 @@ module tb_cnm_sched;
   logic hold_req;
   logic hold_ack;
   logic hold_ready;
-  logic onl_func_en;
+  logic func_mode;
 
   cnm_sched dut (
     .i_clk            (clk),
@@ -119,7 +119,7 @@ module tb_cnm_sched;
     .i_cmd_lbist      (cmd_lbist),
     .i_fuse_busy      (fuse_busy),
     .o_func_en        (func_en),
-    .o_onl_func_en    (onl_func_en),
+    .o_func_mode      (func_mode),
     .o_onl_stop       (onl_stop),
     .o_onl_hold       (onl_hold),
     .i_onl_idle       (onl_idle),
@@ -771,7 +771,7 @@ module tb_cnm_sched;
       if (session_drop) n_drop_cycles++;
       if (march_abort) n_abort_cycles++;
       // The ports are never up without the online engine's enable
-      if (func_en && !onl_func_en) onl_en_errors++;
+      if (func_en && !func_mode) onl_en_errors++;
     end
   end
 
@@ -1370,7 +1370,7 @@ module tb_cnm_sched;
       @(negedge clk);
       not_nominal = 1'b1;
       #1;
-      if (func_en || !onl_func_en) fail("ports up or online engine disabled while not nominal");
+      if (func_en || !func_mode) fail("ports up or online engine disabled while not nominal");
       @(negedge clk);
       not_nominal = 1'b0;
       #1;
@@ -1505,7 +1505,7 @@ module tb_cnm_sched;
       repeat (2) @(negedge clk);
       if (!hold_ready || func_en || !onl_hold) fail("hold while idle: not ready, ports up or engine free");
       wait_for(20, hold_ack, "hold acknowledge");
-      if (!onl_func_en) fail("hold dropped the online engine's enable, which clears its initialized vector");
+      if (!func_mode) fail("hold dropped the online engine's enable, which clears its initialized vector");
       starts = n_march_start;
       clears = n_act_clear;
       start_run(0, 40, 16, ALG_MARCH_CM);
@@ -1514,7 +1514,7 @@ module tb_cnm_sched;
         @(negedge clk);
       end
       if (n_march_start != starts || n_act_clear != clears) fail("RUN during the hold started a session");
-      if (!onl_func_en || !onl_hold) fail("online engine enable low or engine free while a RUN waits for the hold");
+      if (!func_mode || !onl_hold) fail("online engine enable low or engine free while a RUN waits for the hold");
       hold_req = 1'b0;
       while (hold_ack) begin
         if (func_en) fail("ports up before the hold acknowledge fell");
@@ -1610,7 +1610,7 @@ module tb_cnm_sched;
       repeat (2) @(negedge clk);
       if (busy) fail("hold: BUSY after the session");
       repeat (50) begin
-        if (func_en || !onl_func_en) fail("hold: ports up or the online enable low after the session");
+        if (func_en || !func_mode) fail("hold: ports up or func_mode low after the session");
         @(negedge clk);
       end
       hold_req = 1'b0;
@@ -1631,7 +1631,7 @@ module tb_cnm_sched;
       repeat (2) @(negedge clk);
       if (busy) fail("flag: BUSY after the session");
       repeat (30) begin
-        if (func_en || !onl_func_en) fail("flag: ports up or the online enable low after the session");
+        if (func_en || !func_mode) fail("flag: ports up or func_mode low after the session");
         @(negedge clk);
       end
       not_nominal = 1'b0;

@@ -76,6 +76,7 @@ module tb_cnm_online
   dat_req_t [NUM_BANKS-1:0] bp_req;
   logic [NUM_BANKS-1:0] bp_spare;
   logic [NUM_BANKS-1:0] bp_ready;
+  logic [NUM_BANKS-1:0] bp_test_mode;
   spare_map_t [NUM_SPARE_ARRAYS-1:0] spare_map;
   spare_entry_t [NUM_SPARE_ARRAYS-1:0][NUM_SPARE_ROWS-1:0] spare_entries;
   logic [NUM_SPARE_ARRAYS-1:0] spare_usable;
@@ -131,19 +132,20 @@ module tb_cnm_online
     ) u_port (
         .i_clk      (clk),
         .i_rst_n    (rst_n),
-        .i_not_nominal(not_nominal),
         .i_dat_req  (dat_req[b]),
         .o_dat_ready(dat_ready[b]),
         .o_dat_rdata(dat_rdata[b]),
         .o_bp_req   (bp_req[b]),
         .o_bp_spare (bp_spare[b]),
         .i_bp_ready (bp_ready[b]),
+        .i_bp_test_mode(bp_test_mode[b]),
         .i_bp_rdata (bp_rdata[b]),
         .i_cmd      (cmd),
         .o_rsp      (port_rsp[b])
     );
 
     logic model_ready;
+    logic model_test_mode;
     dat_rdata_t model_rdata;
 
     tb_online_bank #(
@@ -152,10 +154,12 @@ module tb_cnm_online
         .i_clk       (clk),
         .i_rst_n     (rst_n),
         .i_func_en   (port_en),
+        .i_func_mode (func_en),
         .i_not_nominal(not_nominal),
         .i_req       (REAL_BANK && b == 0 ? '0 : bp_req[b]),
         .i_spare     (bp_spare[b]),
         .o_ready     (model_ready),
+        .o_test_mode (model_test_mode),
         .o_rdata     (model_rdata),
         .i_entry_load(entry_load)
     );
@@ -175,7 +179,6 @@ module tb_cnm_online
       logic spare_func_we;
       logic [$clog2(DAT_PHYS_ROWS)-1:0] spare_row;
       logic [DAT_PHYS_BITS-1:0] spare_wdata;
-      logic test_mode;
       logic spare_test_ce;
       logic spare_test_we;
       logic spare_act_set;
@@ -191,6 +194,7 @@ module tb_cnm_online
           .i_clk        (clk),
           .i_rst_n      (rst_n),
           .i_func_en    (port_en),
+          .i_func_mode  (func_en),
           .i_not_nominal(not_nominal),
           .i_dat_req    (bp_req[b]),
           .o_dat_ready  (bp_ready[b]),
@@ -224,7 +228,7 @@ module tb_cnm_online
           .o_spare_func_we(spare_func_we),
           .o_spare_row  (spare_row),
           .o_spare_wdata(spare_wdata),
-          .o_test_mode  (test_mode),
+          .o_test_mode  (bp_test_mode[b]),
           .o_spare_test_ce(spare_test_ce),
           .o_spare_test_we(spare_test_we),
           .o_spare_act_set(spare_act_set),
@@ -236,6 +240,7 @@ module tb_cnm_online
       );
     end else begin : g_model
       assign bp_ready[b] = model_ready;
+      assign bp_test_mode[b] = model_test_mode;
       assign bp_rdata[b] = model_rdata;
     end
   end

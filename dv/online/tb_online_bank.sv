@@ -12,10 +12,12 @@ module tb_online_bank
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  logic        i_func_en,
+    input  logic        i_func_mode,
     input  logic        i_not_nominal,
     input  dat_req_t    i_req,
     input  logic        i_spare,
     output logic        o_ready,
+    output logic        o_test_mode,
     output dat_rdata_t  o_rdata,
     input  entry_load_t i_entry_load
 );
@@ -27,11 +29,13 @@ module tb_online_bank
   logic spare_valid[NUM_WAYS][NUM_SPARE_ROWS];
   logic [ROW_W-1:0] spare_row[NUM_WAYS][NUM_SPARE_ROWS];
   logic ready_q;
+  logic func_mode_q;
   entry_load_t load_q;
   entry_load_t map_q;
   entry_load_t map_q2;
 
   assign o_ready = ready_q && i_func_en && i_rst_n && !i_not_nominal;
+  assign o_test_mode = !func_mode_q;
 
   // Way SPARE_WAY stands for the pair's spare array
   function automatic int phys_row(int way, int row);
@@ -134,11 +138,13 @@ module tb_online_bank
     int way;
     if (!i_rst_n) begin
       ready_q <= 1'b0;
+      func_mode_q <= 1'b0;
       load_q.valid <= 1'b0;
       map_q.valid <= 1'b0;
       map_q2.valid <= 1'b0;
     end else begin
       ready_q <= i_func_en;
+      func_mode_q <= i_func_mode;
       load_q  <= i_entry_load;
       map_q   <= i_entry_load.map_load ? i_entry_load : '0;
       map_q2  <= map_q;

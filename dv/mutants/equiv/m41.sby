@@ -64,6 +64,7 @@ module miter_online
     input  img_rsp_t                                          i_img_rsp,
     input  dat_req_t     [NUM_BANKS-1:0]                      i_dat_req,
     input  logic         [NUM_BANKS-1:0]                      i_bp_ready,
+    input  logic         [NUM_BANKS-1:0]                      i_bp_test_mode,
     input  dat_rdata_t   [NUM_BANKS-1:0]                      i_bp_rdata,
     output online_out_t                                       o_out
 );
@@ -107,13 +108,13 @@ module miter_online
     ) u_port (
         .i_clk      (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_not_nominal(i_not_nominal),
         .i_dat_req  (i_dat_req[b]),
         .o_dat_ready(o_out.dat_ready[b]),
         .o_dat_rdata(o_out.dat_rdata[b]),
         .o_bp_req   (o_out.bp_req[b]),
         .o_bp_spare (o_out.bp_spare[b]),
         .i_bp_ready (i_bp_ready[b]),
+        .i_bp_test_mode(i_bp_test_mode[b]),
         .i_bp_rdata (i_bp_rdata[b]),
         .i_cmd      (cmd),
         .o_rsp      (rsp[b])
@@ -144,6 +145,7 @@ module miter
     input img_rsp_t                                          i_img_rsp,
     input dat_req_t     [NUM_BANKS-1:0]                      i_dat_req,
     input logic         [NUM_BANKS-1:0]                      i_bp_ready,
+    input logic         [NUM_BANKS-1:0]                      i_bp_test_mode,
     input dat_rdata_t   [NUM_BANKS-1:0]                      i_bp_rdata
 );
 
@@ -168,6 +170,7 @@ module miter
       .i_img_rsp      (i_img_rsp),
       .i_dat_req      (i_dat_req),
       .i_bp_ready     (i_bp_ready),
+      .i_bp_test_mode (i_bp_test_mode),
       .i_bp_rdata     (i_bp_rdata),
       .o_out          (gold_out)
   );
@@ -190,6 +193,7 @@ module miter
       .i_img_rsp      (i_img_rsp),
       .i_dat_req      (i_dat_req),
       .i_bp_ready     (i_bp_ready),
+      .i_bp_test_mode (i_bp_test_mode),
       .i_bp_rdata     (i_bp_rdata),
       .o_out          (gate_out)
   );

@@ -20,9 +20,9 @@ module miter
 (
     input logic       i_clk,
     input logic       i_rst_n,
-    input logic       i_not_nominal,
     input dat_req_t   i_dat_req,
     input logic       i_bp_ready,
+    input logic       i_bp_test_mode,
     input dat_rdata_t i_bp_rdata,
     input onl_cmd_t   i_cmd
 );
@@ -41,13 +41,13 @@ module miter
   cnm_online_port gold (
       .i_clk      (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_not_nominal(i_not_nominal),
       .i_dat_req  (i_dat_req),
       .o_dat_ready(gold_out.dat_ready),
       .o_dat_rdata(gold_out.dat_rdata),
       .o_bp_req   (gold_out.bp_req),
       .o_bp_spare (gold_out.bp_spare),
       .i_bp_ready (i_bp_ready),
+      .i_bp_test_mode(i_bp_test_mode),
       .i_bp_rdata (i_bp_rdata),
       .i_cmd      (i_cmd),
       .o_rsp      (gold_out.rsp)
@@ -56,13 +56,13 @@ module miter
   cnm_online_port gate (
       .i_clk      (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_not_nominal(i_not_nominal),
       .i_dat_req  (i_dat_req),
       .o_dat_ready(gate_out.dat_ready),
       .o_dat_rdata(gate_out.dat_rdata),
       .o_bp_req   (gate_out.bp_req),
       .o_bp_spare (gate_out.bp_spare),
       .i_bp_ready (i_bp_ready),
+      .i_bp_test_mode(i_bp_test_mode),
       .i_bp_rdata (i_bp_rdata),
       .i_cmd      (i_cmd),
       .o_rsp      (gate_out.rsp)
