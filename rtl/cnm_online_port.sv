@@ -215,8 +215,11 @@ module cnm_online_port
   end
 
   // Starvation count: after waiting the interval the engine takes the next
-  // cycle, and never two in a row. The counter runs one ahead of the cycles
-  // waited, so that the compare with the interval takes no adder.
+  // ready cycle, and never two in a row. The counter runs one ahead of the
+  // cycles waited, so that the compare with the interval takes no adder. A
+  // steal that meets a cycle in which the bank port is not ready is kept
+  // for its next ready cycle, because the wait would otherwise pass the
+  // interval once the supply is back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_ahead_r <= 8'd1;
@@ -230,6 +233,8 @@ module cnm_online_port
         if (!steal_r && (wait_ahead_r >= i_cmd.starve)) begin
           steal_r <= 1'b1;
         end
+      end else begin
+        steal_r <= steal_r;
       end
     end
   end
@@ -267,8 +272,13 @@ module cnm_online_port
 `ifndef SYNTHESIS
   // Assertions
   a_steal_not_twice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) steal_r |=> !steal_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steal_r && i_bp_ready |=> !steal_r)
   else $error("online port %0d: two stolen cycles in a row", BANK);
+
+  a_steal_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    steal_r && !i_bp_ready && eng_pending |=> steal_r)
+  else $error("online port %0d: steal dropped in a cycle the bank port was not ready", BANK);
 
   a_ready_only_when_stolen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_ready && !o_dat_ready |-> steal_r)

@@ -857,10 +857,6 @@ detects is not detected.
   final allocation keeps that session's results, where the specification
   says the session in progress gives none. The analysis writes its lanes one
   by one, so it finishes them rather than leave some written.
-- `online_unit_not_nominal_pred` is a known test: a stolen cycle that meets
-  the not-nominal flag is taken one cycle past ONL_STARVE once the supply
-  is back, which the online port's assertion `a_engine_waits_bounded`
-  refuses.
 - Screening has no planted bugs on its own lines, no cover points of its
   own in `dv/coverage`, no layout and no gate-level run yet. No test holds
   the engine in its short slice states (2, 7, 8, 10, 11) or a migration's
