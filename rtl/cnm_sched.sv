@@ -1295,10 +1295,12 @@ module cnm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lbist_done |-> state_q == ST_LBIST_RUN)
   else $error("unexpected logic BIST done");
 
+  // A hold acknowledged under the session and the flag keep the ports down
   a_lbist_end_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_q == ST_LBIST_RUN && i_lbist_done && flow_q == FLOW_LBIST
-    |=> !o_busy && o_func_en == lbist_func_en_q)
+    |=> !o_busy && o_func_mode == lbist_func_en_q &&
+        (o_func_en == lbist_func_en_q || i_not_nominal || hold_block))
   else $error("BUSY or the ports not back in the cycle after the session ends");
 
   a_lbist_end_poweron :
