@@ -15,7 +15,6 @@ module cnm_online_port
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_not_nominal,
 
     // Data port of the bank, controller side
     input  dat_req_t   i_dat_req,
@@ -26,6 +25,7 @@ module cnm_online_port
     output dat_req_t   o_bp_req,
     output logic       o_bp_spare,
     input  logic       i_bp_ready,
+    input  logic       i_bp_test_mode,
     input  dat_rdata_t i_bp_rdata,
 
     // Online engine
@@ -137,11 +137,11 @@ module cnm_online_port
   end
 
   // Slice state, dropped when an offline operation takes the bank port. The
-  // bank port is also down while the supply is not nominal, and the slice
-  // must then stay, because the way keeps its inverted words until the
-  // engine goes on.
+  // bank port is also down while the supply is not nominal and under a hold,
+  // outside test mode, and the slice must then stay, because the way keeps
+  // its inverted words until the engine goes on.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (!i_bp_ready && !i_not_nominal)) begin
+    if (!i_rst_n || i_bp_test_mode) begin
       active_r    <= 1'b0;
       restoring_r <= 1'b0;
       abort_r     <= 1'b0;
@@ -215,8 +215,11 @@ module cnm_online_port
   end
 
   // Starvation count: after waiting the interval the engine takes the next
-  // cycle, and never two in a row. The counter runs one ahead of the cycles
-  // waited, so that the compare with the interval takes no adder.
+  // ready cycle, and never two in a row. The counter runs one ahead of the
+  // cycles waited, so that the compare with the interval takes no adder. A
+  // steal that meets a cycle in which the bank port is not ready is kept
+  // for its next ready cycle, because the wait would otherwise pass the
+  // interval once the supply is back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_ahead_r <= 8'd1;
@@ -230,6 +233,8 @@ module cnm_online_port
         if (!steal_r && (wait_ahead_r >= i_cmd.starve)) begin
           steal_r <= 1'b1;
         end
+      end else begin
+        steal_r <= steal_r;
       end
     end
   end
@@ -267,8 +272,13 @@ module cnm_online_port
 `ifndef SYNTHESIS
   // Assertions
   a_steal_not_twice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) steal_r |=> !steal_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steal_r && i_bp_ready |=> !steal_r)
   else $error("online port %0d: two stolen cycles in a row", BANK);
+
+  a_steal_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    steal_r && !i_bp_ready && eng_pending |=> steal_r)
+  else $error("online port %0d: steal dropped in a cycle the bank port was not ready", BANK);
 
   a_ready_only_when_stolen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_ready && !o_dat_ready |-> steal_r)
@@ -285,6 +295,10 @@ module cnm_online_port
       $changed(i_cmd.starve)
   ))
   else $error("online port %0d: engine operation starved past the interval", BANK);
+
+  a_test_mode_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bp_test_mode |-> !i_bp_ready)
+  else $error("online port %0d: bank port ready in test mode", BANK);
 
   a_spare_only_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bp_spare |-> eng_sel && active_r)
@@ -311,15 +325,15 @@ module cnm_online_port
 
   // Functional reads return the last functional write, whatever the online
   // engine is doing. Words are tracked from their first functional write and
-  // forgotten while the bank port is not ready (offline test or reset), but
-  // kept through a time that the supply is not nominal.
+  // forgotten in test mode and reset, but kept through a time that the
+  // supply is not nominal or a hold.
   logic [DAT_BITS-1:0] shadow[NUM_WAYS][DEPTH];
   logic [NUM_WAYS-1:0][DEPTH-1:0] shadow_known;
   logic check_q;
   logic [DAT_BITS-1:0] expect_q;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (!i_bp_ready && !i_not_nominal)) begin
+    if (!i_rst_n || i_bp_test_mode) begin
       shadow_known <= '0;
       check_q <= 1'b0;
     end else begin
