@@ -112,6 +112,27 @@ package cnm_ref_ret_pkg;
     return e;
   endfunction
 
+  // An error in the power-on flow, which goes on: RET_STATUS names the first
+  // array of session `session` of the power-on plan, and nothing else changes
+  function automatic ret_error_t flow_error(input ret_cause_e cause, input int session);
+    ret_error_t e;
+    e = idle_error(cause);
+    e.session = session;
+    if (session >= 0 && session < plan.size()) e.id = first_activated(plan[session].ids);
+    return e;
+  endfunction
+
+  // Not-nominal flag of an acknowledge that rose unasked, in the cycles of
+  // its first high and first low pin cycle. The flag follows the
+  // synchronized acknowledge, two cycles behind the pin, one cycle later.
+  function automatic longint unsigned spurious_flag_first(input longint unsigned pin_rise);
+    return pin_rise + 3;
+  endfunction
+
+  function automatic longint unsigned spurious_flag_last(input longint unsigned pin_fall);
+    return pin_fall + 2;
+  endfunction
+
   // RET_STATUS bits [10:0] after the error
   function automatic logic [10:0] status_fields(input ret_error_t e);
     return {3'(e.cause), 8'(e.id)};
