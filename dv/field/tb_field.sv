@@ -316,6 +316,7 @@ module tb_field;
   `include "spare_tests.svh"
   `include "screen_tests.svh"
   `include "supply_tests.svh"
+  `include "flag_poweron_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -463,6 +464,10 @@ module tb_field;
       "online_ret_hold_slice": supply_tests::test_hold_online();
       "online_ret_hold_migration": supply_tests::test_hold_migration();
       "online_ret_screen_slice": supply_tests::test_screen_in_slice();
+      "field_ret_flag_sweep": flag_poweron_tests::test_sweep(1);
+      "field_ret_flag_sweeps": flag_poweron_tests::test_sweep(6);
+      "field_ret_flag_spare": flag_poweron_tests::test_bist(1'b0, 1);
+      "field_ret_flag_bist": flag_poweron_tests::test_bist(1'b1, 2);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
