@@ -389,6 +389,13 @@ field_ret_hold_screen,    and during a migration's copy, with reads checked agai
 online_ret_hold_slice,    the last write (R42)
 online_ret_hold_migration
 online_ret_screen_slice   A screen accepted during an online slice
+field_ret_flag_sweep,     An acknowledge with no request in the initialization
+field_ret_flag_sweeps     sweep: every word reads 0, RET_STATUS names the session's
+                          first array, and the flow is longer by the flag's cycles
+                          and at most 8 more (six pulses in ``make regress``)
+field_ret_flag_spare,     The same in the spare session of March C-, and in a data
+field_ret_flag_bist       session in ``make regress``: every array reads tested and
+                          nothing else, and the sessions run as planned
 ========================= ===========================================================
 
 Online test
