@@ -317,6 +317,7 @@ module tb_field;
   `include "screen_tests.svh"
   `include "supply_tests.svh"
   `include "flag_online_tests.svh"
+  `include "flag_poweron_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -471,6 +472,10 @@ module tb_field;
       "online_flag_mig_spare_test": flag_online_tests::test_migration(STATE_SPARE_TEST);
       "online_flag_mig_copy": flag_online_tests::test_migration(STATE_COPY);
       "field_lbist_hold": flag_online_tests::test_lbist_hold();
+      "field_ret_flag_sweep": flag_poweron_tests::test_sweep(1);
+      "field_ret_flag_sweeps": flag_poweron_tests::test_sweep(6);
+      "field_ret_flag_spare": flag_poweron_tests::test_bist(1'b0, 1);
+      "field_ret_flag_bist": flag_poweron_tests::test_bist(1'b1, 2);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
