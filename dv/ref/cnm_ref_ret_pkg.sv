@@ -67,8 +67,9 @@ package cnm_ref_ret_pkg;
   endfunction
 
   // Outcome of an error while session `session` of the plan is in progress
-  // (-1 before the first). Sessions before it keep their results; an array
-  // waiting for its retest or rerun, and every later array, keeps its entry.
+  // (-1 before the first). Arrays of the earlier sessions keep their results.
+  // Every array of that session or a later one, a retest or rerun of an
+  // earlier array included, keeps its entry from before the RUN.
   function automatic ret_error_t run_error(input ret_cause_e cause, input int first,
                                            input int last, input int session);
     ret_error_t e;
@@ -82,22 +83,23 @@ package cnm_ref_ret_pkg;
     for (int id = first; id <= last; id++) range[id] = 1'b1;
     e.written = '0;
     pending = '0;
-    if (session >= 0) begin
-      for (int s = 0; s < session && s < plan.size(); s++) begin
-        if (plan[s].kind == SESSION_RETEST) begin
-          e.written |= plan[s].ids;
-          pending &= ~plan[s].ids;
-        end else begin
-          e.written |= plan[s].ids;
-          if (s + 1 < plan.size() && plan[s+1].kind == SESSION_RETEST) begin
-            pending |= plan[s+1].ids;
-            e.written &= ~plan[s+1].ids;
-          end
-        end
-      end
+    foreach (plan[s]) begin
+      if (session >= 0 && s < session) e.written |= plan[s].ids;
+      else pending |= plan[s].ids;
     end
     e.written &= range & ~pending;
     e.kept = range & ~e.written;
+    return e;
+  endfunction
+
+  // The same for an error after session `next` - 1 ended and before session
+  // `next` started, when no session is in progress
+  function automatic ret_error_t between_error(input ret_cause_e cause, input int first,
+                                               input int last, input int next);
+    ret_error_t e;
+    e = run_error(cause, first, last, next);
+    e.id = RET_NO_ARRAY;
+    e.session = -1;
     return e;
   endfunction
 
