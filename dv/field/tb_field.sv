@@ -316,6 +316,7 @@ module tb_field;
   `include "spare_tests.svh"
   `include "screen_tests.svh"
   `include "supply_tests.svh"
+  `include "result_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -463,6 +464,9 @@ module tb_field;
       "online_ret_hold_slice": supply_tests::test_hold_online();
       "online_ret_hold_migration": supply_tests::test_hold_migration();
       "online_ret_screen_slice": supply_tests::test_screen_in_slice();
+      "field_result_rise_retest", "field_result_rise_rerun", "field_result_spurious_between",
+          "field_result_spurious_sweep":
+      result_field_tests::run(test_name);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
