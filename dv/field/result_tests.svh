@@ -1,4 +1,4 @@
-// Result entries after a supply handshake error
+// Result entries after a supply handshake error, and retired spares in the result
 
 class result_field_tests;
 
@@ -7,6 +7,8 @@ class result_field_tests;
   localparam int unsigned SPURIOUS_CYCLES = 3;
   localparam int unsigned FIRST_TAG = 138;
   localparam int unsigned SECOND_TAG = 139;
+  localparam int unsigned RETIRED_ID = 121;
+  localparam int unsigned RETIRED_ROW = 3;
 
   static function void fail(input string msg);
     u_h.fail(msg);
@@ -238,12 +240,45 @@ class result_field_tests;
     for (int offset = 166; offset <= 206; offset++) spurious_between(offset);
   endtask
 
+  // Sealed retire records of spare row 3 (whole) and of the spare I/O, then
+  // a clean MATS+ RUN of the array alone. A retired spare is not bad.
+  static task test_retired_spares();
+    int ids[$];
+    logic [31:0] data;
+    string label;
+    label = "retired spares";
+    cnm_fault_pkg::clear_all_faults();
+    u_h.u_efuse.erase_all();
+    supply_tests::pm_defaults();
+    u_h.u_efuse.preset(0, fuse_record(FREC_RETIRE, RETIRED_ID, RETIRED_ROW, 0));
+    u_h.u_efuse.preset(1, fuse_record(FREC_RETIRE, RETIRED_ID, 0, 9'h100));
+    u_h.power_on(1'b0, "power-on from the retire records");
+    if (!img_start[RETIRED_ID].retired[RETIRED_ROW] || !img_start[RETIRED_ID].spio_retired)
+      fail("model: the retire records were not loaded");
+    ids = '{RETIRED_ID};
+    u_h.check_arrays(ids, {label, ", power-on"});
+
+    u_h.predict_run(ids, ALG_MATS_PLUS);
+    supply_tests::run_start(RETIRED_ID, RETIRED_ID, ALG_MATS_PLUS, 1);
+    supply_tests::wait_status(ST_RUN_DONE, label);
+    u_h.reg_read(REG_STATUS, data);
+    if (data[ST_RET_ERR] || data[ST_CMD_ERR] || data[ST_UNREPAIRABLE])
+      fail($sformatf("%s: STATUS %08h after the RUN", label, data));
+    u_h.check_arrays(ids, label);
+    u_h.reg_write(REG_SEL, 32'(RETIRED_ID));
+    u_h.reg_read(REG_RESULT, data);
+    if (data !== 32'h0000_0001)
+      fail($sformatf("%s: RESULT %08h, expected 00000001", label, data));
+    supply_tests::wait_func_ready(label);
+  endtask
+
   static task run(input string name);
     case (name)
       "field_result_rise_retest": test_keep(133, 133, 1, "rise timeout in the retest");
       "field_result_rise_rerun": test_keep(136, 137, 2, "rise timeout in the rerun");
       "field_result_spurious_between": spurious_between(186);
       "field_result_spurious_sweep": test_spurious_sweep();
+      "field_result_retired_spares": test_retired_spares();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -549,6 +549,7 @@ module tb_factory;
 `include "lbist_tests.svh"
 `include "spare_tests.svh"
 `include "screen_tests.svh"
+`include "result_tests.svh"
 `endif
 
   initial begin
@@ -581,6 +582,8 @@ module tb_factory;
       spare_tests::run(name);
     end else if (name == "screen_factory_algo4") begin
       screen_tests::test_algo4();
+    end else if (name.substr(0, 6) == "result_") begin
+      result_tests::run(name);
     end else begin
       top_tests::run(name);
     end
