@@ -236,8 +236,8 @@ class result_field_tests;
     func_forget(0, NUM_ALL_ARRAYS - 1);
   endtask
 
-  static task test_spurious_sweep();
-    for (int offset = 166; offset <= 206; offset++) spurious_between(offset);
+  static task test_spurious_sweep(input int from, input int to);
+    for (int offset = from; offset <= to; offset++) spurious_between(offset);
   endtask
 
   // Sealed retire records of spare row 3 (whole) and of the spare I/O, then
@@ -277,7 +277,8 @@ class result_field_tests;
       "field_result_rise_retest": test_keep(133, 133, 1, "rise timeout in the retest");
       "field_result_rise_rerun": test_keep(136, 137, 2, "rise timeout in the rerun");
       "field_result_spurious_between": spurious_between(186);
-      "field_result_spurious_sweep": test_spurious_sweep();
+      "field_result_spurious_sweep_a": test_spurious_sweep(166, 186);
+      "field_result_spurious_sweep_b": test_spurious_sweep(187, 206);
       "field_result_retired_spares": test_retired_spares();
       default: fail($sformatf("unknown test %s", name));
     endcase

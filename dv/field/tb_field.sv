@@ -465,7 +465,8 @@ module tb_field;
       "online_ret_hold_migration": supply_tests::test_hold_migration();
       "online_ret_screen_slice": supply_tests::test_screen_in_slice();
       "field_result_rise_retest", "field_result_rise_rerun", "field_result_spurious_between",
-          "field_result_spurious_sweep", "field_result_retired_spares":
+          "field_result_spurious_sweep_a", "field_result_spurious_sweep_b",
+          "field_result_retired_spares":
       result_field_tests::run(test_name);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
