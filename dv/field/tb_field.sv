@@ -318,6 +318,7 @@ module tb_field;
   `include "supply_tests.svh"
   `include "flag_online_tests.svh"
   `include "flag_poweron_tests.svh"
+  `include "result_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -476,6 +477,10 @@ module tb_field;
       "field_ret_flag_sweeps": flag_poweron_tests::test_sweep(6);
       "field_ret_flag_spare": flag_poweron_tests::test_bist(1'b0, 1);
       "field_ret_flag_bist": flag_poweron_tests::test_bist(1'b1, 2);
+      "field_result_rise_retest", "field_result_rise_rerun", "field_result_spurious_between",
+          "field_result_spurious_sweep_a", "field_result_spurious_sweep_b",
+          "field_result_retired_spares":
+      result_field_tests::run(test_name);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
