@@ -6,7 +6,8 @@
 // Reads of words not yet written in the current background pass go out with
 // compare disabled. A low-voltage pause drains the pipeline, asks the supply
 // controller for the retention level and counts RET_PAUSE cycles from its
-// acknowledge.
+// acknowledge. While the supply is not nominal the op register keeps its op
+// and nothing is issued, so an op waits instead of reaching the macros.
 module cnm_march
   import cnm_pkg::*;
 (
@@ -20,6 +21,7 @@ module cnm_march
   input  march_elem_t [MAX_ELEMS-1:0]   i_elems,
   input  logic        [4:0]             i_num_elems,
   input  logic                          i_hold,
+  input  logic                          i_access_hold,
   input  ret_pause_t                    i_ret_pause,
   output logic                          o_lv_req,
   input  logic                          i_lv_ack,
@@ -206,6 +208,11 @@ module cnm_march
     end
   end
 
+  // Op waiting in the op register
+  logic held;
+
+  assign held = op_q.valid && i_access_hold;
+
   // Low-voltage pause. The count runs from the first cycle of the
   // acknowledge, in units of 16^prescale cycles, with pause_q as the unit's
   // counter. The request is dropped in the cycle the count is seen expired.
@@ -218,7 +225,7 @@ module cnm_march
 
   assign unit_last = PAUSE_W'((1 << (4 * i_ret_pause.prescale)) - 1);
   assign lv_run = run_q && cur_lv;
-  assign drain_end = lv_run && (lv_q == LV_DRAIN) && (pause_q == PAUSE_W'(1));
+  assign drain_end = lv_run && (lv_q == LV_DRAIN) && (pause_q == PAUSE_W'(1)) && !held;
   assign lv_counting = lv_run && ((lv_q == LV_PAUSE) || (lv_q == LV_RISE && i_lv_ack));
   assign lv_done = lv_counting && (lv_count_q == '0);
   assign lv_end = lv_run && (lv_q == LV_FALL) && !i_lv_ack;
@@ -231,7 +238,7 @@ module cnm_march
   logic pass_end;
   logic run_end;
 
-  assign issue = run_q && !cur_pause && !i_hold && !i_abort;
+  assign issue = run_q && !cur_pause && !i_hold && !i_access_hold && !i_abort;
   assign pause_end = run_q && cur_pause && !cur_lv && (pause_q == PAUSE_W'(1));
   assign elem_end = pause_end || lv_end || (issue && op_last && addr_end);
   assign pass_end = elem_end && (elem_idx_q == elem_last_q);
@@ -259,10 +266,12 @@ module cnm_march
       elem_start_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
-      done_q <= fin_q && !i_abort;
-      fin_q <= 1'b0;
-      op_q.valid <= issue;
-      elem_start_q <= issue && first_q;
+      done_q <= fin_q && !held && !i_abort;
+      if (!held) begin
+        fin_q <= 1'b0;
+        op_q.valid <= issue;
+        elem_start_q <= issue && first_q;
+      end
 
       // Start of a run
       if (i_start && !run_q && !fin_q && !i_abort) begin
@@ -299,7 +308,8 @@ module cnm_march
         end
       end
 
-      if (run_q && cur_pause && (!cur_lv || lv_q == LV_DRAIN)) begin
+      // The drain starts once the last op of the element is released
+      if (run_q && cur_pause && (!cur_lv || (lv_q == LV_DRAIN && !held))) begin
         pause_q <= pause_q - PAUSE_W'(1);
       end
 
@@ -348,12 +358,18 @@ module cnm_march
       if (i_abort) begin
         run_q <= 1'b0;
         fin_q <= 1'b0;
+        op_q.valid <= 1'b0;
+        elem_start_q <= 1'b0;
       end
     end
   end
 
-  assign o_op = op_q;
-  assign o_elem_start = elem_start_q;
+  always_comb begin
+    o_op = op_q;
+    o_op.valid = op_q.valid && !i_access_hold;
+  end
+
+  assign o_elem_start = elem_start_q && !i_access_hold;
   assign o_busy = run_q || fin_q;
   assign o_done = done_q;
 
@@ -364,8 +380,20 @@ module cnm_march
     else $error("march start while busy");
 
   a_hold_gap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_hold |=> !o_op.valid)
+    i_hold && !held |=> !op_q.valid)
     else $error("op issued in the cycle after hold");
+
+  a_held_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held && !i_abort |=> op_q.valid && $stable(op_q) && $stable(elem_start_q))
+    else $error("held op changed before its release");
+
+  a_no_issue_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_access_hold |-> !issue && !o_op.valid && !o_elem_start)
+    else $error("op issued or released under the access hold");
+
+  a_done_after_release : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> !$past(held))
+    else $error("done while the last op was held");
 
   a_op_in_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op.valid |-> o_busy && o_op.addr <= last_addr_q)

@@ -215,6 +215,7 @@ module cnm_mbist_core
   logic pm_hold_req_pin;
   logic hold_req;
   logic hold_ready;
+  logic access_hold;
 
   // Fail capture and analysis
   fail_rpt_t [NUM_BANKS-1:0][SLOTS_PER_BANK-1:0] bank_rpt;
@@ -563,25 +564,31 @@ module cnm_mbist_core
     .o_cc_rst       (o_cc_rst)
   );
 
+  // A spurious acknowledge sets the flag one cycle after the synchronized
+  // acknowledge rises, so the engine also holds its op on the acknowledge.
+  // An op it releases then reaches the macros with the flag low.
+  assign access_hold = not_nominal | ret_ack_sync;
+
   cnm_march u_march (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_start      (march_start),
-    .i_type       (sess_type),
-    .i_alg        (march_alg),
-    .i_row_fast   (march_row_fast),
-    .i_bg_mask    (march_bg_mask),
-    .i_elems      (cfg_elems),
-    .i_num_elems  (cfg_num_elems),
-    .i_hold       (lanes_hold),
-    .i_ret_pause  (run_ret_pause),
-    .o_lv_req     (lv_req),
-    .i_lv_ack     (lv_ack),
-    .i_abort      (march_abort),
-    .o_op         (test_op),
-    .o_elem_start (elem_start),
-    .o_busy       (march_busy),
-    .o_done       (march_done)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_start       (march_start),
+    .i_type        (sess_type),
+    .i_alg         (march_alg),
+    .i_row_fast    (march_row_fast),
+    .i_bg_mask     (march_bg_mask),
+    .i_elems       (cfg_elems),
+    .i_num_elems   (cfg_num_elems),
+    .i_hold        (lanes_hold),
+    .i_access_hold (access_hold),
+    .i_ret_pause   (run_ret_pause),
+    .o_lv_req      (lv_req),
+    .i_lv_ack      (lv_ack),
+    .i_abort       (march_abort),
+    .o_op          (test_op),
+    .o_elem_start  (elem_start),
+    .o_busy        (march_busy),
+    .o_done        (march_done)
   );
 
   // Bank pairs, each with its two bank ports, their collars and arrays, the
@@ -902,6 +909,11 @@ module cnm_mbist_core
   else $error("a bank port is ready while the cache controller is in test mode");
 
   // Supply not nominal
+  a_op_nominal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    test_op.valid |=> !not_nominal)
+  else $error("test operation reaches the macros while the supply is not nominal");
+
   a_not_nominal_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     not_nominal |-> pair_ce_any == '0 && bank_dat_ready == '0 && o_dat_ready == '0 &&
