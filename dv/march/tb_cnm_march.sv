@@ -43,6 +43,7 @@ module tb_cnm_march;
   march_elem_t [MAX_ELEMS-1:0] elems;
   logic [4:0] num_elems;
   logic hold;
+  logic access_hold;
   ret_pause_t ret_pause;
   logic lv_req;
   logic lv_ack;
@@ -53,24 +54,25 @@ module tb_cnm_march;
   logic done;
 
   cnm_march dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_start      (start),
-    .i_type       (arr_type),
-    .i_alg        (alg),
-    .i_row_fast   (row_fast),
-    .i_bg_mask    (bg_mask),
-    .i_elems      (elems),
-    .i_num_elems  (num_elems),
-    .i_hold       (hold),
-    .i_ret_pause  (ret_pause),
-    .o_lv_req     (lv_req),
-    .i_lv_ack     (lv_ack),
-    .i_abort      (abort),
-    .o_op         (op),
-    .o_elem_start (elem_start),
-    .o_busy       (busy),
-    .o_done       (done)
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_start       (start),
+    .i_type        (arr_type),
+    .i_alg         (alg),
+    .i_row_fast    (row_fast),
+    .i_bg_mask     (bg_mask),
+    .i_elems       (elems),
+    .i_num_elems   (num_elems),
+    .i_hold        (hold),
+    .i_access_hold (access_hold),
+    .i_ret_pause   (ret_pause),
+    .o_lv_req      (lv_req),
+    .i_lv_ack      (lv_ack),
+    .i_abort       (abort),
+    .o_op          (op),
+    .o_elem_start  (elem_start),
+    .o_busy        (busy),
+    .o_done        (done)
   );
 
   // Supply controllers of both builds. The field one answers the power
@@ -80,9 +82,11 @@ module tb_cnm_march;
   logic [RET_LEVEL_W-1:0] ret_level;
   logic [RET_LEVEL_W-1:0] lv_level;
   logic pin_ack;
+  logic spurious_ack = 1'b0;
   logic field_ack;
   logic factory_ack;
   logic not_nominal;
+  logic ack_sync;
   logic ret_err;
   ret_cause_e ret_cause;
 
@@ -93,7 +97,7 @@ module tb_cnm_march;
     .i_rst_n       (rst_n),
     .o_ret_req     (ret_req),
     .o_ret_level   (ret_level),
-    .i_ret_ack     (pin_ack),
+    .i_ret_ack     (pin_ack || spurious_ack),
     .i_pm_hold_req (1'b0),
     .o_pm_hold_ack (),
     .i_lv_req      (lv_req && !factory),
@@ -105,7 +109,7 @@ module tb_cnm_march;
     .o_hold_req    (),
     .i_hold_ready  (1'b0),
     .o_not_nominal (not_nominal),
-    .o_ack_sync    ()
+    .o_ack_sync    (ack_sync)
   );
 
   cnm_ret_ctrl #(
@@ -132,6 +136,12 @@ module tb_cnm_march;
 
   assign lv_ack = factory ? factory_ack : field_ack;
 
+  // The core's access hold, from the field controller, in the runs that
+  // check it. The other runs start without waiting for the nominal supply.
+  bit use_access_hold = 0;
+
+  assign access_hold = use_access_hold && !factory && (not_nominal || ack_sync);
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -143,6 +153,14 @@ module tb_cnm_march;
   bit recording = 0;
   trace_t trace[$];
   longint watchdog = WATCHDOG_CYCLES;
+
+  // Spurious acknowledges at the pin, each a start cycle and a length
+  typedef struct {
+    longint at;
+    int len;
+  } pulse_t;
+
+  pulse_t pulses[$];
 
   // Power controller model: the pin acknowledge rises rise_delay cycles after
   // the request is first high and falls fall_delay cycles after the request
@@ -189,6 +207,10 @@ module tb_cnm_march;
       $error("watchdog");
       $display("FAIL %s: watchdog after %0d cycles", test_name, cycles);
       $finish;
+    end
+    spurious_ack = 1'b0;
+    foreach (pulses[i]) begin
+      if (cycles >= pulses[i].at && cycles < pulses[i].at + pulses[i].len) spurious_ack = 1'b1;
     end
     if (hold_pct > 0 && rst_n) begin
       hold = ($urandom_range(99) < hold_pct);
@@ -252,6 +274,32 @@ module tb_cnm_march;
       t.done = done;
       t.hold = hold;
       trace.push_back(t);
+    end
+  end
+
+  typedef struct {
+    test_op_t op;
+    bit elem_start;
+    bit busy;
+    bit done;
+    bit access_hold;
+    bit not_nominal;
+  } flag_trace_t;
+
+  bit flag_recording = 0;
+  flag_trace_t flag_trace[$];
+
+  // Trace of a run with spurious acknowledges
+  always @(negedge clk) begin
+    if (flag_recording) begin
+      flag_trace_t t;
+      t.op = op;
+      t.elem_start = elem_start;
+      t.busy = busy;
+      t.done = done;
+      t.access_hold = access_hold;
+      t.not_nominal = not_nominal;
+      flag_trace.push_back(t);
     end
   end
 
@@ -768,6 +816,172 @@ module tb_cnm_march;
     runs++;
   endtask
 
+  // One run with spurious acknowledges at the pin, given as cycles from the
+  // start cycle. An op of the engine reaches the macros in the next cycle,
+  // and the bank ports drop it there if the flag is set. Every op must reach
+  // the macros exactly once and in order, a read compares with the word that
+  // the stream wrote last, and a run without lane hold loses a cycle only to
+  // the access hold.
+  task automatic flag_run(input string name, input string notation, input march_alg_e a,
+                          input arr_type_e t, input bit rf, input bit [NUM_BG-1:0] mask,
+                          input int hpct, input pulse_t p[$]);
+    ref_elem_t el[$];
+    exp_t q[$];
+    exp_t ops[$];
+    int nbg;
+    int oi;
+    int first_op;
+    int last_op;
+    int done_cycle;
+    int dropped;
+    int compared;
+    int reads_expected;
+    bit has_pause;
+    bit mem[int];
+    string ctx;
+    longint start_cycle;
+
+    parse(notation, el);
+    expected(el, t, rf, mask, q, nbg);
+    foreach (q[i]) if (q[i].is_op) ops.push_back(q[i]);
+    has_pause = 0;
+    foreach (el[i]) if (el[i].pause_len > 0) has_pause = 1;
+    ctx = $sformatf("%s type %0d hold %0d pulses", name, t, hpct);
+    foreach (p[i]) ctx = {ctx, $sformatf(" %0d+%0d", p[i].at, p[i].len)};
+
+    @(negedge clk);
+    factory = 1'b0;
+    wait_nominal();
+    hold_pct = hpct;
+    arr_type = t;
+    alg = a;
+    row_fast = rf;
+    bg_mask = mask;
+    if (a == ALG_TABLE) begin
+      march_elem_t [MAX_ELEMS-1:0] tbl;
+      encode(el, tbl);
+      elems = tbl;
+      num_elems = 5'(el.size());
+    end
+    start_cycle = cycles + 1;
+    pulses.delete();
+    foreach (p[i]) pulses.push_back('{at: start_cycle + p[i].at, len: p[i].len});
+    flag_trace.delete();
+    start = 1'b1;
+    flag_recording = 1;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(flag_trace.size() > 0 && flag_trace[$].done)) @(negedge clk);
+    @(negedge clk);
+    flag_recording = 0;
+    hold_pct = 0;
+    pulses.delete();
+    runs++;
+
+    // Ops at the macros, against the stream of the notation and a word
+    // model of one array
+    oi = 0;
+    dropped = 0;
+    compared = 0;
+    reads_expected = 0;
+    first_op = -1;
+    last_op = -1;
+    done_cycle = -1;
+    foreach (ops[i]) if (ops[i].cmp) reads_expected++;
+    for (int c = 1; c + 1 < flag_trace.size(); c++) begin
+      flag_trace_t x;
+      x = flag_trace[c];
+      if (x.done && done_cycle < 0) done_cycle = c;
+      if (x.access_hold && (x.op.valid || x.elem_start)) begin
+        fail($sformatf("%s: op released under the access hold in cycle %0d", ctx, c));
+      end
+      if (!x.op.valid) continue;
+      if (first_op < 0) first_op = c;
+      last_op = c;
+      if (flag_trace[c+1].not_nominal) begin
+        dropped++;
+        if (dropped <= 3) fail($sformatf("%s: op %0d meets the flag at the macros in cycle %0d", ctx, oi, c + 1));
+        oi++;
+        continue;
+      end
+      if (oi < ops.size()) begin
+        exp_t e;
+        int key;
+        e = ops[oi];
+        if (x.op.write != e.write || x.op.value != e.value || x.op.cmp != e.cmp ||
+            int'(x.op.bg) != e.bg || int'(x.op.addr) != e.addr || x.elem_start != e.elem_start) begin
+          fail($sformatf("%s: op %0d got %s expected w%0d v%0d cmp%0d bg%0d addr%0d es%0d", ctx, oi,
+                         show(x.op, x.elem_start), e.write, e.value, e.cmp, e.bg, e.addr, e.elem_start));
+          return;
+        end
+        key = int'(x.op.bg) * 1024 + int'(x.op.addr);
+        if (x.op.write) begin
+          mem[key] = x.op.value;
+        end else if (x.op.cmp) begin
+          compared++;
+          if (!mem.exists(key) || mem[key] != x.op.value) begin
+            fail($sformatf("%s: read of address %0d compares with a word that was not written", ctx, x.op.addr));
+            return;
+          end
+        end
+      end
+      oi++;
+    end
+    if (oi != ops.size() || dropped != 0) begin
+      fail($sformatf("%s: %0d ops released, %0d dropped at the macros, expected %0d", ctx, oi, dropped, ops.size()));
+    end
+    if (compared != reads_expected) begin
+      fail($sformatf("%s: %0d reads compared, expected %0d", ctx, compared, reads_expected));
+    end
+    if (done_cycle != last_op + 1) fail($sformatf("%s: done in %0d, last op in %0d", ctx, done_cycle, last_op));
+
+    // Without lane hold or pauses, each cycle of the op stream releases an op
+    // or is under the access hold. A hold in the first busy cycle, when the
+    // op register is still empty, costs the cycle that issues the first op.
+    if (hpct == 0 && !has_pause && first_op > 0) begin
+      int idle;
+      idle = flag_trace[1].access_hold ? -1 : 0;
+      for (int c = 2; c < first_op; c++) if (!flag_trace[c].access_hold) idle++;
+      for (int c = first_op; c <= last_op; c++) begin
+        if (!flag_trace[c].op.valid && !flag_trace[c].access_hold) idle++;
+      end
+      if (idle != 0) fail($sformatf("%s: %0d cycles without an op or the access hold", ctx, idle));
+    end
+  endtask
+
+  // Abort while an op is held: the op is never released
+  task automatic flag_abort(input int len);
+    string ctx;
+    pulse_t p;
+    int seen;
+    ctx = $sformatf("abort under a %0d-cycle acknowledge", len);
+    @(negedge clk);
+    factory = 1'b0;
+    wait_nominal();
+    arr_type = ARR_SF;
+    alg = ALG_MATS_PLUS;
+    row_fast = 1'b0;
+    bg_mask = 13'h1;
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    repeat (40) @(negedge clk);
+    pulses.delete();
+    pulses.push_back('{at: cycles, len: len});
+    while (!not_nominal) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    seen = 0;
+    for (int c = 0; c < len + 20; c++) begin
+      if (busy || op.valid || done) seen++;
+      @(negedge clk);
+    end
+    pulses.delete();
+    if (seen != 0) fail($sformatf("%s: engine active in %0d cycles after the abort", ctx, seen));
+    runs++;
+  endtask
+
   localparam string RETENTION = "up(w0) lv() up(r0,w1) lv() up(r1)";
   localparam string MATS_PLUS = "either(w0) up(r0,w1) down(r1,w0)";
   localparam string MARCH_X = "either(w0) up(r0,w1) down(r1,w0) either(r0)";
@@ -798,6 +1012,8 @@ module tb_cnm_march;
 
     if (test_name == "march_lv") begin
       march_lv();
+    end else if (test_name == "march_flag") begin
+      march_flag();
     end else if (test_name == "march_lv_longest") begin
       // Largest count at prescale 0, about 16.8 M cycles
       watchdog = 64'd20_000_000;
@@ -822,6 +1038,71 @@ module tb_cnm_march;
     end
     $finish;
   end
+
+  // Spurious acknowledges of 1 to 12 cycles at every cycle around an element
+  // boundary, at the first and last ops of a run, and at random in longer runs
+  task automatic march_flag();
+    pulse_t p[$];
+
+    use_access_hold = 1;
+
+    // MATS+ on a snoop-filter array, around the first op of element 1 (op 132)
+    for (int len = 1; len <= 12; len++) begin
+      for (int at = 124; at <= 136; at++) begin
+        p = '{'{at: at, len: len}};
+        flag_run("boundary", MATS_PLUS, ALG_MATS_PLUS, ARR_SF, 1'b0, 13'h1, 0, p);
+      end
+    end
+
+    // Start and end of a run of 660 ops
+    for (int len = 1; len <= 12; len++) begin
+      for (int at = 0; at <= 4; at++) begin
+        p = '{'{at: at, len: len}};
+        flag_run("start", MATS_PLUS, ALG_MATS_PLUS, ARR_SF, 1'b0, 13'h1, 0, p);
+      end
+      for (int at = 650; at <= 662; at++) begin
+        p = '{'{at: at, len: len}};
+        flag_run("end", MATS_PLUS, ALG_MATS_PLUS, ARR_SF, 1'b0, 13'h1, 0, p);
+      end
+    end
+
+    // Back to back and overlapping pulses
+    p = '{'{at: 200, len: 3}, '{at: 204, len: 1}, '{at: 205, len: 6}, '{at: 230, len: 2}, '{at: 233, len: 2}};
+    flag_run("close pulses", MATS_PLUS, ALG_MATS_PLUS, ARR_TAG, 1'b0, 13'h1, 0, p);
+
+    // Longer runs with random pulses: the power-on algorithms, other ROM
+    // algorithms, several backgrounds, row-fast order and plain pauses
+    for (int i = 0; i < 24; i++) begin
+      arr_type_e t;
+      march_alg_e a;
+      string n;
+      int span;
+      int hpct;
+      case (i % 6)
+        0: begin a = ALG_MARCH_CM; n = MARCH_CM; end
+        1: begin a = ALG_INIT; n = INIT; end
+        2: begin a = ALG_MATS_PLUS; n = MATS_PLUS; end
+        3: begin a = ALG_MARCH_X; n = MARCH_X; end
+        4: begin a = ALG_MARCH_B; n = MARCH_B; end
+        default: begin a = ALG_TABLE; n = "up(w1) pause(9) down(r1,w0) pause(3) either(r0,w1,r1)"; end
+      endcase
+      t = (i < 6) ? ARR_DAT : arr_type_e'(2'($urandom_range(2)));
+      span = ((t == ARR_DAT) ? 516 : 132) * ((a == ALG_INIT) ? 1 : 5);
+      hpct = (i >= 12) ? $urandom_range(5, 40) : 0;
+      p.delete();
+      for (int k = 0; k < $urandom_range(1, 8); k++) begin
+        p.push_back('{at: $urandom_range(0, span), len: $urandom_range(1, 12)});
+      end
+      flag_run("random", n, a, t, 1'($urandom()), (i % 4 == 0) ? 13'h7 : 13'h1, hpct, p);
+    end
+
+    // Abort while an op waits
+    for (int len = 2; len <= 12; len += 5) flag_abort(len);
+
+    // Plain runs afterwards
+    run("march c- after acknowledges", MARCH_CM, ALG_MARCH_CM, ARR_TAG, 1'b0, 13'h1, 10, 0);
+    lv_run("retention after acknowledges", RETENTION, ALG_RETENTION, ARR_SF, 1'b0, 13'h1, 10, 0, 1'b0);
+  endtask
 
   // Low-voltage pauses at short lengths
   task automatic march_lv();
