@@ -352,6 +352,15 @@ march_lv                  Exact cycles of a low-voltage pause in the March engin
                           back to back, aborts in every phase, the factory form
 march_lv_longest,         The largest count (0xFFFFFF) and 1 ms; 100 ms runs in
 march_lv_1ms              ``make regress`` (``march_lv_100ms``)
+march_flag                Spurious acknowledges of 1 to 12 cycles in mid-run, at
+                          every cycle around an element boundary and at the first
+                          and last ops: every op waits for the nominal supply,
+                          reaches the macros once and in order, and the stream
+                          loses only the cycles of the access hold
+bank_march_flag           The same at a bank port behind the engine and the
+                          supply controller: every op at the macros once, every
+                          read compared once without a failing report, every word
+                          0 after March C- or the initialization sweep
 ret_ctrl                  The handshake controller alone: each error at its boundary
                           cycle, settling after reset and after a late answer, the
                           flag in every cycle, the hold
