@@ -525,7 +525,8 @@ Result file
 -----------
 
 One 32-bit entry per array, ids 0 to 179, read through SEL and RESULT. Entries
-are cleared at power-on and written when an array's test ends. The
+are cleared at power-on and written when the array's kept run ends, so a
+first run that a retest or rerun replaces writes none. The
 ``replaced``, ``spare`` and ``in_use`` fields are written by the spare
 allocation at the end of a pass with the analysis (see `Allocation`_).
 
@@ -552,7 +553,8 @@ Bits      Field            Meaning
 
 An unrepairable result reads 0 in ``repaired``, ``rows_used`` and
 ``spio_used``, and its ``spare_bad`` and ``spio_bad`` are free, because the
-lanes drop reports once the array is unrepairable.
+lanes drop reports once the array is unrepairable. A spare that the fuses
+retired sets ``spare_bad`` or ``spio_bad`` only when it failed in the run.
 
 Repair image
 ------------
@@ -1022,8 +1024,10 @@ Port                    Dir    Description
 ``o_ret_req``           out    Screen request: lower the array supply to
                                ``o_ret_level``
 ``o_ret_level[1:0]``    out    Retention level, stable while ``o_ret_req`` is
-                               high. The power controller defines the four
-                               levels, lower codes nearer nominal.
+                               high and at the pins no later than 250 ps
+                               after ``o_ret_req`` rises. The power
+                               controller defines the four levels, lower
+                               codes nearer nominal.
 ``i_ret_ack``           in     Acknowledge: high while the array supply is away
                                from nominal or moving
 ``i_pm_hold_req``       in     Hold request: the power controller wants the
@@ -1223,6 +1227,9 @@ An error sets STATUS.RET_ERR and IRQ_STATUS bit 13 in the cycle after it is
 detected, whatever the acknowledge does next, and writes the cause and an
 array id to RET_STATUS. The id is the first array activated in the session in
 progress, first run, retest or rerun, or 255 when no session is in progress.
+A session is in progress from its first activation until its analysis writes
+its first result, and from then on its results are written whole. An online
+slice is not a session.
 
 An error while a RUN is in progress, whatever its algorithm, stops the RUN:
 
@@ -1237,6 +1244,10 @@ An error while a RUN is in progress, whatever its algorithm, stops the RUN:
 
 An error during the power-on flow does not stop it. Its array accesses wait
 for the supply to be nominal, so the flow still leaves every word as it says.
+The March engine issues no operation while the flag is set or the
+synchronized acknowledge is high, and an operation it has issued waits, so
+every operation reaches the macros once. A spurious acknowledge that is high
+for *L* cycles at the pin makes the flow longer by at most *L* + 2 cycles.
 
 Only array access and the ports' ``ready`` wait for the supply to be nominal
 again, however long that takes. Outside a RUN an error changes nothing else.
@@ -2767,7 +2778,8 @@ say what the controller sees on the data port of the bank under test.
 * The engine takes the data port only in a cycle without a functional
   request. After ``ONL_STARVE`` cycles in a row in which it wanted the port and
   did not get it, it takes the next one, and the functional request of that
-  cycle sees ``ready`` low. That request must stay presented unchanged and is
+  cycle sees ``ready`` low. Cycles in which the bank port is not ready are not
+  counted, and a stolen cycle that meets one is taken in the next ready cycle. That request must stay presented unchanged and is
   taken in the following cycle, because the engine never takes two cycles in a
   row this way.
 * The engine's first read of a word in an element gives the held true word
