@@ -246,19 +246,19 @@ online-all:
 
 # Release sign-off, outside CI: layout of each block, equivalence of its
 # routed netlist, and a gate-level test of each build's synthesized netlist.
-# The builds are past what one layout run takes, so the bank port (with its
+# The builds are past what one layout run takes, so the bank pair (with its
 # collars and macros) and the central units are laid out as blocks of their
 # own, from one config and one set of constraints in pnr/.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_SDC := pnr/block.sdc
 
-# Blocks: top module, parameters and file list of each
-PNR_BLOCKS ?= bank_factory bank_field ra fail_lanes sched march repair_dist fuse_ctrl \
+# Blocks: top module, parameters and file list of each. The bank ports are
+# laid out inside the bank pairs, which hold two of them whole with the
+# core's clock timing at their ports.
+PNR_BLOCKS ?= ra fail_lanes sched march repair_dist fuse_ctrl \
   tap tck_cdc regs_factory regs_field result_file online online_port recorder apb reg_arb \
   lbist ret_ctrl pair_factory pair_field
-bank_factory_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=0 rtl/factory.f
-bank_field_BLOCK := cnm_bank_port BANK=0,ENTRY_LOAD=1 rtl/field.f
 ra_BLOCK := cnm_ra - rtl/factory.f
 fail_lanes_BLOCK := cnm_fail_lanes - rtl/factory.f
 sched_BLOCK := cnm_sched - rtl/factory.f
