@@ -107,6 +107,7 @@ module tb_bank_march;
     .i_clk           (clk),
     .i_rst_n         (rst_n),
     .i_func_en       (func_en),
+    .i_func_mode     (func_en),
     .i_not_nominal   (not_nominal),
     .i_dat_req       (dat_req),
     .o_dat_ready     (dat_ready),
