@@ -1,5 +1,6 @@
 `timescale 1ns / 1ps
 // Top-level tests of the factory build in one model, chosen by +TEST=<name>
+`include "cc_poweron.svh"
 module tb_factory;
   import cnm_pkg::*;
   import cnm_ref_pkg::*;
