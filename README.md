@@ -49,11 +49,12 @@ This version is release 1.2 with low-voltage retention screening added to
 both builds. Release 1.2 added shared spare arrays: four spare data arrays,
 one per pair of banks, that replace a data array whose defects exceed its own
 spare rows and spare I/O, with migration of a live way to its spare in the
-field build. Version 1.1 added the logic BIST of the cache controller. The
-screening is not yet a release: its layout, gate-level run and planted bugs
-are still to be done, and the known issues at the end list what it misses.
-Every measured figure in this file comes from the make target named beside
-it, and the text says which sources it ran on.
+field build. Version 1.1 added the logic BIST of the cache controller. Every
+block is laid out on this version's RTL. The screening is not yet a release:
+it has no planted bugs, cover points or gate-level run of a screen of its
+own, and the known issues at the end list what it misses. Every measured
+figure in this file comes from the make target named beside it, and the text
+says which sources it ran on.
 
 ## Features
 
@@ -268,13 +269,13 @@ this version and the timings of earlier versions are in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,027 um2, 3.99% (missed); 4.10% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,520 um2, 4.93%; 5.07% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 303 um2) | `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,021 um2, 3.99% (missed); 4.10% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,579 um2, 4.94%; 5.08% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 362 um2) | `make synth BUILD=field` |
 | Low-voltage retention screening: handshake controller, registers and copies, pause counter, analysis rules | at most 250 um2 field, 80 um2 factory | 184 um2 field (met), 116 um2 factory (missed), each the growth of the whole build over the same run on the sources before the feature (23,336.6 and 18,911.0 um2) | `make synth BUILD=field`, `make synth` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 434 um2 factory, 497 um2 field | `make synth`, `make synth BUILD=field` |
-| Logic BIST controller with its register decode | at most 350 um2 | 300 um2 factory, 295 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +80 ps factory, +6 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,710 ps factory, +5,724 ps field | `make synth`, `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 496 um2 field | `make synth`, `make synth BUILD=field` |
+| Logic BIST controller with its register decode | at most 350 um2 | 300 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +170 ps factory, +16 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,674 ps factory, +5,737 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,314 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,794 cycles | `make poweron` |
 | Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,362 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
@@ -286,25 +287,26 @@ this version and the timings of earlier versions are in
 | Low-voltage pause: cycles the March engine adds beyond RET_PAUSE and the two acknowledge delays | at most 8 | exactly 8 at every pause, and the screen at budget 16 longer than the same RUN without pauses by the specification's formula | `make test` (`field_screen_overhead`) |
 | Field power-on: first array access after `rst_n` with the acknowledge low | none stated (about RET_ACK_MAX) | 68 cycles; the power-on without BIST ends after 23,421 cycles | `make test` (`field_ret_poweron`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | 99.1% (4,612 of 4,652) merged over the 237 passing Verilator runs of the CI lists alone | `make test`, then `make coverage` (in the two-core `.ci/run` of commit e107d24) |
-| Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,974 of 2,019); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` (in the two-core `.ci/run` of commit e107d24) |
-| Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the two-core `.ci/run` of commit e107d24, 640 s on its two job slots) |
+| Line coverage of the RTL, both builds | at least 90% | 99.1% (4,637 of 4,677) merged over the Verilator runs of the CI lists alone | `make test`, then `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,987 of 2,032); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` |
+| Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (194 s on four job slots) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 47.8 minutes, 409 passed, 0 failed (lint 0.3, elab 0.0, formal 3.6, mutants 10.6, test 47.7, coverage 0.0) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit e107d24) |
 | CI time on every core | none (reported beside the two-core figure) | 11.9 minutes, 409 passed, 0 failed (lint 0.2, elab 0.0, formal 3.1, mutants 8.9, test 11.9, coverage 0.0) | `.ci/run` on all 8 cores from a clean clone with an empty HOME (commit e107d24) |
-| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run on the sources before the screening (commit a00fdad): 416 of 416 runs, the 341 of the CI lists (`make test`) and then the 75 of `dv/*/regress.txt` alone. Not yet run on the screening's sources, whose CI lists pass (the two-core `.ci/run` above) | `make regress` |
+| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`) and so do the seven new lines of `dv/field/regress.txt`; the other lines of `dv/*/regress.txt` were not run | `make regress` |
 
 The snoop-latency and power-on figures come from the same tests
 (`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
-`spare_poweron_cycles`) in the two-core `.ci/run` of commit e107d24, and are
-those of release 1.2, because the factory build's power-on has no settling
-time. The logic BIST strap's power-on figure is release 1.2's
+`spare_poweron_cycles`, `field_ret_poweron`) in `make test` on this
+version's sources, and equal release 1.2's, because the factory build's
+power-on has no settling time. The logic BIST strap's power-on figure is release 1.2's
 (`top_poweron_cycles_lbist` is now in `make regress`). In the population
 with a dead macro in one data array of each pair, the power-on takes
 21,048 cycles more than with the stated population alone, and the four
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
-changed). The coverage rows come from the CI lists alone, in the two-core `.ci/run`
-of commit e107d24, and every module meets both targets. The
+changed). The coverage and planted-bug rows come from `make test`,
+`make coverage` and `make mutants` on this version's sources, and every
+module meets both coverage targets. The
 logic BIST figures of the coverage rows come from `make test` and
 `make coverage` of the `dv/lbist` and `dv/ccmodel` tests alone, which is a
 lower bound of the merged figure, with every logic BIST cover point of the
@@ -314,21 +316,20 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-with two synthesis threads on the RTL of commit fb7037d, which the final
-sources keep.
+with three synthesis threads on this version's RTL.
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,064 | 6,819 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,422 | 7,606 + 917 = 8,523 (over) |
-| Fail lanes | 2,300 | 2,201 | 2,222 |
-| Redundancy analysis | 1,100 | 932 | 932 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,640 | 1,710 (over) |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,058 | 6,809 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,428 | 7,627 + 920 = 8,546 (over) |
+| Fail lanes | 2,300 | 2,195 | 2,203 |
+| Redundancy analysis | 1,100 | 940 | 927 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,632 | 1,713 (over) |
 | Online engine, without its migration unit | 1,700 | | 1,565 |
-| Recorder | 1,300 | | 849 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
-| Logic BIST controller with its register decode | 350 | 300 | 295 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 434 | 497 |
+| Recorder | 1,300 | | 917 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
+| Logic BIST controller with its register decode | 350 | 300 | 293 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 496 |
 
 The shared spare arrays' line holds the synthesis instances of the four
 spare arrays (collars, request multiplexers and read-select flops), the
@@ -337,22 +338,21 @@ replaced-way decode and their choice of the spare's repair register sit
 inside the bank ports and cannot be told apart by instance, so they count
 under the bank ports, which measured 7,313 um2 in the factory build before
 the feature. The field build holds its 5% of the protected macro area
-with the spare arrays' macros (335 um2 to spare) and is 303 um2 over 5% of
+with the spare arrays' macros (276 um2 to spare) and is 362 um2 over 5% of
 the 176 cache arrays alone. The screening's handshake controller (about
 25 um2, field build only) counts under the core's wiring, and its other
 parts under the units that hold them: the register file and its copies
 (access and scheduler), the pause counter (March engine) and the spare
 rules (analysis). The spare's row remap in each bank port, which
 keeps the way decode out of the spare's row, counts under the bank ports.
-The worst `clk` path with ideal clocks moves by 100 to 250 ps between
+The worst `clk` path with ideal clocks moves by up to 250 ps between
 synthesis runs of nearly the same RTL, so the slack figures are those of
-one run each. The worst path of both builds is now in the analysis's final
-allocation, from its step register to the transient flag (+6 ps field) and
-from its type register to its control state (+80 ps factory). The same
-analysis measured +221 ps (field) and +94 ps (factory) in the runs on the sources before
-the screening, whose spare rules added logic to that step. The spare's write data path, the
-field build's worst path before, measured +141 ps through a data collar's
-`wd_in` pins in the same run.
+one run each. The field build's worst path runs from a data request port
+through the online and bank ports to the write data of a shared spare
+array's macro (+16 ps), and the factory build's from the analysis's type
+register to its lane control (+170 ps). The supply handshake ports and the
+paths between `clk` and `tck` are timed (see Layout) and meet with more
+than 1.8 ns to spare.
 
 Timing is the synthesis estimate with ideal clocks and wires by fan-out.
 
@@ -363,8 +363,7 @@ Each row of `dv/mutants/mutants.tsv` is a one-line fault that
 in the row. A survivor that no test can catch is proved equal to the
 design by the equivalence checker with the configurations in
 `dv/mutants/equiv`, and every run repeats the proofs. The figures in the
-results table come from the `make mutants` of a `.ci/run` of this version's
-final sources with NPROC=6, which took 1,259 s on two job slots. Planted
+results table come from `make mutants` on this version's sources. Planted
 bug m23 moved with the bank loop into the pair module (a third bank port
 in each pair, `rtl/cnm_bank_pair.sv`), where `chain_top` kills it.
 
@@ -382,11 +381,11 @@ original faults:
 | Row | Fault | Line now | Result |
 |---|---|---|---|
 | m05 | a dropped report stays remembered after its column proves must-repair | `rtl/cnm_fail_lanes.sv` 328 | killed by `ra_directed` |
-| m12 | first map step of the final allocation inverted | `rtl/cnm_ra_final.sv` 475 | killed by `ra_directed` |
-| m16 | one pass too many over the lanes of a rerun session | `rtl/cnm_sched.sv` 766 | proved equivalent |
-| m17 | unrepairable pulse reset to 1 | `rtl/cnm_ra_final.sv` 412 | killed by `ra_directed` |
+| m12 | first map step of the final allocation inverted | `rtl/cnm_ra_final.sv` 603 | killed by `ra_directed` |
+| m16 | one pass too many over the lanes of a rerun session | `rtl/cnm_sched.sv` 868 | proved equivalent |
+| m17 | unrepairable pulse reset to 1 | `rtl/cnm_ra_final.sv` 539 | killed by `ra_directed` |
 | m26 | one flat RAM tile too many | `rtl/cnm_ram_sp.sv` 39 | proved equivalent |
-| m29 | fuse-program command reset to 1 | `rtl/cnm_regs.sv` 527 | killed by `access_path` |
+| m29 | fuse-program command reset to 1 | `rtl/cnm_regs.sv` 619 | killed by `access_path` |
 
 m16's own line, a generate loop that built the first run's lane mask, went
 away with the scheduler's session order, where the walk sets a session's
@@ -412,112 +411,83 @@ configuration. Ids m48 and m49 were never given to a row.
 
 ### Layout
 
-The layout and gate-level figures of this section are release 1.2's and were
-not run again on the screening's RTL. The builds hold 146,790 (factory) and 182,203 (field) cells, past what one
-run of the stock OpenROAD flow takes here, so `make pnr` lays them out unit
-by unit, from one config and one set of constraints (`pnr/`), with
-constraints of their own for the bank pairs. The bank port
-of bank 0 is laid out whole, with its 22 collars and 102 macros, once per
-build. Each block port gets a fifth of the clock period on each side with a
-separate minimum delay, as the top-level ports do, so a path that crosses a
-unit boundary is timed in two halves and not end to end. The targets are
-every net routed, no router DRC violation, and no negative setup or hold
-slack at the slow (WC) and fast (BC) corners, with `clk` at 2,500 ps and
-`tck` at 20,000 ps. `make equivalence` proves each routed netlist equal to
-its source.
+The builds hold about 146,500 (factory) and 184,000 (field) cells, past
+what one run of the stock OpenROAD flow takes here, so `make pnr` lays them
+out unit by unit, from one config and one set of constraints (`pnr/`), with
+constraints of their own for the bank pairs. A bank pair holds two bank
+ports whole, with their collars and macros, so the single bank ports are
+not laid out on their own. Each block port gets a fifth of the clock period
+on each side with a separate minimum delay, as the top-level ports do, so a
+path that crosses a unit boundary is timed in two halves and not end to
+end. Paths between `clk` and `tck` are bounded by one period of the
+capturing clock without clock latency and have no hold check, and so are
+the power controller's ports, on `clk`. `o_ret_level` may trail `o_ret_req`
+at the pins by at most 250 ps. The targets are every net routed, no router
+DRC violation, and no negative setup or hold slack at the slow (WC) and
+fast (BC) corners, with `clk` at 2,500 ps and `tck` at 20,000 ps.
 
-Worst slack in ps at the slow (WC) and fast (BC) corner after routing,
-from `make pnr`. The last column gives the RTL that each block was laid
-out on. Both bank ports were laid out again on the shared spare arrays'
-RTL, before the bank pair module gave the spare its own row remap in each
-bank port, and both bank pairs on the final RTL of this version. The fail lanes were laid out on their present
-RTL, after the picker change (+963.8 ps of setup at WC in version 1.0).
-The other single-unit rows were not laid out again. The RTL of the
-analysis, the scheduler, the March engine, the repair distribution, the
-fuse controller, both register blocks, the result file, the online engine,
-the online port and the logic BIST controller has changed since their
-layouts, so those rows are from the earlier RTL. The TAP, the TCK
-crossing, the recorder, the APB4 slave and the register arbiter have
-changed only in the shared package. Every block has 0 router DRC
-violations and 0 unrouted nets, and every routed netlist passes `make
-equivalence`.
+Every block below was laid out on this version's RTL and constraints, and
+`make equivalence` proves each routed netlist equal to its source. Every
+block has 0 router DRC violations and 0 unrouted nets. Worst slack in ps
+after routing, from `make pnr`:
 
-| Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept | RTL |
-|---|---|---|---|---|---|---|---|---|
-| Bank port, factory (`cnm_bank_port`, bank 0) | 12,544 | 102 | +68.3 | +821.5 | +15.5 | +25.6 | 1 of 1 | spare arrays, before the pair module |
-| Bank port, field (entry load) | 13,529 | 102 | -68.6 (missed) | +767.0 | +12.6 | +25.6 | 65 of 65 | spare arrays, before the pair module |
-| Fail lanes | 15,243 | 0 | +1,347.5 | +1,425.9 | +39.7 | +19.5 | | spare arrays, with the picker change |
-| Redundancy analysis | 6,833 | 10 | +976.6 | +1,632.4 | +26.3 | +9.0 | | 1.1 |
-| Scheduler | 4,134 | 0 | +916.3 | +1,244.0 | +21.9 | +19.7 | | 1.1 |
-| March engine | 937 | 0 | +1,164.3 | +1,605.3 | +46.9 | +36.8 | | 1.0 |
-| Repair distribution | 1,140 | 1 | +1,142.1 | +1,328.6 | +27.5 | +4.7 | | 1.0 |
-| Fuse controller | 1,403 | 0 | +1,465.6 | +1,746.1 | +21.2 | +23.3 | | 1.0 |
-| TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | | 1.0 |
-| TCK crossing (both clocks) | 555 | 0 | +1,823.2 | +1,912.0 | +29.7 | +27.1 | | 1.0 |
-| Registers, factory | 2,765 | 0 | +1,373.1 | +1,439.0 | +11.9 | +18.7 | | 1.1 |
-| Registers, field | 2,984 | 0 | +1,317.0 | +1,412.2 | +19.2 | +17.4 | | 1.1 |
-| Result file | 98 | 1 | +1,671.9 | +1,731.6 | +31.0 | +14.7 | | 1.0 |
-| Online engine | 10,135 | 1 | +1,122.9 | +1,599.8 | +43.1 | +17.3 | | 1.0 |
-| Online port, bank 0 | 1,063 | 0 | +658.4 | +1,082.9 | +40.7 | +33.2 | | 1.0 |
-| Recorder | 6,525 | 4 | +1,014.9 | +1,545.2 | +68.1 | +23.7 | | 1.0 |
-| APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | | 1.0 |
-| Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | | 1.0 |
-| Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | | 1.1 |
-| Bank pair 0, factory (banks 0 and 1, spare array 176) | 26,242 | 210 | +215.7 | +1,028.2 | +23.9 | +19.0 | 3 of 3 | bank pair module |
-| Bank pair 0, field (with both online ports) | 29,110 | 210 | +272.4 | +970.5 | +44.5 | +20.4 | 136 of 136 | bank pair module |
+| Block | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | Clock gates kept |
+|---|---|---|---|---|---|---|---|
+| Bank pair 0, factory (banks 0 and 1, spare array 176) | 26,293 | 210 | +241.4 | +959.6 | +15.6 | +20.1 | 3 of 3 |
+| Bank pair 0, field (with both online ports) | 29,278 | 210 | +317.2 | +895.4 | +31.9 | +23.1 | 136 of 136 |
+| Fail lanes | 15,243 | 0 | +1,347.5 | +1,425.9 | +39.7 | +19.5 | |
+| Redundancy analysis | 7,315 | 10 | +1,014.9 | +1,618.5 | +43.0 | +14.9 | |
+| Scheduler | 4,498 | 0 | +945.2 | +1,231.9 | +19.8 | +17.8 | |
+| March engine | 1,095 | 0 | +994.7 | +1,262.8 | +32.2 | +28.5 | |
+| Repair distribution | 1,222 | 1 | +1,167.2 | +1,342.3 | +25.6 | +15.2 | |
+| Fuse controller | 1,551 | 0 | +1,484.6 | +1,750.7 | +20.1 | +22.8 | |
+| TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | |
+| TCK crossing (both clocks) | 557 | 0 | +1,819.5 | +1,909.7 | +28.3 | +26.0 | |
+| Supply handshake controller (`cnm_ret_ctrl`, field) | 191 | 0 | +278.2 | +264.1 | +54.2 | +33.1 | |
+| Registers, factory | 3,025 | 0 | +1,374.4 | +1,439.0 | +15.9 | +17.6 | |
+| Registers, field | 3,378 | 0 | +1,336.3 | +1,415.5 | +23.4 | +20.1 | |
+| Result file | 112 | 1 | +1,612.9 | +1,734.8 | +28.2 | +9.7 | |
+| Online engine | 10,851 | 1 | +936.5 | +1,289.1 | +33.7 | +19.3 | |
+| Online port, bank 0 | 1,071 | 0 | +741.3 | +1,133.0 | +44.0 | +35.1 | |
+| Recorder | 6,525 | 4 | +1,014.9 | +1,545.2 | +68.1 | +23.7 | |
+| APB4 slave | 259 | 0 | +1,402.6 | +1,453.1 | +17.7 | +24.5 | |
+| Register arbiter | 166 | 0 | +1,361.9 | +1,436.0 | +52.0 | +42.8 | |
+| Logic BIST controller | 2,074 | 0 | +1,553.4 | +1,791.9 | +22.1 | +21.5 | |
 
 The online blocks and the result file have their own utilization in the
 config, because their pins or their macro, not their cells, set the die.
-The field bank port misses setup at WC by 68.6 ps on the reset port, from
-`i_rst_n` to a row register of the entry load. The hold repair put about
-30 buffers (about 830 ps) on that port, because its minimum input delay is
-taken against an ideal clock while the clock reaches the flops about
-735 ps late, the same effect as on the bank pairs' ports below. In version
-1.1 the block met with +99.9 ps. The factory bank port meets, with its
-tightest setup path from a data request port to the spare's row port
-`o_spare_row` (+68.3 ps, against +236.8 ps in version 1.1).
+The supply handshake controller's worst setup check is the level's skew
+against the request. Its inputs meet their bound with +1,933.0 ps at WC,
+and in the TCK crossing the access word into `reg_req_r` meets with
++2,332.7 ps and the result into the `tck` side with more than 19.8 ns.
 
 The bank-pair blocks (`pair_factory`, `pair_field`) are pair 0 of
 `cnm_bank_pair`, the module that the core instantiates once per pair: both
 bank ports with their collars and arrays, the pair's spare array with its
 collar and request multiplexer, and in the field build both online ports.
-Both routed netlists pass `make equivalence` against it. The layout writes
-the spare's own paths into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed
-end to end from the data request ports to the spare's macro pins and from
-the spare's macros to the read data ports of each bank:
+A pair sits inside the core, and the core's registers across each of its
+ports hang on the same clock tree as its macros, so its constraints
+(`pnr/pair.sdc`) time every port from the clock's arrival at a main macro
+of the spare array, about 700 ps after the clock port at WC and 400 ps at
+BC, and not from an ideal clock. The layout writes the spare's own paths
+into `6_pair_paths.rpt` (`pnr/pair_paths.tcl`), timed end to end from the
+data request ports to the spare's macro pins and from the spare's macros to
+the read data ports of each bank:
 
 | Path, pair 0 | Factory setup WC | Factory hold BC | Field setup WC | Field hold BC |
 |---|---|---|---|---|
-| Bank 0 data request to spare array 176 | +387.1 | +149.7 | +348.9 | +180.7 |
-| Bank 1 (the far bank) data request to spare array 176 | +472.6 | +129.5 | +301.1 | +194.0 |
-| Spare array 176 to bank 0 read data | +1,053.4 | +289.3 | +633.2 | +482.6 |
-| Spare array 176 to bank 1 read data | +919.8 | +366.9 | +714.5 | +485.4 |
-| Online port 0 to bank 0's data macros | | | +483.5 | +394.4 |
-| Online port 1 to bank 1's data macros | | | +417.8 | +333.2 |
-| Online port 0 to spare array 176 | | | +489.4 | +404.8 |
-| Online port 1 to spare array 176 | | | +436.2 | +409.5 |
+| Bank 0 data request to spare array 176 | +393.0 | +181.3 | +332.4 | +162.8 |
+| Bank 1 (the far bank) data request to spare array 176 | +449.6 | +162.4 | +364.6 | +192.2 |
+| Spare array 176 to bank 0 read data | +749.0 | +437.0 | +750.2 | +397.5 |
+| Spare array 176 to bank 1 read data | +936.9 | +437.3 | +638.9 | +538.7 |
+| Online port 0 to bank 0's data macros | | | +733.9 | +179.3 |
+| Online port 1 to bank 1's data macros | | | +672.5 | +264.9 |
+| Online port 0 to spare array 176 | | | +746.6 | +254.0 |
+| Online port 1 to spare array 176 | | | +685.2 | +251.1 |
 
-A pair sits inside the core, and the core's registers across each of its
-ports hang on the same clock tree as its macros. Its constraints
-(`pnr/pair.sdc`) therefore time every port from the clock's arrival at a
-main macro of the spare array, about 700 ps after the clock port at WC and
-400 ps at BC on this die, and not from an ideal clock. Before they did,
-the hold repair put hundreds of picoseconds of buffers on the request ports
-and the read data ports lost the whole insertion delay, so both pairs
-missed. Each bank port also remaps the spare's row from the spare's own
-repair register, so the row no longer passes the way decode. The spare's
-write data is the bank's own, after the bank's I/O shift, because a second
-I/O shift per bank put the field build over its area target. The spare is
-still written and read in the same cycle as before. The worst setup path of
-the field pair runs from the online engine's command port to a spare-row
-macro of one of bank 1's data arrays (+272.4 ps at WC), and that of the
-factory pair from a repair-chain flop of bank 1 to its tag read data port
-(+215.7 ps).
-
-Not laid out: bank ports 1 to 7 and online ports 1 to 7 (the same logic as
-bank 0 with other array ids), and the glue cells of `cnm_mbist_core`
-(among them the 24 repair-chain stage flops). Flow times were taken on a
-shared, heavily loaded machine with three threads.
+Not laid out: bank pairs 1 to 3 and online ports 1 to 7 (the same logic as
+pair 0 and online port 0 with other array ids), and the glue cells of
+`cnm_mbist_core` (among them the 24 repair-chain stage flops).
 
 One layout run of the whole field build (`make pnr-whole_field`, the same
 config and constraints, the 833 macros placed by the flow's macro placer)
@@ -533,8 +503,8 @@ flop of bank 0 to the chip enable of a data macro of that bank, about 380 ps
 of it clock skew. The factory build was not tried, because the field build
 did not land.
 
-`make gls` synthesizes each build at full size (`make synth`) and runs one
-top-level test on the netlist in the simulator, with the ASAP7 cell models
+`make gls` synthesizes each build at full size (`make synth`) and runs
+top-level tests on the netlist in the simulator, with the ASAP7 cell models
 and no timing, from unknown start values. Besides the testbenches' own
 checks, `dv/gls/` binds a check that the remaining control outputs are
 known once each clock domain has left reset. The control outputs checked
@@ -543,22 +513,22 @@ are `o_func_ready`, the `ready` of every bank port, `o_efuse.req` and
 `o_irq`, every `o_lock_req` and `pready` and `pslverr` of `o_apb_rsp`. The
 five logic BIST control outputs (`o_cc_test_mode`, `o_cc_clk_en`,
 `o_cc_scan_en`, `o_cc_tp_en` and `o_cc_rst`) are checked known from the
-first reset edge, in reset as well.
+first reset edge, in reset as well. Every run below passed on this
+version's netlists.
 
 | Build | Test | Result |
 |---|---|---|
-| Factory | `top_main_short` (`tb_factory`) | pass, power-on with BIST in 99,868 cycles and 121,942 functional reads checked without error |
-| Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 22,373 cycles, then 300 APB and 24 TAP register accesses |
-| Field | `field_spare_fused` (`tb_field`) | pass, preset array-map records loaded by a power-on without BIST in 23,376 cycles, ways of banks 0, 1, 2, 4 and 5 routed to their spare or own arrays at the macro pins, 554 reads checked without error over 25,221 cycles (run with the command of `make gls-field` on release 1.2's field netlist) |
+| Factory | `top_main_short` (`tb_factory`) | pass, power-on with BIST in 97,839 cycles, a power-on without BIST after a `rst_n` reset in 23,377 cycles, and 121,510 functional reads checked without error |
+| Field | `field_regs` (`tb_field`) | pass, power-on without BIST in 23,421 cycles, then 300 APB and 24 TAP register accesses |
+| Field | `field_spare_fused` (`tb_field`) | pass, preset array-map records loaded by a power-on without BIST in 23,421 cycles, ways of banks 0, 1, 2, 4 and 5 routed to their spare or own arrays at the macro pins, 554 reads checked without error over 25,269 cycles |
 | Field | `field_lbist_apb` (`tb_field`) | pass, three APB sessions (a pass, a hard fail with a second run, a fail without one) judged against the reference model with the model's X paths masked, and none of the model's 6,620 requests taken |
 
 Formal proofs (`make formal`, SymbiYosys on reduced sizes). All eleven
 proofs are decided, ten by k-induction and `not_nominal` by pdr without a
-bound, and none is listed as a known issue. In the two-core `.ci/run` of
-commit e107d24 the target took 3.6 minutes on one slot, `not_nominal` 38 s
-and `read_write_bank` 101 s of it. Each proof's time limit is 600 s. The
-times in the table are release 1.2's, from a run with `FORMAL_JOBS=2`, but
-for `not_nominal`.
+bound, and none is listed as a known issue. On this version's sources
+with `FORMAL_JOBS=2` every proof passed, `not_nominal` in 28 s and
+`read_write_bank` in 148 s. Each proof's time limit is 600 s. The other
+times in the table are release 1.2's.
 
 | Proof | Property | Reduced to | Depth | Time |
 |---|---|---|---|---|
@@ -572,7 +542,7 @@ for `not_nominal`.
 | `way_lock` | way-lock request and grant handshake, time-out | the engine's lock unit | 8 | 2 s |
 | `lbist_idle` | outside a session the controller outputs hold their idle values, and `o_cc_rst` is high exactly for RST_LEN cycles after a reset | logic BIST controller at its default settings, register writes and the scheduler's handshake free | 20 | 4 s |
 | `lbist_ports` | while test mode is high no bank port is ready or takes a request | scheduler and logic BIST controller as in the core, field bank port with 2 data ways of 8 words | 8 steps (4 cycles) | 19 s |
-| `not_nominal` | no array chip enable and no ready port while the screen request is up, the synchronized acknowledge was high in the cycle before, the subsystem is settling or the hold is acknowledged | the supply handshake controller driving bank pair 0 with 8-word arrays, every input free | unbounded (pdr) | 38 s |
+| `not_nominal` | no array chip enable and no ready port while the screen request is up, the synchronized acknowledge was high in the cycle before, the subsystem is settling or the hold is acknowledged | the supply handshake controller driving bank pair 0 with 8-word arrays, every input free | unbounded (pdr) | 28 s |
 
 The read-after-write property is proved in two parts. `read_write_bank`
 shows that the bank port behaves as a memory: with the row remap and I/O
@@ -639,20 +609,20 @@ detects is not detected.
 
 ## Known issues
 
-- The factory build's logic is 3.96% of the protected macro area with the
-  spare arrays (18,893 um2 against 11,928 um2), and 4.07% of the 176 cache
+- The factory build's logic is 3.99% of the protected macro area with the
+  spare arrays (19,021 um2 against 11,928 um2), and 4.10% of the 176 cache
   arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
 - In the field build, which meets its 5% in all, three units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,819 against 6,700), the bank ports with the online
-  state (8,523 against 8,000), and the central units (1,710 against 1,700,
+  the entry load (6,809 against 6,700), the bank ports with the online
+  state (8,546 against 8,000), and the central units (1,713 against 1,700,
   after the screening's registers, copies and pause counter). The collars
   and bank ports had two area attempts in earlier releases. The field build
-  keeps 335 um2 of its 5% of 477,103 um2, the base with the four spare
-  arrays' macros, and is 303 um2 (5.07%) over 5% of the 176 cache arrays'
+  keeps 276 um2 of its 5% of 477,103 um2, the base with the four spare
+  arrays' macros, and is 362 um2 (5.08%) over 5% of the 176 cache arrays'
   464,347 um2.
 - The screening's logic misses its 80 um2 in the factory build: the build
   grew by 116 um2 (`make synth`, against 18,911.0 um2 on the sources before
@@ -663,16 +633,18 @@ detects is not detected.
   image fields out again. Units that the feature did not touch moved by up
   to 65 um2 between those runs, so the field figure is within the noise of
   its line.
-- The field build meets `clk` in `make synth BUILD=field` by 6 ps, on the
-  analysis's final allocation from its step register to the transient
-  flag. That path had +221 ps before the screening's spare rules, so the
-  margin is now within one run's noise and the path needs a stage or a
-  shorter cone before a release.
+- The field build meets `clk` in `make synth BUILD=field` by 16 ps, on the
+  path from a data request port through the online and bank ports to the
+  write data of a shared spare array's macro (about 1,950 ps of logic after
+  the port's 500 ps). Other runs of nearly the same RTL gave -4.5 to
+  +6.2 ps on that path, so `make synth` of the field build can miss `clk`
+  by a few picoseconds. The path meets in the field bank pair's layout
+  (+332.4 ps at WC), which times it from the clock's arrival at the macros.
+  It needs a shorter cone before a release.
 - Synthesis's estimate of the layout puts both builds about 35 ps short of
   the clock, on the path from `i_trst_n` to the first flop of the TCK
   crossing's synchronizer of the TAP reset. The estimate does not apply the
-  constraints' false path or clock groups to a port timed on the other
-  clock, and allows such a path only about one gate delay, which the AND
+  constraints' false path to a port timed on the other clock, and allows such a path only about one gate delay, which the AND
   gate of that flop's synchronous reset exceeds. The timing with ideal
   clocks leaves the path out, and the layout of the TCK crossing meets
   timing (`tools/README.rst` has the details).
@@ -795,22 +767,11 @@ detects is not detected.
   blocks time the spare's paths and the online ports' paths into their
   banks end to end for pair 0 only. Pairs 1 to 3 and the core's glue cells
   were not laid out.
-- The bank-pair layouts were run once each on this version's pair module.
-  Online port 0's path from `active_r` to `wait_r`, which missed by 144.8 ps
-  in the previous field pair, meets in this one, after the starvation compare
-  left its adder chain (every setup path is at +270.5 ps or more at WC). Pairs 1 to 3
-  were not laid out.
 - `tb_spare_pair` and `tb_spare_pair_load` still wire two bank ports and a
   spare array themselves, not `cnm_bank_pair`, because they drive each bank
   port's flag that sends a request to the spare (`i_dat_spare`), which the
   online port drives inside the pair module. The top-level tests run the
   pair module, and the pair layouts prove it equal to their netlists.
-- The field bank port's layout misses setup at WC by 68.6 ps
-  (`make pnr-bank_field`), on the reset port `i_rst_n` to a row register
-  of the entry load, which carries about 830 ps of hold buffers against an
-  ideal-clock minimum input delay. It was laid out once on the shared spare
-  arrays' RTL before the bank pair module, and not mended. The single-unit
-  rows of eleven other blocks are from RTL that has changed since.
 - The one attempt at laying out the whole field build in one run
   (`make pnr-whole_field`) missed: it was stopped after 60 minutes inside
   global route, so there is no DRC or routed timing figure. The block
@@ -840,25 +801,28 @@ detects is not detected.
 - The stock layout flow bars the integrated clock-gate cells. The layout
   config marks the repair registers' gate instances untouchable, and every
   one survives, but the flow never sizes them either.
-- A handshake error in a retest leaves the array that waited for its retest
-  with the result entry of its first run (tested, failed, repaired, rows
-  used) while its image entry and repair stay as before the RUN, where the
-  specification keeps its old result entry. The status disagrees with the
-  repair, which is not changed. `field_ret_rise_retest`,
-  `field_ret_fall_retest`, `field_ret_withdraw_retest` and
-  `field_ret_spurious_retest` are known tests for it.
 - `field_screen_algo4` (and its full range in `make regress`) is a known
   test. A second screen that tests an array clean keeps an earlier screen's
   candidate spare row valid in the image (ids 140 and 171), where the
-  repeat-run rule starts from the fused repair, and an array whose spare I/O
-  the earlier screen retired reports `spio_bad` with no failing read (id
-  127).
-- A handshake error that comes after the analysis has started a session's
-  final allocation keeps that session's results, where the specification
-  says the session in progress gives none. The analysis writes its lanes one
-  by one, so it finishes them rather than leave some written.
+  repeat-run rule starts from the fused repair.
+- A spare row that the fuses retired reads `spare_bad` when a failure
+  reached the analysis outside the column excluded at that time, even when
+  that column is excluded later in the same run, because the row's summary
+  keeps only whether it failed.
+- POWERON stops counting when the chain check ends. When the not-nominal
+  flag or an acknowledged hold keeps `o_func_ready` low after that cycle,
+  POWERON is less than the cycle of its rise minus one, which the
+  specification gives. No test places a flag or a hold there.
+- After FUSE_PROG, the FUSE register's slots-used field counts every slot
+  that programming started. A record whose first bit failed to blow leaves
+  its slot blank, so until the next power-on the count is past the last
+  non-blank slot and that record counts as bad, although the next load sees
+  a blank slot.
+- The gate-level check of known control outputs leaves out the supply
+  handshake outputs (`o_ret_req`, `o_ret_level`, `o_pm_hold_ack`), and no
+  gate-level run holds a screen.
 - Screening has no planted bugs on its own lines, no cover points of its
-  own in `dv/coverage`, no layout and no gate-level run yet. No test holds
+  own in `dv/coverage` and no gate-level run. No test holds
   the engine in its short slice states (2, 7, 8, 10, 11) or a migration's
   spare test when a hold comes, nor gives an error in the cycle a RUN is
   accepted or while a RUN waits for a slice, and no screening test runs in
