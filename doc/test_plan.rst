@@ -405,6 +405,23 @@ field_ret_flag_sweeps     sweep: every word reads 0, RET_STATUS names the sessio
 field_ret_flag_spare,     The same in the spare session of March C-, and in a data
 field_ret_flag_bist       session in ``make regress``: every array reads tested and
                           nothing else, and the sessions run as planned
+online_flag_test_*,       An acknowledge with no request of 1 to 12 cycles in an
+online_flag_predict,      online slice's test pass and prediction pass, and in a
+online_flag_mig_*         migration's spare test and copy: the slice or migration
+                          goes on and ends within its bound, and every word of the
+                          way reads its last write (every length at three seeds in
+                          ``online_flag_sweep_*`` of ``make regress``)
+field_lbist_hold          A hold acknowledged during a logic BIST session that ends
+                          under it: the ports stay down until the hold ends
+field_result_rise_retest, A rise timeout in the retest of a tag array and in the
+field_result_rise_rerun   overflow rerun of two: each keeps its entry from before
+                          the RUN
+field_result_spurious_*   An acknowledge with no request between the two sessions
+                          of an ALGO 5 RUN, and across the first session's last
+                          writes in ``make regress``: RET_STATUS names the session
+                          in progress, which gives no result
+field_result_retired_*,   A clean RUN of an array whose spare row and spare I/O the
+result_retired_spares     fuses retired reads tested only, in both builds
 ========================= ===========================================================
 
 Online test
