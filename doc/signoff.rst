@@ -196,7 +196,27 @@ e107d24 from a clean clone with an empty HOME:
      - lint 0.2, elab 0.0, formal 3.1, mutants 8.9, test 11.9,
        coverage 0.0
 
-The two-core run came in under the estimate because the builds and runs of
+With the tests of the not-nominal flag in online slices and the power-on
+flow, of result entries after handshake errors and of retired spares added
+(14 short top-level tests and 11 unit tests), the same commands on commit
+201fd31 gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Minutes of each check
+   * - NPROC=2, pinned to cores 0 and 1 of an otherwise idle 8-core machine
+     - 450 passed, 0 failed, 45.1 minutes in all
+     - lint 0.3, elab 0.0, formal 3.4, mutants 8.4, test 45.1,
+       coverage 0.0
+   * - every core (8), nothing else running
+     - 450 passed, 0 failed, 11.8 minutes in all
+     - lint 0.3, elab 0.0, formal 3.7, mutants 7.8, test 11.7,
+       coverage 0.0
+
+The two-core run of commit e107d24 came in under the estimate because the builds and runs of
 the estimate were timed on a loaded host. Its tests took 2,865 s of wall
 time, of which about 20 minutes went to the model builds, the two top-level
 models first. An all-core run of commit fb7037d, one commit earlier, took

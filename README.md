@@ -290,7 +290,7 @@ this version and the timings of earlier versions are in
 | Line coverage of the RTL, both builds | at least 90% | 99.1% (4,637 of 4,677) merged over the Verilator runs of the CI lists alone | `make test`, then `make coverage` (in the all-core `.ci/run` of this version) |
 | Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,988 of 2,032); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` (in the all-core `.ci/run` of this version) |
 | Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the all-core `.ci/run` of this version) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 47.8 minutes, 409 passed, 0 failed (lint 0.3, elab 0.0, formal 3.6, mutants 10.6, test 47.7, coverage 0.0) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit e107d24) |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 45.1 minutes, 450 passed, 0 failed (lint 0.3, elab 0.0, formal 3.4, mutants 8.4, test 45.1, coverage 0.0) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit 201fd31) |
 | CI time on every core | none (reported beside the two-core figure) | 11.8 minutes, 450 passed, 0 failed (lint 0.3, elab 0.0, formal 3.7, mutants 7.8, test 11.7, coverage 0.0) | `.ci/run` on all 8 cores from a clean clone with an empty HOME (commit 201fd31) |
 | Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`) and so do the seven new lines of `dv/field/regress.txt`; the other lines of `dv/*/regress.txt` were not run | `make regress` |
 
