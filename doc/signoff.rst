@@ -198,7 +198,8 @@ e107d24 from a clean clone with an empty HOME:
 
 With the tests of the not-nominal flag in online slices and the power-on
 flow, of result entries after handshake errors and of retired spares added
-(14 short top-level tests and 11 unit tests), the same commands on commit
+(13 short top-level tests and 12 unit tests, and four
+known tests that count again), the same commands on commit
 201fd31 gave:
 
 .. list-table::
