@@ -235,9 +235,10 @@ module cnm_regs
     endcase
   end
 
-  // Status word
+  // Status word. A sticky bit reads as set in the cycle of its event, because
+  // BUSY and FUSE_BUSY fall on the same edge as their done pulses rise.
   always_comb begin
-    status_word                  = sticky_r;
+    status_word                  = (sticky_r | sticky_set) & STICKY_MASK;
     status_word[ST_BUSY]         = i_busy;
     status_word[ST_FUNC_READY]   = i_func_ready;
     status_word[ST_POWERON_DONE] = i_poweron_done;
