@@ -502,8 +502,10 @@ target is for the flow without the session.
 
 If the chain check fails, ``func_ready`` stays low and STATUS.CHAIN_ERR is set.
 CTRL.RELOAD retries the load. POWERON is *c* - 1, where *c* is the cycle in
-which ``o_func_ready`` rises (after a failed chain check, the cycle in which
-it would have risen) and cycle 0 is the first cycle with ``i_rst_n`` high.
+which ``o_func_ready`` rises (after a failed chain check, or while the
+not-nominal flag or an acknowledged hold keeps it low after the flow, the
+cycle in which it would have risen) and cycle 0 is the first cycle with
+``i_rst_n`` high.
 ``o_func_ready`` and the ports' ``ready`` rise in the same cycle and fall in
 the same cycle. With a budget of 16 this is at most 150,000 cycles for the
 fault populations of the power-on test.
@@ -637,7 +639,7 @@ array uses the low 7 bits of ``addr``. Array-map records are described in
 `Shared spare arrays`_. Any other non-blank slot is bad, including a row map,
 column map or retire record whose ``id`` is 180 or above. Bad slots are
 counted (FUSE register), skipped and never reused. New records are appended
-after the last non-blank slot.
+after the last slot used (FUSE).
 
 Programming (CTRL.FUSE_PROG) appends one record for each fuse candidate, in
 array id order, and then one for each candidate map word (see `Shared spare
@@ -1517,7 +1519,8 @@ Address Name        Reset  Fields
 0x006   RANGE       0xB300 [7:0] first array id, [15:8] last array id
 0x007   POWERON     0      cycles of the last power-on flow (read-only)
 0x008   FUSE        0      [7:0] slots used (the last non-blank slot plus
-                           one), [15:8] bad records (read-only)
+                           one, and after a FUSE_PROG every slot it tried),
+                           [15:8] bad records (read-only)
 0x009   SEL         0      [7:0] array id for RESULT and IMAGE, or 180 to
                            183 for a map word. RESULT reads 0 when SEL
                            is above 179, and IMAGE_LO and IMAGE_HI read

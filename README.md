@@ -809,15 +809,6 @@ detects is not detected.
   reached the analysis outside the column excluded at that time, even when
   that column is excluded later in the same run, because the row's summary
   keeps only whether it failed.
-- POWERON stops counting when the chain check ends. When the not-nominal
-  flag or an acknowledged hold keeps `o_func_ready` low after that cycle,
-  POWERON is less than the cycle of its rise minus one, which the
-  specification gives. No test places a flag or a hold there.
-- After FUSE_PROG, the FUSE register's slots-used field counts every slot
-  that programming started. A record whose first bit failed to blow leaves
-  its slot blank, so until the next power-on the count is past the last
-  non-blank slot and that record counts as bad, although the next load sees
-  a blank slot.
 - The gate-level check of known control outputs leaves out the supply
   handshake outputs (`o_ret_req`, `o_ret_level`, `o_pm_hold_ack`), and no
   gate-level run holds a screen.
