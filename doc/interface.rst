@@ -1549,7 +1549,9 @@ unit's section lists its registers. An offset that a unit does not list is
 refused with ``err``.
 
 STATUS bits. BUSY, FUNC_READY, POWERON_DONE and FUSE_BUSY show the present
-state. The others are sticky and are cleared by writing 1.
+state. The others are sticky and are cleared by writing 1. The sticky bits
+that a command sets at its end, RUN_DONE and FUSE_DONE included, read 1
+from the first cycle in which BUSY (or FUSE_BUSY) reads 0.
 
 ==== ================ =========================================================
 Bit  Name             Set when
