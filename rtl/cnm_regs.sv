@@ -127,6 +127,10 @@ module cnm_regs
                                         (32'd1 << ST_CMD_ERR) | (32'd1 << ST_IN_USE_UNREP) |
                                         (32'(FIELD) << ST_RET_ERR);
 
+  // Sticky bits that a read shows in the cycle of their event. RET_ERR is set
+  // only from the cycle after the error, so it reads from the register alone.
+  localparam logic [31:0] EVENT_CYCLE_MASK = STICKY_MASK & ~(32'd1 << ST_RET_ERR);
+
   bus_state_e state_r;
   logic rsp_err_r;
   logic [31:0] rsp_rdata_r;
@@ -238,7 +242,7 @@ module cnm_regs
   // Status word. A sticky bit reads as set in the cycle of its event, because
   // BUSY and FUSE_BUSY fall on the same edge as their done pulses rise.
   always_comb begin
-    status_word                  = (sticky_r | sticky_set) & STICKY_MASK;
+    status_word                  = sticky_r | (sticky_set & EVENT_CYCLE_MASK);
     status_word[ST_BUSY]         = i_busy;
     status_word[ST_FUNC_READY]   = i_func_ready;
     status_word[ST_POWERON_DONE] = i_poweron_done;
@@ -738,5 +742,18 @@ module cnm_regs
   endproperty
   a_req_held :
   assert property (p_req_held);
+
+  // A STATUS read answers with the done pulses of the cycle it was taken in
+  property p_done_in_read;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        take && !i_reg_req.write && i_reg_req.addr == REG_STATUS |=>
+        (o_reg_rsp.rdata[ST_RUN_DONE] || !$past(
+        i_run_done
+    )) && (o_reg_rsp.rdata[ST_FUSE_DONE] || !$past(
+        i_fuse_done
+    ));
+  endproperty
+  a_done_in_read :
+  assert property (p_done_in_read);
 
 endmodule

@@ -45,6 +45,7 @@ module tb_regs_apb;
   logic cmd_lbist;
 
   logic src_busy = 1'b0;
+  logic src_fuse_busy = 1'b0;
   logic src_poweron_done = 1'b0;
   logic [31:0] src_event = '0;
 
@@ -97,6 +98,7 @@ module tb_regs_apb;
     .cmd_fuse_prog    (cmd_fuse_prog),
     .cmd_lbist        (cmd_lbist),
     .src_busy         (src_busy),
+    .src_fuse_busy    (src_fuse_busy),
     .src_poweron_done (src_poweron_done),
     .src_event        (src_event),
     .res_rd           (res_rd),
@@ -147,6 +149,12 @@ module tb_regs_apb;
   always @(posedge clk) begin
     if (rst_n && bus_req.valid && bus_idle_q) bus_takes++;
     bus_idle_q <= !rst_n || !bus_req.valid || bus_rsp.ack;
+  end
+
+  // The same for the factory register file's bus
+  logic fac_idle_q = 1'b1;
+  always @(posedge clk) begin
+    fac_idle_q <= !rst_n || !fac_req.valid || fac_rsp.ack;
   end
 
   // Result file and repair image stand-ins with random latency
@@ -396,7 +404,7 @@ module tb_regs_apb;
     end else begin
       case (addr)
         12'h000: rdata = 32'hC0A7_0100;
-        12'h002: rdata = m_sticky | {29'd0, src_poweron_done, 1'b1, src_busy};
+        12'h002: rdata = m_sticky | {24'd0, src_fuse_busy, 4'd0, src_poweron_done, 1'b1, src_busy};
         12'h003: rdata = {26'd0, m_budget};
         12'h004: rdata = {23'd0, m_num_elems, m_row_fast, m_alg};
         12'h005: rdata = {19'd0, m_bgsel};
@@ -1153,6 +1161,123 @@ module tb_regs_apb;
     m_sticky[ST_RET_ERR] = 1'b0;
   endtask
 
+  // STATUS read in the cycles around the end of a command. BUSY falls with
+  // the run-done pulse and FUSE_BUSY with the fuse-done pulse, and a read
+  // that shows the command no longer in progress must show it ended. A
+  // handshake error reads in STATUS from the cycle after it. Each requester
+  // reads once per trial, at a delay that moves its take across the event.
+  localparam int unsigned VIA_APB = 0;
+  localparam int unsigned VIA_TAP = 1;
+  localparam int unsigned VIA_FACTORY = 2;
+  localparam int unsigned END_RUN = 0;
+  localparam int unsigned END_FUSE = 1;
+  localparam int unsigned END_RET_ERR = 2;
+  localparam int EVENT_STEP = 8;
+  localparam int EVENT_STEPS = 32;
+  localparam int MAX_READ_DELAY = 14;
+  localparam int NEAR = 2;
+
+  function automatic bit status_take(input int unsigned via);
+    if (via == VIA_FACTORY) begin
+      return rst_n && fac_req.valid && fac_idle_q && !fac_req.write && fac_req.addr == REG_STATUS;
+    end
+    return rst_n && bus_req.valid && bus_idle_q && !bus_req.write && bus_req.addr == REG_STATUS;
+  endfunction
+
+  // One read of STATUS and the step of its take after the event
+  task automatic status_trial(input int unsigned via, input int unsigned kind,
+                              input int read_delay, output logic [31:0] data,
+                              output int offset);
+    int take_step = -1;
+    int unsigned event_bit;
+    bit err = 1'b0;
+    bit aborted = 1'b0;
+
+    event_bit = (kind == END_RUN) ? ST_RUN_DONE : (kind == END_FUSE) ? ST_FUSE_DONE : ST_RET_ERR;
+    @(negedge clk);
+    src_busy = (kind == END_RUN);
+    src_fuse_busy = (kind == END_FUSE);
+    fork
+      begin
+        repeat (read_delay) @(negedge clk);
+        case (via)
+          VIA_APB: apb_read(REG_STATUS, data, err);
+          VIA_TAP: tap_access(1'b0, REG_STATUS, '0, data, err, aborted);
+          default: fac_access(1'b0, REG_STATUS, '0, data, err);
+        endcase
+      end
+      begin
+        for (int step = 0; step < EVENT_STEPS; step++) begin
+          @(negedge clk);
+          if (step == EVENT_STEP) begin
+            src_busy = 1'b0;
+            src_fuse_busy = 1'b0;
+          end
+          src_event[event_bit] = (step == EVENT_STEP);
+          @(posedge clk);
+          if (status_take(via)) take_step = step;
+        end
+      end
+    join
+    src_event = '0;
+    check(!err && !aborted && take_step >= 0,
+          $sformatf("STATUS read %0d/%0d/%0d: err %0d, aborted %0d, take step %0d", via, kind,
+                    read_delay, err, aborted, take_step));
+    offset = take_step - EVENT_STEP;
+    m_sticky[event_bit] = 1'b1;
+    m_irq_status = m_irq_status | irq_bits(32'd1 << event_bit);
+  endtask
+
+  task automatic test_status_at_end();
+    string via_names[3] = '{"APB", "TAP side", "factory"};
+    string kind_names[3] = '{"RUN", "FUSE_PROG", "handshake error"};
+    logic [31:0] unused_data;
+    bit unused_err;
+
+    for (int unsigned via = 0; via < 3; via++) begin
+      for (int unsigned kind = END_RUN; kind <= END_RET_ERR; kind++) begin
+        int unsigned near_seen[2*NEAR+1];
+        near_seen = '{default: 0};
+        for (int read_delay = 0; read_delay <= MAX_READ_DELAY; read_delay++) begin
+          logic [31:0] data;
+          logic [31:0] want;
+          int offset;
+
+          write_check(REG_STATUS, STICKY_BITS, "clear sticky bits");
+          fac_access(1'b1, REG_STATUS, STICKY_BITS, unused_data, unused_err);
+          status_trial(via, kind, read_delay, data, offset);
+
+          // Present state and the bit that records the end
+          want = 32'h0000_0002;
+          want[2] = (via == VIA_FACTORY) || src_poweron_done;
+          if (kind == END_RUN) begin
+            want[0] = (offset < 0);
+            want[3] = (offset >= 0);
+          end else if (kind == END_FUSE) begin
+            want[7] = (offset < 0);
+            want[8] = (offset >= 0);
+          end else begin
+            want[14] = (offset >= 1) && (via != VIA_FACTORY);
+          end
+          check(data == want, $sformatf("%s STATUS read %0d cycles after the %s event: %h, expected %h",
+                                        via_names[via], offset, kind_names[kind], data, want));
+          if (offset >= -NEAR && offset <= NEAR) near_seen[offset+NEAR]++;
+        end
+        foreach (near_seen[i]) begin
+          check(near_seen[i] != 0, $sformatf("%s reads never taken %0d cycles after the %s event",
+                                             via_names[via], i - NEAR, kind_names[kind]));
+        end
+      end
+    end
+
+    read_check(REG_STATUS, "STATUS after the end events");
+    read_check(REG_IRQ_STATUS, "IRQ_STATUS after the end events");
+    read_check(REG_RET_STATUS, "RET_STATUS after the end events");
+    write_check(REG_STATUS, STICKY_BITS, "clear sticky bits");
+    write_check(REG_IRQ_STATUS, IRQ_ALL, "clear interrupts");
+    read_all("after the end events");
+  endtask
+
   initial begin
     automatic string name = "regs_apb";
     foreach (m_onl[i]) m_onl[i] = 32'h0A00_0000 | i;
@@ -1172,6 +1297,7 @@ module tb_regs_apb;
     test_collisions();
     test_random();
     test_resets();
+    test_status_at_end();
 
     check(unit_bad_addr == 0, "a unit block saw an offset outside its 32 words");
     if (errors == 0) begin

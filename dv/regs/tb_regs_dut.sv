@@ -23,6 +23,7 @@ module tb_regs_dut
   output logic                  cmd_lbist,
 
   input logic        src_busy,
+  input logic        src_fuse_busy,
   input logic        src_poweron_done,
   input logic [31:0] src_event,
 
@@ -111,7 +112,7 @@ module tb_regs_dut
     .i_unrep           (src_event[ST_UNREPAIRABLE]),
     .i_transient       (src_event[ST_TRANSIENT]),
     .i_chain_err       (src_event[ST_CHAIN_ERR]),
-    .i_fuse_busy       (1'b0),
+    .i_fuse_busy       (src_fuse_busy),
     .i_fuse_done       (src_event[ST_FUSE_DONE]),
     .i_fuse_err        (src_event[ST_FUSE_ERR]),
     .i_fuse_full       (src_event[ST_FUSE_FULL]),
@@ -149,8 +150,8 @@ module tb_regs_dut
     .i_pm_hold_ack     (src_ret_live[3])
   );
 
-  // Factory build, for the screening registers it refuses. Its other
-  // sources are quiet.
+  // Factory build, for the screening registers it refuses and for STATUS at
+  // the end of a command. Its other sources are quiet.
   cnm_regs #(
     .BUILD (BUILD_FACTORY)
   ) u_factory (
@@ -170,16 +171,16 @@ module tb_regs_dut
     .o_cmd_fuse_prog   (),
     .o_cmd_reload      (),
     .o_cmd_lbist       (),
-    .i_busy            (1'b0),
+    .i_busy            (src_busy),
     .i_func_ready      (1'b1),
     .i_poweron_done    (1'b1),
     .i_poweron_cycles  (32'd0),
-    .i_run_done        (1'b0),
+    .i_run_done        (src_event[ST_RUN_DONE]),
     .i_unrep           (1'b0),
     .i_transient       (1'b0),
     .i_chain_err       (1'b0),
-    .i_fuse_busy       (1'b0),
-    .i_fuse_done       (1'b0),
+    .i_fuse_busy       (src_fuse_busy),
+    .i_fuse_done       (src_event[ST_FUSE_DONE]),
     .i_fuse_err        (1'b0),
     .i_fuse_full       (1'b0),
     .i_fuse_used       (8'd0),
