@@ -19,6 +19,7 @@ module cnm_tap_bfm
   timeprecision 1ps;
 
   bit tck_run = 1'b1;
+  realtime tck_stretch = 0;
   logic [IR_W-1:0] cur_ir = IR_IDCODE;
   int unsigned error_count = 0;
   int unsigned scan_count = 0;
@@ -36,6 +37,10 @@ module cnm_tap_bfm
       if (tck_run) begin
         #(TCK_PERIOD / 2) o_tck = 1'b1;
         #(TCK_PERIOD / 2) o_tck = 1'b0;
+        if (tck_stretch > 0) begin
+          #(tck_stretch);
+          tck_stretch = 0;
+        end
       end else begin
         #(TCK_PERIOD / 2);
       end
@@ -54,6 +59,12 @@ module cnm_tap_bfm
 
   task automatic tck_start();
     tck_run = 1'b1;
+  endtask
+
+  // Holds TCK low for longer once, after its next falling edge, so every
+  // later edge moves by that much against the other clocks
+  task automatic tck_stretch_low(input realtime delay);
+    tck_stretch = delay;
   endtask
 
   task automatic trst_assert();

@@ -551,6 +551,7 @@ module tb_factory;
 `include "spare_tests.svh"
 `include "screen_tests.svh"
 `include "result_tests.svh"
+`include "status_tests.svh"
 `endif
 
   initial begin
@@ -585,6 +586,8 @@ module tb_factory;
       screen_tests::test_algo4();
     end else if (name.substr(0, 6) == "result_") begin
       result_tests::run(name);
+    end else if (name.substr(0, 6) == "status_") begin
+      status_tests::run(name);
     end else begin
       top_tests::run(name);
     end
