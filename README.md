@@ -269,12 +269,12 @@ this version and the timings of earlier versions are in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,021 um2, 3.99% (missed); 4.10% of the 176 cache arrays' 464,347 um2 | `make synth` |
-| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,579 um2, 4.94%; 5.08% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 362 um2) | `make synth BUILD=field` |
+| Logic outside the macros, factory build | at most 2.5% of 477,103 um2 (11,928 um2) | 19,006 um2, 3.98% (missed); 4.09% of the 176 cache arrays' 464,347 um2 | `make synth` |
+| Logic outside the macros, field build | at most 5% of 477,103 um2 (23,855 um2) | 23,568 um2, 4.94%; 5.08% of the 176 cache arrays' 464,347 um2 (23,217 um2 at 5%, over by 351 um2) | `make synth BUILD=field` |
 | Low-voltage retention screening: handshake controller, registers and copies, pause counter, analysis rules | at most 250 um2 field, 80 um2 factory | 184 um2 field (met), 116 um2 factory (missed), each the growth of the whole build over the same run on the sources before the feature (23,336.6 and 18,911.0 um2) | `make synth BUILD=field`, `make synth` |
-| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 435 um2 factory, 496 um2 field | `make synth`, `make synth BUILD=field` |
+| Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 433 um2 factory, 495 um2 field | `make synth`, `make synth BUILD=field` |
 | Logic BIST controller with its register decode | at most 350 um2 | 300 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +170 ps factory, +16 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +57 ps factory, +93 ps field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,674 ps factory, +5,737 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,314 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,794 cycles | `make poweron` |
@@ -316,20 +316,21 @@ was measured on this version's RTL.
 
 Area by unit from `make synth` (factory) and `make synth BUILD=field`,
 against the plan's budget for the field build, in um2. Both runs were made
-with three synthesis threads on this version's RTL.
+with two synthesis threads on this version's RTL (the netlist does not
+depend on the thread count).
 
 | Unit | Budget | Factory | Field |
 |---|---|---|---|
-| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,058 | 6,809 (over) |
-| Bank ports, 8, with slots and online state | 8,000 | 7,428 | 7,627 + 920 = 8,546 (over) |
-| Fail lanes | 2,300 | 2,195 | 2,203 |
-| Redundancy analysis | 1,100 | 940 | 927 |
-| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,632 | 1,713 (over) |
+| Collars of the 176 cache arrays (field: with the entry load) | 6,000 + 700 | 6,041 | 6,816 (over) |
+| Bank ports, 8, with slots and online state | 8,000 | 7,424 | 7,607 + 922 = 8,529 (over) |
+| Fail lanes | 2,300 | 2,199 | 2,199 |
+| Redundancy analysis | 1,100 | 943 | 932 |
+| Scheduler, March engine, access, fuse controller, distribution | 1,700 | 1,633 | 1,713 (over) |
 | Online engine, without its migration unit | 1,700 | | 1,565 |
 | Recorder | 1,300 | | 917 |
-| APB4 slave and arbiter (field registers count under access) | 400 | | 46 |
+| APB4 slave and arbiter (field registers count under access) | 400 | | 47 |
 | Logic BIST controller with its register decode | 350 | 300 | 293 |
-| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 435 | 496 |
+| Shared spare arrays (four spare collars, request multiplexers, allocation, migration unit) | 600 | 433 | 495 |
 
 The shared spare arrays' line holds the synthesis instances of the four
 spare arrays (collars, request multiplexers and read-select flops), the
@@ -338,7 +339,7 @@ replaced-way decode and their choice of the spare's repair register sit
 inside the bank ports and cannot be told apart by instance, so they count
 under the bank ports, which measured 7,313 um2 in the factory build before
 the feature. The field build holds its 5% of the protected macro area
-with the spare arrays' macros (276 um2 to spare) and is 362 um2 over 5% of
+with the spare arrays' macros (287 um2 to spare) and is 351 um2 over 5% of
 the 176 cache arrays alone. The screening's handshake controller (about
 25 um2, field build only) counts under the core's wiring, and its other
 parts under the units that hold them: the register file and its copies
@@ -347,10 +348,11 @@ rules (analysis). The spare's row remap in each bank port, which
 keeps the way decode out of the spare's row, counts under the bank ports.
 The worst `clk` path with ideal clocks moves by up to 250 ps between
 synthesis runs of nearly the same RTL, so the slack figures are those of
-one run each. The field build's worst path runs from a data request port
-through the online and bank ports to the write data of a shared spare
-array's macro (+16 ps), and the factory build's from the analysis's type
-register to its lane control (+170 ps). The supply handshake ports and the
+one run each. In both builds the worst path runs from the analysis's type
+register to its transient flag (+57 ps factory, +93 ps field). The field
+build's path from a data request port through the online and bank ports to
+the write data of a shared spare array's macro has +160 ps here. The supply
+handshake ports and the
 paths between `clk` and `tck` are timed (see Layout) and meet with more
 than 1.8 ns to spare.
 
@@ -444,8 +446,8 @@ after routing, from `make pnr`:
 | TAP (`tck`) | 234 | 0 | +5,783.6 | +5,899.7 | +85.1 | +39.6 | |
 | TCK crossing (both clocks) | 557 | 0 | +1,819.5 | +1,909.7 | +28.3 | +26.0 | |
 | Supply handshake controller (`cnm_ret_ctrl`, field) | 191 | 0 | +278.2 | +264.1 | +54.2 | +33.1 | |
-| Registers, factory | 3,025 | 0 | +1,374.4 | +1,439.0 | +15.9 | +17.6 | |
-| Registers, field | 3,378 | 0 | +1,336.3 | +1,415.5 | +23.4 | +20.1 | |
+| Registers, factory | 3,034 | 0 | +1,358.5 | +1,432.3 | +21.0 | +19.6 | |
+| Registers, field | 3,379 | 0 | +1,330.1 | +1,418.9 | +13.6 | +17.3 | |
 | Result file | 112 | 1 | +1,612.9 | +1,734.8 | +28.2 | +9.7 | |
 | Online engine | 10,851 | 1 | +936.5 | +1,289.1 | +33.7 | +19.3 | |
 | Online port, bank 0 | 1,071 | 0 | +741.3 | +1,133.0 | +44.0 | +35.1 | |
@@ -610,19 +612,19 @@ detects is not detected.
 ## Known issues
 
 - The factory build's logic is 3.99% of the protected macro area with the
-  spare arrays (19,021 um2 against 11,928 um2), and 4.10% of the 176 cache
+  spare arrays (19,006 um2 against 11,928 um2), and 4.09% of the 176 cache
   arrays alone, against 2.5% (`make synth`), a structural miss that the design review expected
   (R5, R20). Selecting the read word among each bank's data arrays and
   their spare macros costs about 0.9% on its own, and the collars and bank
   ports together hold more than the budget.
 - In the field build, which meets its 5% in all, three units are over their
   lines of the plan's budget (`make synth BUILD=field`): the collars with
-  the entry load (6,809 against 6,700), the bank ports with the online
-  state (8,546 against 8,000), and the central units (1,713 against 1,700,
+  the entry load (6,816 against 6,700), the bank ports with the online
+  state (8,529 against 8,000), and the central units (1,713 against 1,700,
   after the screening's registers, copies and pause counter). The collars
   and bank ports had two area attempts in earlier releases. The field build
-  keeps 276 um2 of its 5% of 477,103 um2, the base with the four spare
-  arrays' macros, and is 362 um2 (5.08%) over 5% of the 176 cache arrays'
+  keeps 287 um2 of its 5% of 477,103 um2, the base with the four spare
+  arrays' macros, and is 351 um2 (5.08%) over 5% of the 176 cache arrays'
   464,347 um2.
 - The screening's logic misses its 80 um2 in the factory build: the build
   grew by 116 um2 (`make synth`, against 18,911.0 um2 on the sources before
@@ -633,14 +635,14 @@ detects is not detected.
   image fields out again. Units that the feature did not touch moved by up
   to 65 um2 between those runs, so the field figure is within the noise of
   its line.
-- The field build meets `clk` in `make synth BUILD=field` by 16 ps, on the
-  path from a data request port through the online and bank ports to the
-  write data of a shared spare array's macro (about 1,950 ps of logic after
-  the port's 500 ps). Other runs of nearly the same RTL gave -4.5 to
-  +6.2 ps on that path, so `make synth` of the field build can miss `clk`
-  by a few picoseconds. The path meets in the field bank pair's layout
-  (+332.4 ps at WC), which times it from the clock's arrival at the macros.
-  It needs a shorter cone before a release.
+- The field build's path from a data request port through the online and
+  bank ports to the write data of a shared spare array's macro has about
+  1,950 ps of logic after the port's 500 ps. `make synth BUILD=field` gives
+  it +160 ps on this version, but runs of nearly the same RTL gave -37 to
+  +16 ps, so synthesis of the field build can miss `clk` on it.
+  The path meets in the field bank pair's layout (+332.4 ps at WC), which
+  times it from the clock's arrival at the macros. It needs a shorter cone
+  before a release.
 - Synthesis's estimate of the layout puts both builds about 35 ps short of
   the clock, on the path from `i_trst_n` to the first flop of the TCK
   crossing's synchronizer of the TAP reset. The estimate does not apply the
@@ -809,6 +811,11 @@ detects is not detected.
   reached the analysis outside the column excluded at that time, even when
   that column is excluded later in the same run, because the row's summary
   keeps only whether it failed.
+- STATUS.FUNC_READY reads 1 one cycle before `o_func_ready` rises, at the
+  end of the power-on flow, a RUN, a RELOAD and a logic BIST session,
+  because the register file takes the scheduler's enable and the pin has one
+  more flop. Both fall in the same cycle. No test reads STATUS in that
+  cycle.
 - The gate-level check of known control outputs leaves out the supply
   handshake outputs (`o_ret_req`, `o_ret_level`, `o_pm_hold_ack`), and no
   gate-level run holds a screen.
