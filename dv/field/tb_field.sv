@@ -319,6 +319,7 @@ module tb_field;
   `include "flag_online_tests.svh"
   `include "flag_poweron_tests.svh"
   `include "result_tests.svh"
+  `include "status_probe_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -481,6 +482,8 @@ module tb_field;
           "field_result_spurious_sweep_a", "field_result_spurious_sweep_b",
           "field_result_retired_spares":
       result_field_tests::run(test_name);
+      "field_status_probe": probe_tests::test(1'b0);
+      "field_status_probe_full": probe_tests::test(1'b1);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
