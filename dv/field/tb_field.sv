@@ -320,6 +320,7 @@ module tb_field;
   `include "flag_poweron_tests.svh"
   `include "result_tests.svh"
   `include "status_tests.svh"
+  `include "status_probe_tests.svh"
 
   typedef enum int {
     GROUP_FIELD,
@@ -484,6 +485,8 @@ module tb_field;
       result_field_tests::run(test_name);
       "field_status_done": status_field_tests::test_done();
       "field_status_sweep_1", "field_status_sweep_2": status_field_tests::test_sweep();
+      "field_status_probe": probe_tests::test(1'b0);
+      "field_status_probe_full": probe_tests::test(1'b1);
       default:
         if (test_name.len() > 13 && test_name.substr(0, 12) == "field_screen_")
           screen_field_tests::run(test_name);
