@@ -56,7 +56,9 @@ regs_apb           APB4 slave, arbiter and field registers: wait states, every
                    PSLVERR case, each PSTRB and PPROT value, TAP and APB accesses to
                    one register at offsets of -2 to 2 cycles, the element table lock,
                    interrupt status, enable and line, reset in mid-transfer and a
-                   transfer in the first cycle after reset
+                   transfer in the first cycle after reset, and STATUS read from
+                   two cycles before to two after the end of a RUN, a fuse
+                   programming and a handshake error, over the APB and the TAP side
 regs_header        The software register header against ``cnm_pkg``, through DPI-C
 tb_cnm_recorder    Every record write checked in its cycle against a model of the
                    specification, and every readout window: random bursts,
@@ -422,6 +424,18 @@ field_result_spurious_*   An acknowledge with no request between the two session
                           in progress, which gives no result
 field_result_retired_*,   A clean RUN of an array whose spare row and spare I/O the
 result_retired_spares     fuses retired reads tested only, in both builds
+field_status_done,        STATUS read back to back over the end of a RUN, a RELOAD
+status_end_short          and a FUSE_PROG at every phase of the reads, over the APB
+                          (field) and the TAP (factory): every read shows the command
+                          in progress or ended, and the done bit stays set (more
+                          arrays, offsets and seeds in ``field_status_sweep_*`` and
+                          ``status_end_sweep*`` of ``make regress``)
+field_status_probe        STATUS read in every cycle around the end of the power-on
+                          flow, an unrepairable RUN, a RUN whose chain check fails,
+                          a FUSE_PROG ending with FUSE_ERR or FUSE_FULL, and logic
+                          BIST sessions: the first read without BUSY shows every
+                          result as it stays (``field_status_probe_full`` in
+                          ``make regress``)
 ========================= ===========================================================
 
 Online test
