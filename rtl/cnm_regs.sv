@@ -127,8 +127,8 @@ module cnm_regs
                                         (32'd1 << ST_CMD_ERR) | (32'd1 << ST_IN_USE_UNREP) |
                                         (32'(FIELD) << ST_RET_ERR);
 
-  // Sticky bits that a read shows in the cycle of their event. RET_ERR is set
-  // only from the cycle after the error, so it reads from the register alone.
+  // RET_ERR is set only from the cycle after the error, so a read shows it
+  // from the register alone
   localparam logic [31:0] EVENT_CYCLE_MASK = STICKY_MASK & ~(32'd1 << ST_RET_ERR);
 
   bus_state_e state_r;
@@ -239,8 +239,8 @@ module cnm_regs
     endcase
   end
 
-  // Status word. A sticky bit reads as set in the cycle of its event, because
-  // BUSY and FUSE_BUSY fall on the same edge as their done pulses rise.
+  // Status word. BUSY and FUSE_BUSY fall on the edge on which their done
+  // pulses rise, so a read shows the sticky sets of its own cycle.
   always_comb begin
     status_word                  = sticky_r | (sticky_set & EVENT_CYCLE_MASK);
     status_word[ST_BUSY]         = i_busy;
@@ -744,16 +744,13 @@ module cnm_regs
   assert property (p_req_held);
 
   // A STATUS read answers with the done pulses of the cycle it was taken in
-  property p_done_in_read;
+  property p_done_in_read(done, read_bit);
     @(posedge i_clk) disable iff (!i_rst_n)
-        take && !i_reg_req.write && i_reg_req.addr == REG_STATUS |=>
-        (o_reg_rsp.rdata[ST_RUN_DONE] || !$past(
-        i_run_done
-    )) && (o_reg_rsp.rdata[ST_FUSE_DONE] || !$past(
-        i_fuse_done
-    ));
+        take && !i_reg_req.write && i_reg_req.addr == REG_STATUS && done |=> read_bit;
   endproperty
-  a_done_in_read :
-  assert property (p_done_in_read);
+  a_run_done_in_read :
+  assert property (p_done_in_read(i_run_done, o_reg_rsp.rdata[ST_RUN_DONE]));
+  a_fuse_done_in_read :
+  assert property (p_done_in_read(i_fuse_done, o_reg_rsp.rdata[ST_FUSE_DONE]));
 
 endmodule
