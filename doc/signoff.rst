@@ -217,6 +217,14 @@ known tests that count again), the same commands on commit
      - lint 0.3, elab 0.0, formal 3.7, mutants 7.8, test 11.7,
        coverage 0.0
 
+With the three short tests of STATUS reads at the end of a command added,
+the two-core command on commit 2d615a7 gave 453 passed, 0 failed in 64.7
+minutes (lint 0.5, elab 0.0, formal 4.5, mutants 10.5, test 64.5, coverage
+0.1). The three new tests ran 218 s of it. The other runs took about 30%
+longer in all than their recorded times, and formal and the planted bugs
+took longer than on commit 201fd31, so the machine ran slower than in that
+run. No all-core run was made of this commit.
+
 The two-core run of commit e107d24 came in under the estimate because the builds and runs of
 the estimate were timed on a loaded host. Its tests took 2,865 s of wall
 time, of which about 20 minutes went to the model builds, the two top-level

@@ -287,12 +287,12 @@ this version and the timings of earlier versions are in
 | Low-voltage pause: cycles the March engine adds beyond RET_PAUSE and the two acknowledge delays | at most 8 | exactly 8 at every pause, and the screen at budget 16 longer than the same RUN without pauses by the specification's formula | `make test` (`field_screen_overhead`) |
 | Field power-on: first array access after `rst_n` with the acknowledge low | none stated (about RET_ACK_MAX) | 68 cycles; the power-on without BIST ends after 23,421 cycles | `make test` (`field_ret_poweron`) |
 | Cycles that online test adds to a snoop | at most 8 | 2 (worst snoop 4 cycles against 2 with the engine off, 92,314 snoops under full read traffic, through every phase of a slice at ONL_STARVE 1 and 4) | `make snoop-latency` (`online_snoop_latency`, Verilator) |
-| Line coverage of the RTL, both builds | at least 90% | 99.1% (4,637 of 4,677) merged over the Verilator runs of the CI lists alone | `make test`, then `make coverage` (in the all-core `.ci/run` of this version) |
-| Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,988 of 2,032); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` (in the all-core `.ci/run` of this version) |
-| Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the all-core `.ci/run` of this version) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 45.1 minutes, 450 passed, 0 failed (lint 0.3, elab 0.0, formal 3.4, mutants 8.4, test 45.1, coverage 0.0) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit 201fd31) |
+| Line coverage of the RTL, both builds | at least 90% | 99.1% (4,637 of 4,677) merged over the Verilator runs of the CI lists alone | `make test`, then `make coverage` (in the two-core `.ci/run` of this version) |
+| Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,988 of 2,032); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` (in the two-core `.ci/run` of this version) |
+| Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the two-core `.ci/run` of this version) |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 64.7 minutes (missed), 453 passed, 0 failed (lint 0.5, elab 0.0, formal 4.5, mutants 10.5, test 64.5, coverage 0.1) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit 2d615a7) |
 | CI time on every core | none (reported beside the two-core figure) | 11.8 minutes, 450 passed, 0 failed (lint 0.3, elab 0.0, formal 3.7, mutants 7.8, test 11.7, coverage 0.0) | `.ci/run` on all 8 cores from a clean clone with an empty HOME (commit 201fd31) |
-| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`) and so do the seven new lines of `dv/field/regress.txt`; the other lines of `dv/*/regress.txt` were not run | `make regress` |
+| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`), and so do the six new lines of `dv/field/regress.txt` and `dv/top/regress.txt` for the STATUS reads and the seven lines added before them; the other lines of `dv/*/regress.txt` were not run | `make regress` |
 
 The snoop-latency and power-on figures come from the same tests
 (`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
@@ -305,7 +305,7 @@ with a dead macro in one data array of each pair, the power-on takes
 failing arrays are retested under the repeat-run rule. The aliasing figures are
 version 1.0's and were not measured again (the signature unit has not
 changed). The coverage and planted-bug rows come from `make test`,
-`make coverage` and `make mutants` in the all-core `.ci/run` of this
+`make coverage` and `make mutants` in the two-core `.ci/run` of this
 version, and every module meets both coverage targets. The
 logic BIST figures of the coverage rows come from `make test` and
 `make coverage` of the `dv/lbist` and `dv/ccmodel` tests alone, which is a
@@ -816,6 +816,14 @@ detects is not detected.
   because the register file takes the scheduler's enable and the pin has one
   more flop. Both fall in the same cycle. No test reads STATUS in that
   cycle.
+- `.ci/run` took 64.7 minutes on two pinned cores (commit 2d615a7), over
+  the 60 minutes that CI aims at there, though within its own limit of 120.
+  The same command took 45.1 minutes on commit 201fd31 with three short
+  tests fewer. Those three ran 218 s in this run, about 2 of the 19.6
+  minutes on two cores. The runs of the other tests took about 30% longer
+  in all than their times in `dv/test_times.tsv`, and formal and the
+  planted bugs took longer than in the earlier run, which points to a
+  slower machine rather than a longer list. No test left the list for it.
 - The gate-level check of known control outputs leaves out the supply
   handshake outputs (`o_ret_req`, `o_ret_level`, `o_pm_hold_ack`), and no
   gate-level run holds a screen.
