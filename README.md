@@ -292,7 +292,7 @@ this version and the timings of earlier versions are in
 | Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the two-core `.ci/run` of this version) |
 | CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 64.7 minutes (missed), 453 passed, 0 failed (lint 0.5, elab 0.0, formal 4.5, mutants 10.5, test 64.5, coverage 0.1) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit 2d615a7) |
 | CI time on every core | none (reported beside the two-core figure) | 11.8 minutes, 450 passed, 0 failed (lint 0.3, elab 0.0, formal 3.7, mutants 7.8, test 11.7, coverage 0.0) | `.ci/run` on all 8 cores from a clean clone with an empty HOME (commit 201fd31) |
-| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`), and so do the six new lines of `dv/field/regress.txt` and `dv/top/regress.txt` for the STATUS reads and the seven lines added before them; the other lines of `dv/*/regress.txt` were not run | `make regress` |
+| Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`), and so do the five new lines of `dv/field/regress.txt` and `dv/top/regress.txt` for the STATUS reads (run on commit 2d615a7) and the seven lines added before them (run on release 1.2's mends); the other lines of `dv/*/regress.txt` were not run | `make regress` |
 
 The snoop-latency and power-on figures come from the same tests
 (`online_snoop_latency`, `top_poweron_cycles`, `top_poweron_cycles_column`,
