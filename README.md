@@ -275,7 +275,7 @@ this version and the timings of earlier versions are in
 | Shared spare arrays: four spare collars with their request multiplexers, allocation, migration unit | at most 600 um2 (field build) | 433 um2 factory, 495 um2 field | `make synth`, `make synth BUILD=field` |
 | Logic BIST controller with its register decode | at most 350 um2 | 300 um2 factory, 293 um2 field | `make synth`, `make synth BUILD=field` |
 | Setup slack at the slow corner, `clk` 2,500 ps | 0 or better | +57 ps factory, +93 ps field | `make synth`, `make synth BUILD=field` |
-| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,674 ps factory, +5,737 ps field | `make synth`, `make synth BUILD=field` |
+| Setup slack at the slow corner, `tck` 20,000 ps | 0 or better | +5,674 ps factory, +5,740 ps field | `make synth`, `make synth BUILD=field` |
 | Power-on at budget 16, stated population | at most 150,000 cycles | 99,314 cycles | `make poweron` |
 | Power-on at budget 16, column-fault-heavy population | at most 150,000 cycles | 104,794 cycles | `make poweron` |
 | Power-on at budget 16, stated population and a dead data array in each pair, every spare taking a way | at most 150,000 cycles | 120,362 cycles, each way served by its spare | `make poweron` (`spare_poweron_cycles`) |
