@@ -1248,16 +1248,16 @@ module tb_regs_apb;
           status_trial(via, kind, read_delay, data, offset);
 
           // Present state and the bit that records the end
-          want = 32'h0000_0002;
-          want[2] = (via == VIA_FACTORY) || src_poweron_done;
+          want = 32'(1) << ST_FUNC_READY;
+          want[ST_POWERON_DONE] = (via == VIA_FACTORY) || src_poweron_done;
           if (kind == END_RUN) begin
-            want[0] = (offset < 0);
-            want[3] = (offset >= 0);
+            want[ST_BUSY] = (offset < 0);
+            want[ST_RUN_DONE] = (offset >= 0);
           end else if (kind == END_FUSE) begin
-            want[7] = (offset < 0);
-            want[8] = (offset >= 0);
+            want[ST_FUSE_BUSY] = (offset < 0);
+            want[ST_FUSE_DONE] = (offset >= 0);
           end else begin
-            want[14] = (offset >= 1) && (via != VIA_FACTORY);
+            want[ST_RET_ERR] = (offset >= 1) && (via != VIA_FACTORY);
           end
           check(data == want, $sformatf("%s STATUS read %0d cycles after the %s event: %h, expected %h",
                                         via_names[via], offset, kind_names[kind], data, want));
