@@ -1558,7 +1558,8 @@ Bit  Name             Set when
 ==== ================ =========================================================
 0    BUSY             a power-on flow, run, reload or logic BIST session is
                       in progress
-1    FUNC_READY       ``o_func_ready`` is high
+1    FUNC_READY       functional access is enabled: ``o_func_ready`` rises in
+                      the cycle after this bit and falls with it
 2    POWERON_DONE     the power-on flow has ended
 3    RUN_DONE         a RUN or RELOAD command has ended
 4    UNREPAIRABLE     an array was found unrepairable

@@ -811,11 +811,6 @@ detects is not detected.
   reached the analysis outside the column excluded at that time, even when
   that column is excluded later in the same run, because the row's summary
   keeps only whether it failed.
-- STATUS.FUNC_READY reads 1 one cycle before `o_func_ready` rises, at the
-  end of the power-on flow, a RUN, a RELOAD and a logic BIST session,
-  because the register file takes the scheduler's enable and the pin has one
-  more flop. Both fall in the same cycle. No test reads STATUS in that
-  cycle.
 - `.ci/run` took 64.7 minutes on two pinned cores (commit 2d615a7), over
   the 60 minutes that CI aims at there, though within its own limit of 120.
   The same command took 45.1 minutes on commit 201fd31 with three short
