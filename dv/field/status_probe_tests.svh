@@ -91,8 +91,9 @@ class probe_tests;
     return int'(cycle - probe_trace[0].cycle);
   endfunction
 
-  // FUNC_READY shows o_func_ready, so the bit a read returns must be the
-  // port's value in some cycle of its transfer
+  // FUNC_READY rises one cycle before o_func_ready and falls with it, and a
+  // read samples STATUS before its last cycle, so the bit a read returns must
+  // be the port's value in some cycle of its transfer
   static function bit ready_seen(input apb_txn_t txn, input logic value);
     int i;
     for (longint unsigned c = txn.start_cycle; c <= txn.end_cycle; c++) begin
@@ -132,7 +133,7 @@ class probe_tests;
   // `care_busy`) and the last shows it ended (`want_end` under `care_end`).
   // With the end's interrupt alone enabled, o_irq is high by the cycle after
   // the last read, and no read that starts once it is high shows the work
-  // in progress. FUNC_READY follows the port in every read.
+  // in progress. FUNC_READY matches the port in some cycle of every read.
   static function void check_reads(input apb_txn_t reads[$], input longint unsigned origin,
                                    input int busy_bit, input logic [31:0] want_busy,
                                    input logic [31:0] care_busy, input logic [31:0] want_end,
