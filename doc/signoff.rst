@@ -223,7 +223,10 @@ minutes (lint 0.5, elab 0.0, formal 4.5, mutants 10.5, test 64.5, coverage
 0.1). The three new tests ran 218 s of it. The other runs took about 30%
 longer in all than their recorded times, and formal and the planted bugs
 took longer than on commit 201fd31, so the machine ran slower than in that
-run. No all-core run was made of this commit.
+run. No all-core run was made of this commit. On commit af49d29, which
+changes only documents and comments, the same command gave 453 passed, 0
+failed in 61.2 minutes (lint 0.4, elab 0.0, formal 3.9, mutants 10.6, test
+61.0, coverage 0.0).
 
 The two-core run of commit e107d24 came in under the estimate because the builds and runs of
 the estimate were timed on a loaded host. Its tests took 2,865 s of wall

@@ -290,7 +290,7 @@ this version and the timings of earlier versions are in
 | Line coverage of the RTL, both builds | at least 90% | 99.1% (4,637 of 4,677) merged over the Verilator runs of the CI lists alone | `make test`, then `make coverage` (in the two-core `.ci/run` of this version) |
 | Branch coverage of the RTL, both builds | at least 90% | 97.8% (1,988 of 2,032); of the test plan's cover points, the three migration stops by command in step 0 are unhit and listed in `dv/coverage/known_gaps.tsv`, and every other point is hit (the screening has no cover points of its own yet) | `make test`, then `make coverage` (in the two-core `.ci/run` of this version) |
 | Planted bugs (65 one-line mutants, none yet on the screening's lines) | each killed, proved equivalent, or one of at most two waived | 55 killed, 10 proved equivalent (m16, m22, m25, m26, m28, m30, m41, m43, m45, m59), none waived, no survivor | `make mutants` (in the two-core `.ci/run` of this version) |
-| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 64.7 minutes (missed), 453 passed, 0 failed (lint 0.5, elab 0.0, formal 4.5, mutants 10.5, test 64.5, coverage 0.1) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit 2d615a7) |
+| CI time on 2 cores | at most 60 minutes (CI's own limit is 120) | 61.2 minutes (missed), 453 passed, 0 failed (lint 0.4, elab 0.0, formal 3.9, mutants 10.6, test 61.0, coverage 0.0) | `.ci/run` with NPROC=2 from a clean clone with an empty HOME, pinned to two cores of an otherwise idle machine (commit af49d29) |
 | CI time on every core | none (reported beside the two-core figure) | 11.8 minutes, 450 passed, 0 failed (lint 0.3, elab 0.0, formal 3.7, mutants 7.8, test 11.7, coverage 0.0) | `.ci/run` on all 8 cores from a clean clone with an empty HOME (commit 201fd31) |
 | Regression before a release | every test of `dv/*/tests.txt` and `dv/*/regress.txt` passes | last run in full on the sources before the screening (commit a00fdad): 416 of 416 runs. On this version the CI lists pass (`make test`), and so do the five new lines of `dv/field/regress.txt` and `dv/top/regress.txt` for the STATUS reads (run on commit 2d615a7) and the seven lines added before them (run on release 1.2's mends); the other lines of `dv/*/regress.txt` were not run | `make regress` |
 
@@ -811,14 +811,13 @@ detects is not detected.
   reached the analysis outside the column excluded at that time, even when
   that column is excluded later in the same run, because the row's summary
   keeps only whether it failed.
-- `.ci/run` took 64.7 minutes on two pinned cores (commit 2d615a7), over
-  the 60 minutes that CI aims at there, though within its own limit of 120.
-  The same command took 45.1 minutes on commit 201fd31 with three short
-  tests fewer. Those three ran 218 s in this run, about 2 of the 19.6
-  minutes on two cores. The runs of the other tests took about 30% longer
-  in all than their times in `dv/test_times.tsv`, and formal and the
-  planted bugs took longer than in the earlier run, which points to a
-  slower machine rather than a longer list. No test left the list for it.
+- `.ci/run` took 61.2 minutes on two pinned cores (commit af49d29; 64.7
+  on commit 2d615a7, with the same list), over the 60 minutes that CI aims
+  at there, though within its own limit of 120. The same command took 45.1
+  minutes on commit 201fd31 with three short tests fewer, which ran 218 s
+  on commit 2d615a7. The other runs took about 30% longer in all than their
+  times in `dv/test_times.tsv` there, which points to a slower machine
+  rather than a longer list. No test left the list for it.
 - The gate-level check of known control outputs leaves out the supply
   handshake outputs (`o_ret_req`, `o_ret_level`, `o_pm_hold_ack`), and no
   gate-level run holds a screen.
