@@ -811,13 +811,11 @@ detects is not detected.
   reached the analysis outside the column excluded at that time, even when
   that column is excluded later in the same run, because the row's summary
   keeps only whether it failed.
-- `.ci/run` took 61.2 minutes on two pinned cores (commit af49d29; 64.7
-  on commit 2d615a7, with the same list), over the 60 minutes that CI aims
-  at there, though within its own limit of 120. The same command took 45.1
-  minutes on commit 201fd31 with three short tests fewer, which ran 218 s
-  on commit 2d615a7. The other runs took about 30% longer in all than their
-  times in `dv/test_times.tsv` there, which points to a slower machine
-  rather than a longer list. No test left the list for it.
+- `.ci/run` took 61.2 minutes on two pinned cores (commit af49d29), over
+  the 60 minutes that CI aims at there, though within its own limit of 120.
+  No test left the list for it. The earlier runs and where the time goes are
+  in the Sign-off runs document, sections Measured runs and Where the time
+  goes.
 - The gate-level check of known control outputs leaves out the supply
   handshake outputs (`o_ret_req`, `o_ret_level`, `o_pm_hold_ack`), and no
   gate-level run holds a screen.
